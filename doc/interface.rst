@@ -1,0 +1,941 @@
+Homam-PSFP interface specification
+==================================
+
+Homam-PSFP applies IEEE 802.1Qci per-stream filtering and policing to the
+ingress of a 12-port bridge. Every frame descriptor enters one in-order
+pipeline that identifies its stream, selects a stream filter, checks the
+stream gate at the frame's own timestamp, meters the frame and returns one
+result exactly ``L`` cycles after it entered. This document states what is seen
+at the ports and registers. It is the reference for the testbench and the
+transaction-level model.
+
+The shared types named below (``desc_t``, ``result_t`` and the row structs)
+are those of ``rtl/hm_pkg.sv``. A struct is packed with its first field in the
+most significant bits.
+
+Clock, reset and sizes
+----------------------
+
+The block has one clock, ``i_clk``, specified at 96 MHz, and one synchronous
+active-low reset, ``i_rst_n``. There is one clock domain, so a reset of the
+block resets everything.
+
+Table sizes are top-level parameters. The default build is the full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_STREAMS``
+     - 4096
+     - Stream handles, rows of the filter-index table
+   * - ``SID_ROWS``
+     - 2048
+     - Rows of each of the four identification ways
+   * - ``FILTERS``
+     - 1024
+     - Stream filters and their counters
+   * - ``METERS``
+     - 1024
+     - Flow meters and their counters
+   * - ``GATES``
+     - 128
+     - Stream gates
+   * - ``GATE_LIST_LEN``
+     - 64
+     - Entries of each gate control list
+   * - ``FIFO_DEPTH``
+     - 4
+     - Descriptors held per port
+   * - ``SWEEP_PERIOD``
+     - 1024
+     - Cycles between two meter refreshes of the sweep
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_desc_valid[p]``
+     - in
+     - 12
+     - Descriptor valid, one bit per port
+   * - ``o_desc_ready[p]``
+     - out
+     - 12
+     - Descriptor ready, one bit per port
+   * - ``i_desc[p]``
+     - in
+     - 12 x ``desc_t``
+     - Descriptor of each port
+   * - ``i_ptp_sec``
+     - in
+     - 48
+     - Local PTP time, seconds
+   * - ``i_ptp_ns``
+     - in
+     - 32
+     - Local PTP time, nanoseconds (below 10^9)
+   * - ``i_ptp_step``
+     - in
+     - 1
+     - One-cycle strobe, asserted in the first cycle that shows a stepped time
+   * - ``i_axi_*``, ``o_axi_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit byte address, 32-bit data
+   * - ``o_res_valid``
+     - out
+     - 1
+     - Result valid
+   * - ``o_res_port``
+     - out
+     - 4
+     - Port of the descriptor
+   * - ``o_res_pass``
+     - out
+     - 1
+     - Frame passes
+   * - ``o_res_reason``
+     - out
+     - 4
+     - Drop reason, ``REASON_NONE`` on a pass
+   * - ``o_res_ipv``
+     - out
+     - 3
+     - Internal priority value
+   * - ``o_res_de``
+     - out
+     - 1
+     - Drop eligible
+   * - ``o_res_handle_valid``
+     - out
+     - 1
+     - The frame was identified as a stream
+   * - ``o_res_handle``
+     - out
+     - 12
+     - Stream handle
+   * - ``o_disp_valid``
+     - out
+     - 1
+     - A descriptor was dispatched into the pipeline this cycle
+   * - ``o_disp_port``
+     - out
+     - 4
+     - Its port
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+Every output is driven from a register.
+
+Descriptors
+-----------
+
+A port transfers a descriptor in a cycle in which ``i_desc_valid[p]`` and
+``o_desc_ready[p]`` are both high. Valid must not depend on ready. Ready is low
+in reset and until table initialization has ended, and is otherwise high while
+the port's FIFO has room.
+
+A port is specified to offer descriptors no faster than its line rate: two
+consecutive descriptors of a port are at least the wire time of the later frame
+apart (its length plus 20 octets of preamble and gap, at 10 Gb/s for ports 0
+to 3 and 1 Gb/s for ports 4 to 11). A port that keeps to this never sees ready
+low after initialization.
+
+.. list-table:: ``desc_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``port``
+     - 4
+     - Port number, must equal the interface index
+   * - ``ts_sec``
+     - 48
+     - Ingress timestamp, seconds
+   * - ``ts_ns``
+     - 32
+     - Ingress timestamp, nanoseconds
+   * - ``length``
+     - 14
+     - Frame length in octets
+   * - ``pcp``
+     - 3
+     - Priority
+   * - ``dei``
+     - 1
+     - Drop eligible indicator
+   * - ``vlan_tagged``
+     - 1
+     - The frame carries a VLAN tag
+   * - ``vid``
+     - 12
+     - VLAN ID, used only when ``vlan_tagged`` is set
+   * - ``da``, ``sa``
+     - 48 each
+     - Destination and source MAC address
+   * - ``l3_type``
+     - 2
+     - 0 none, 1 IPv4, 2 IPv6 (3 is treated as none)
+   * - ``src_ip``, ``dst_ip``
+     - 128 each
+     - IP addresses, IPv4 in the low 32 bits
+   * - ``dscp``
+     - 6
+     - DSCP
+   * - ``ip_proto``
+     - 8
+     - IP protocol or IPv6 next header
+   * - ``l4_valid``
+     - 1
+     - The L4 ports are present
+   * - ``src_port``, ``dst_port``
+     - 16 each
+     - L4 ports
+
+A descriptor is malformed when its port field differs from its interface
+index, its nanoseconds are 10^9 or more, its seconds are 2^34 or more, or its
+length is zero. A malformed descriptor is not looked up. Its result is a drop
+with ``REASON_MALFORMED``, no handle, IPV equal to its ``pcp`` and DE equal to
+its ``dei``. It increments ``MALFORMED_COUNT`` and raises ``IRQ_MALFORMED``.
+
+Time
+~~~~
+
+Times inside the block are 64-bit nanosecond counts, ``sec x 10^9 + ns``. The
+local time ``T_local`` of an op is the linearized value of ``i_ptp_sec`` and
+``i_ptp_ns`` sampled in the op's dispatch cycle. A descriptor's time is its own
+linearized timestamp ``t``. Refresh ops of the sweep and meter commits use
+``T_local - 2^13``.
+
+A descriptor is in range when ``T_local - 2^13 <= t <= T_local + 2^10``.
+An out-of-range descriptor is processed in full, except that its meter gets
+zero elapsed time and keeps its last update time, and its gate is resolved at
+``T_local`` instead of ``t``. It increments ``RANGE_COUNT`` and raises
+``IRQ_RANGE``. A malformed descriptor is not range checked.
+
+The time from a descriptor's timestamp to its dispatch is at most 4.4 us when
+every port keeps to its line rate and delivers each descriptor at most 4 us
+after its timestamp (the port lag).
+The range window and the sweep lag rest on this bound.
+
+Dispatch and latency
+~~~~~~~~~~~~~~~~~~~~
+
+One op enters the pipeline per cycle. An op is a descriptor, a host table
+command, a meter refresh of the sweep or a scrub access. ``o_disp_valid``
+is high with ``o_disp_port`` in the cycle a descriptor leaves its port FIFO.
+The result of that descriptor is presented exactly ``L = 28`` cycles later.
+Nothing stalls the pipeline after dispatch.
+
+Dispatch follows a 32-slot calendar. Ports 0 to 3 own five slots each, ports
+4 to 11 one slot each, the host two slots, the sweep one and the scrubber one.
+A slot whose owner has nothing to send goes to the next requester in round
+robin order (ports, host, sweep, scrubber). Each 10GbE port is therefore
+served at 15.0 Mpps or more, each 1GbE port at 3.0 Mpps or more and the host
+at 6 M commands per second or more.
+
+Results
+-------
+
+The result port has no ready. Results leave in dispatch order, so every port
+sees its results in the order its descriptors were accepted. Host commands,
+refreshes and scrubs produce no result.
+
+The drop reason is the first that applies, in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - ``REASON_NONE``
+     - The frame passes
+   * - 1
+     - ``REASON_MALFORMED``
+     - Malformed descriptor
+   * - 2
+     - ``REASON_ECC``
+     - An uncorrectable error in a row the frame read
+   * - 3
+     - ``REASON_BLOCKED``
+     - The filter's stream blocked latch was set
+   * - 4
+     - ``REASON_SDU``
+     - Length above the filter's maximum SDU
+   * - 5
+     - ``REASON_GATE_LATCH``
+     - The gate is held closed by one of its latches
+   * - 6
+     - ``REASON_GATE_CLOSED``
+     - The gate was closed at the frame's time
+   * - 7
+     - ``REASON_OCTETS``
+     - The frame exceeds the interval's octet maximum
+   * - 8
+     - ``REASON_RED``
+     - The meter colored the frame red
+   * - 9
+     - ``REASON_YELLOW``
+     - Yellow with drop-on-yellow
+
+The internal priority value is the gate's IPV when the frame passed a gate
+whose current entry has an IPV, and the frame's ``pcp`` otherwise. DE is set
+for a frame colored yellow, and otherwise equals the frame's ``dei``. The
+handle fields give the stream handle when the frame was identified.
+
+Stream identification
+---------------------
+
+Each port applies one identification function to a frame, chosen by the port's
+``PORT_CFG`` register and the frame class: IPv4 (``l3_type`` 1), IPv6
+(``l3_type`` 2) or other. A frame is never tried against a second function.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Function
+     - Key fields, most significant first
+   * - 0
+     - off
+     - none, the frame misses
+   * - 1
+     - null stream identification
+     - ``da``, ``vid``
+   * - 2
+     - source MAC and VLAN
+     - ``sa``, ``vid``
+   * - 3
+     - IP stream identification
+     - ``da``, ``vid``, ``src_ip``, ``dst_ip``, ``dscp``, ``ip_proto``,
+       ``src_port``, ``dst_port``
+
+In every key, ``vid`` is the descriptor's VID when ``vlan_tagged`` is set and zero
+otherwise. The L4 ports are zero when ``l4_valid`` is clear. For the IP
+function the port's 8-bit IP field mask selects the fields: a field whose
+mask bit is clear is zero in the key. The mask bits are, from bit 0: ``da``,
+``vid``, ``src_ip``, ``dst_ip``, ``dscp``, ``ip_proto``, ``src_port``,
+``dst_port``.
+
+The key ``K`` is 368 bits. A narrow key (every function except IP on an IPv6
+frame) is::
+
+    K[367:184] = 0
+    K[183:182] = function code
+    K[181]     = 0
+    K[180:0]   = fields, right aligned
+
+where the IP fields of an IPv4 frame take the low 32 bits of each address, so
+that they fill 170 bits. A wide key (IP function on an IPv6 frame) is::
+
+    K[367:366] = 3
+    K[365]     = 1
+    K[364:0]   = fields with 128-bit addresses (362 bits), right aligned
+
+Hash functions
+~~~~~~~~~~~~~~
+
+Way ``w`` is read at row ``h_w(K)``. Each hash is a 32-bit CRC over the 368
+bits of ``K``, most significant bit first, with an initial value of
+``0xFFFFFFFF``, no reflection and no final inversion. Per bit ``b``::
+
+    f   = crc[31] ^ b
+    crc = (crc << 1) ^ (f ? P_w : 0)
+
+The row is the low ``log2(SID_ROWS)`` bits of the final CRC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Way
+     - Polynomial ``P_w``
+   * - 0
+     - ``0x04C11DB7``
+   * - 1
+     - ``0x1EDC6F41``
+   * - 2
+     - ``0x741B8CD7``
+   * - 3
+     - ``0x814141AB``
+
+Table and matching
+~~~~~~~~~~~~~~~~~~
+
+The table has four ways of ``SID_ROWS`` rows (``sid_way_row_t``) and a 32-entry
+overflow CAM (``sid_cam_row_t``). Software places entries with the hashes
+above.
+
+- A narrow entry sits in one way ``w`` at row ``h_w(K)``, with ``valid`` set,
+  ``wide`` clear and ``key_half = K[183:0]``.
+- A wide entry takes a way pair, ways 0 and 1 or ways 2 and 3. The even way
+  holds ``K[183:0]`` at its own hash with ``upper`` clear, the odd way holds
+  ``K[367:184]`` at its own hash with ``upper`` set. Both halves carry ``wide``
+  and the same ``pair_tag``, which software keeps unique among the installed
+  wide entries.
+- A CAM entry holds the whole key.
+
+A way matches when its row is valid and narrow, its key half equals
+``K[183:0]``, the upper half of ``K`` is zero and the row's ``port_mask`` has
+the frame's port. A pair matches when both rows are valid and wide, the even
+row has ``upper`` clear and the odd row ``upper`` set, the pair tags are equal,
+both halves equal the key's and the even row's port mask has the port. A CAM
+entry matches when it is valid, its key equals ``K`` and its port mask has the
+port.
+
+Candidates are taken in the order pair 0 and 1, way 0, way 1, pair 2 and 3,
+way 2, way 3, then CAM entries by index. The first match gives the handle.
+When matches give different handles, ``MULTI_HIT_COUNT`` increments and
+``IRQ_MULTI_HIT`` is raised. Matches that give the same handle are not a
+multi-hit, so an entry can be moved copy-then-delete with no miss.
+
+On a miss, or when the function is off, the port's default handle applies when
+``default_valid`` is set. Otherwise the frame has no handle and passes
+unpoliced, with IPV equal to ``pcp`` and DE equal to ``dei``.
+
+The guaranteed capacity is stated in the README from the placement test
+(``make test``, test ``sid_capacity``).
+
+Stream filters
+--------------
+
+The filter-index table has ``NUM_STREAMS x 8`` entries (``filter_idx_t``),
+addressed by ``handle x 8 + pcp``. Software fills every priority of a handle
+to express a wildcard. An invalid entry means the frame matches no filter and
+passes unpoliced.
+
+The filter table has ``FILTERS`` rows (``filter_cfg_t``) and one stream blocked
+latch per filter.
+
+- The SDU check fails when ``max_sdu`` is non-zero and ``length > max_sdu``.
+- When the latch is set the frame is dropped with ``REASON_BLOCKED``.
+- When the check fails the frame is dropped with ``REASON_SDU``, and the latch
+  is set when ``block_en`` is set. ``IRQ_BLOCKED`` is raised when the latch
+  goes from clear to set.
+- The latch applies to every op dispatched after the frame that set it. A clear
+  command applies to every op dispatched after the command.
+- A frame that failed here is not seen by its gate and is not colored by its
+  meter, but still refreshes the meter's buckets.
+
+A filter's gate and meter are used when ``gate_valid`` and ``meter_valid`` are
+set.
+
+Stream gates
+------------
+
+Each gate has an admin and an operational configuration (``gate_cfg_t``) and an
+admin and an operational control list of ``GATE_LIST_LEN`` entries
+(``gate_entry_t``). Times are nanoseconds.
+
+Operation
+~~~~~~~~~
+
+A gate without an operational configuration, and a gate whose ``enable`` is
+clear, uses its admin gate state and IPV for every frame and applies no octet
+maximum. Otherwise the operational list runs in cycles of ``OperCycleTime``
+from ``OperBaseTime``. Within a cycle starting at ``CycleStart`` the entries
+run in order. Entry ``i`` starts at ``CycleStart`` plus the sum of the
+intervals of the entries before it. The last entry's state holds when the
+intervals end before the cycle does, and an entry that would run past the cycle
+end is cut there. The gate state and IPV in force at a time are those of the
+entry running at that time.
+
+The gate decision for a frame uses the frame's time ``t`` (``T_local`` when it
+is out of range). A frame at ``t`` sees the entry running at ``t``. A frame
+timestamped 1 ns before a transition therefore sees the old state and a frame
+timestamped exactly at it sees the new one. This holds for every ``t`` at least
+6 us before the local time of the frame's arrival at the gate.
+
+Config change
+~~~~~~~~~~~~~
+
+The host writes the admin configuration and list, then issues ``CMD_CHANGE``.
+The change is then pending. Its ``ConfigChangeTime`` is ``AdminBaseTime`` if that
+is at or after the reference time, and otherwise ``AdminBaseTime + N x
+AdminCycleTime`` for the smallest ``N`` that puts it at or after the reference
+time. The reference time is the local time at which the gate accepted the
+command, a cycle between the write of ``CMD`` and the command's completion, plus
+2^18 ns. ``TBL_GATE_ST`` returns ``ConfigChangeTime`` once it is known.
+
+Cycle rule: at the start of every cycle, and when ``ConfigChangeTime`` becomes
+known, if ``ConfigChangeTime <= CycleStart + OperCycleTime +
+OperCycleTimeExtension`` the current cycle ends at ``ConfigChangeTime``. This
+truncates the cycle when the change falls inside it and extends the last entry
+when it falls inside the extension. Otherwise the cycle ends at
+``CycleStart + OperCycleTime`` and the rule is applied again at the next cycle
+start. A gate without an operational configuration holds its admin state and
+IPV until ``ConfigChangeTime``.
+
+At ``ConfigChangeTime`` the admin configuration and list become operational,
+the first cycle starts there, and ``IRQ_GATE_CHANGE`` is raised. The block then
+copies the new operational list back into the admin bank. While a change is
+pending or the copy runs, writes of that gate's admin list and configuration
+are refused with ``CERR_PENDING``.
+
+``CMD_CANCEL`` withdraws a pending change. It is refused with
+``CERR_TOO_LATE`` once ``ConfigChangeTime`` has been taken into the gate's
+schedule, which happens at most 3 boundaries and at least 4 us before it. A
+cancel that is not refused leaves the operational schedule exactly as if the
+change had never been issued.
+
+PTP step
+~~~~~~~~
+
+On ``i_ptp_step`` every gate re-synchronizes. It holds its admin gate state and
+IPV until the first cycle boundary of its operational schedule at or after the
+step reference time, the local time after the step plus 2^18 ns, and then
+runs its list from entry 0. Every pending change has its ``ConfigChangeTime``
+recomputed from ``AdminBaseTime`` with the step reference time.
+
+Octet maximum and latches
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry's ``octet_max`` limits the octets of frames that pass the gate within
+one run of that entry. Zero means no limit. A frame whose length would take
+the count above ``octet_max`` is dropped with ``REASON_OCTETS`` and not counted.
+Frames count against the run of the entry in force at their time, so a late
+frame counts against its own interval. A count starts at zero when its entry
+run starts.
+
+- ``GateClosedDueToInvalidRx``: when ``inv_rx_en`` is set and a frame finds the
+  gate closed, the latch is set.
+- ``GateClosedDueToOctetsExceeded``: when ``octets_en`` is set and a frame is
+  dropped for its octets, the latch is set.
+
+While either latch is set every frame of the gate is dropped with
+``REASON_GATE_LATCH``. A latch applies to every op dispatched after the frame
+that set it, and ``IRQ_GATE_LATCH`` is raised when one goes from clear to set.
+The clear command applies to every op dispatched after it.
+
+Only frames that passed the filter stage reach the gate.
+
+Flow meters
+-----------
+
+Units and state
+~~~~~~~~~~~~~~~
+
+Buckets are held in nano-bits (10^-9 bit). A meter has a configuration
+(``meter_cfg_t``) and a state (``meter_state_t``): the committed bucket ``C``,
+the excess bucket ``E`` (the peak bucket ``P`` in RFC 2698 mode) and the time of
+the last update ``t_last``. Rates are bit/s and burst sizes octets, so the
+bucket limits are ``CBS x 8 x 10^9`` and ``EBS x 8 x 10^9`` nano-bits. A frame
+charges ``8 x 10^9 x max(0, length + overhead)`` nano-bits.
+
+Time step
+~~~~~~~~~
+
+Every op that uses a meter makes one time step with its time ``t``. An
+in-range descriptor, a refresh and a commit step as follows.
+
+- ``t >= t_last``: elapsed is ``min(t - t_last, 2^27 - 1)``, ``t_last``
+  becomes ``t``.
+- ``t_last - 2^20 <= t < t_last``: elapsed is zero, ``t_last`` is kept.
+- ``t < t_last - 2^20``: elapsed is zero, ``t_last`` becomes ``t``.
+
+An out-of-range descriptor gets zero elapsed time and keeps ``t_last``.
+
+Refill, with ``c = C + CIR x elapsed``::
+
+    C' = min(CBS_nb, c)
+    E' = min(EBS_nb, E + EIR x elapsed + (coupling ? max(0, c - CBS_nb) : 0))
+
+Coupling applies in CIR/EIR mode only.
+
+Every descriptor whose filter names a meter makes the time step and refill and
+writes the meter back. Only a frame that passed the filter stage and the gate
+is colored and charged.
+
+Coloring
+~~~~~~~~
+
+The input color is green, or in color-aware mode yellow when ``dei`` is set.
+With charge ``B``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Input
+     - Decision and charge
+   * - RFC 2698
+     - green
+     - ``E < B``: red. Else ``C < B``: yellow, ``E -= B``. Else green,
+       ``E -= B`` and ``C -= B``.
+   * - RFC 2698
+     - yellow
+     - ``E < B``: red. Else yellow, ``E -= B``.
+   * - CIR/EIR
+     - green
+     - ``C >= B``: green, ``C -= B``. Else ``E >= B``: yellow, ``E -= B``.
+       Else red.
+   * - CIR/EIR
+     - yellow
+     - ``E >= B``: yellow, ``E -= B``. Else red.
+
+A frame equal to the bucket's contents takes it to zero. Red frames charge
+nothing and are dropped with ``REASON_RED``. Yellow frames are dropped with
+``REASON_YELLOW`` when ``drop_yellow`` is set, and otherwise pass with DE set.
+
+With ``mark_red_en`` set, the first red frame sets the meter's mark-all-red
+latch and raises ``IRQ_MARK_RED``. While the latch is set every frame that
+would be colored is red and charges nothing. The latch applies to every op
+dispatched after the frame that set it, and the clear command to every op
+dispatched after it.
+
+Commit
+~~~~~~
+
+``CMD_COMMIT`` on ``TBL_METER_CFG`` is a pipeline op at ``T_local - 2^13``. It
+makes the time step and refill with the old configuration, installs the new
+one, clamps ``C`` and ``E`` to the new limits, and sets both buckets full when
+``COMMIT_REFILL_BIT`` of the data is set. Ops dispatched before the commit use
+the old configuration and ops after it the new one. A commit with ``cir`` or
+``eir`` above 40 Gb/s, or ``cbs`` or ``ebs`` above 2^24 octets, is refused with
+``CERR_RANGE``.
+
+Sweep
+~~~~~
+
+The sweep issues one refresh every ``SWEEP_PERIOD`` cycles, visiting the
+meters round robin. Every meter is refreshed at least every 2^26 ns when
+``METERS x SWEEP_PERIOD`` cycles take less than that (the default takes
+10.9 ms). A refresh is neutral: it never creates or loses a token.
+
+Statistics
+----------
+
+Every filter has six 48-bit counters and every meter three, updated for every
+descriptor result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Index
+     - Increments for a descriptor with a valid filter that
+   * - matching
+     - ``f x 8 + 0``
+     - reached the filter
+   * - passing
+     - ``f x 8 + 1``
+     - passed the filter stage and passed the gate
+   * - not passing
+     - ``f x 8 + 2``
+     - passed the filter stage and was dropped by the gate
+   * - passing SDU
+     - ``f x 8 + 3``
+     - passed the SDU check and was not blocked
+   * - not passing SDU
+     - ``f x 8 + 4``
+     - failed the SDU check or was blocked
+   * - red
+     - ``f x 8 + 5``
+     - was colored red
+
+A meter's green, yellow and red counters (index ``m x 4 + color``) count the
+frames colored so. A frame dropped with ``REASON_ECC`` counts only as
+matching when its filter is known. Counters wrap at 2^48. ``CMD_READ_CLEAR``
+returns a counter and clears it in one step: every increment lands either in
+the value read or after the clear.
+
+Host interface
+--------------
+
+The AXI4-Lite slave has a 16-bit byte address and 32-bit data. Write address
+and data may arrive in any order. Byte strobes apply to writable registers.
+An access to an unmapped address returns ``SLVERR`` (reads return zero). A
+write to a read-only register is ignored and returns ``OKAY``. The slave
+answers from the first cycle after reset, including during initialization.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0x484D5046``
+     - Block identifier
+   * - ``0x0004``
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] init done, [1] command busy
+   * - ``0x0008``
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - [11:0] interrupt causes
+   * - ``0x000C``
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - [11:0] cause enables
+   * - ``0x0010``
+     - ``CMD``
+     - RW
+     - 0
+     - [3:0] op, [11:8] table. A write starts the command
+   * - ``0x0014``
+     - ``CMD_INDEX``
+     - RW
+     - 0
+     - [15:0] row index
+   * - ``0x0018``
+     - ``CMD_STATUS``
+     - RO
+     - 0
+     - [0] busy, [6:4] error of the last command
+   * - ``0x001C``
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - [1:0] code bits flipped on every table write while set
+   * - ``0x0020``
+     - ``MALFORMED_COUNT``
+     - RO
+     - 0
+     - Malformed descriptors, wraps
+   * - ``0x0024``
+     - ``RANGE_COUNT``
+     - RO
+     - 0
+     - Out-of-range descriptors, wraps
+   * - ``0x0028``
+     - ``MULTI_HIT_COUNT``
+     - RO
+     - 0
+     - Multi-hit lookups, wraps
+   * - ``0x002C``
+     - ``ECC_CORR_COUNT``
+     - RO
+     - 0
+     - Corrected errors, wraps
+   * - ``0x0030``
+     - ``ECC_UNCORR_COUNT``
+     - RO
+     - 0
+     - Uncorrectable errors, wraps
+   * - ``0x0034``
+     - ``ECC_LAST``
+     - RO
+     - 0
+     - [31] uncorrectable, [30] correctable, [19:16] table, [15:0] index of
+       the last error
+   * - ``0x0040 + 4k``
+     - ``DATA[k]``
+     - RW
+     - 0
+     - Command data, ``k`` = 0 to 15, bits ``32k+31:32k`` of the row
+   * - ``0x0100 + 4p``
+     - ``PORT_CFG[p]``
+     - RW
+     - 0
+     - ``port_cfg_t`` of port ``p`` = 0 to 11: [26:25] other, [24:23] IPv4,
+       [22:21] IPv6 function, [20:13] IP field mask, [12] default valid,
+       [11:0] default handle
+
+Interrupt causes, by ``INT_STATUS`` bit: 0 malformed, 1 out of range,
+2 multi-hit, 3 corrected ECC error, 4 uncorrectable ECC error, 5 command done,
+6 command error, 7 stream blocked, 8 gate latch, 9 mark-all-red, 10 gate
+config change, 11 PTP step. ``o_irq`` is high while any bit of
+``INT_STATUS & INT_ENABLE`` is set. A cause raised in the cycle of a
+write-1-to-clear of the same bit stays set.
+
+Table commands
+~~~~~~~~~~~~~~
+
+A table row is exchanged through ``DATA``: the row's struct is right aligned at
+bit 0 of the 512-bit data, and bits above it are zero on reads and ignored on
+writes. The host writes ``CMD_INDEX`` and the data, then ``CMD``. One command
+runs at a time.
+
+- While a command runs, AXI writes and reads of ``CMD``, ``CMD_INDEX`` and
+  ``DATA`` are held (no response) until it completes. Other registers stay
+  accessible. The command therefore always uses the data written before it, and
+  a read after it returns its result.
+- Commands wait for initialization to end.
+- On completion ``CMD_STATUS`` holds the error, read data is in ``DATA``, and
+  ``IRQ_CMD_DONE`` (and ``IRQ_CMD_ERR`` on an error) is raised.
+- A command on a pipeline table is ordered with descriptors: every descriptor
+  dispatched after it sees its effect and none dispatched before it does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Code
+     - Index
+     - Row
+     - Ops
+   * - ``TBL_SID_WAY``
+     - 0
+     - ``way x SID_ROWS + row``
+     - ``sid_way_row_t``
+     - read, write, lookup
+   * - ``TBL_SID_CAM``
+     - 1
+     - entry, 0 to 31
+     - ``sid_cam_row_t``
+     - read, write
+   * - ``TBL_FILTER_IDX``
+     - 2
+     - ``handle x 8 + pcp``
+     - ``filter_idx_t``
+     - read, write
+   * - ``TBL_FILTER``
+     - 3
+     - filter
+     - ``filter_cfg_t``, blocked latch in the bit above it on reads
+     - read, write, clear (latch)
+   * - ``TBL_METER_CFG``
+     - 4
+     - meter
+     - ``meter_cfg_t``
+     - read, commit
+   * - ``TBL_METER_ST``
+     - 5
+     - meter
+     - ``meter_state_t``, mark-all-red latch in the bit above it on reads
+     - read, clear (latch)
+   * - ``TBL_GATE_ADMIN``
+     - 6
+     - ``gate x GATE_LIST_LEN + entry``
+     - ``gate_entry_t``
+     - read, write
+   * - ``TBL_GATE_OPER``
+     - 7
+     - ``gate x GATE_LIST_LEN + entry``
+     - ``gate_entry_t``
+     - read
+   * - ``TBL_GATE_CFG``
+     - 8
+     - gate
+     - ``gate_cfg_t`` (admin)
+     - read, write, change, cancel
+   * - ``TBL_GATE_ST``
+     - 9
+     - gate
+     - ``gate_status_t``
+     - read, clear (both latches)
+   * - ``TBL_FILTER_CNT``
+     - 10
+     - ``filter x 8 + counter``
+     - 48-bit count
+     - read, read-and-clear
+   * - ``TBL_METER_CNT``
+     - 11
+     - ``meter x 4 + color``
+     - 48-bit count
+     - read, read-and-clear
+
+Op codes: 1 read, 2 write, 3 commit, 4 clear, 5 read-and-clear, 6 change,
+7 cancel, 8 lookup.
+
+A lookup takes a ``desc_t`` in the data and returns ``sid_lookup_t``: the
+result of identifying that descriptor on its ``port`` exactly as a frame
+would be, with the location of the first match (``way x SID_ROWS + row``,
+the even way for a pair, or the CAM entry with ``in_cam`` set).
+
+Gate list, configuration and status commands other than clear are served by
+the gate directly and are not ordered with descriptors. Every other command is
+a pipeline op.
+
+.. list-table:: Command errors
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 1
+     - ``CERR_TABLE``
+     - Unknown table
+   * - 2
+     - ``CERR_INDEX``
+     - Index beyond the table
+   * - 3
+     - ``CERR_OP``
+     - Op not allowed on the table
+   * - 4
+     - ``CERR_RANGE``
+     - A commit beyond the meter ranges, a gate entry interval below 2,000 ns,
+       a cycle time below 16,000 ns, or a list length of 0 or above
+       ``GATE_LIST_LEN``
+   * - 5
+     - ``CERR_PENDING``
+     - A gate admin write while its change is pending or being copied
+   * - 6
+     - ``CERR_TOO_LATE``
+     - A cancel after the change was taken into the schedule, or a cancel with
+       no change pending
+
+A refused command changes nothing.
+
+ECC
+---
+
+Every RAM row carries a SECDED code. A single-bit error is corrected on the
+fly, counted in ``ECC_CORR_COUNT``, logged in ``ECC_LAST`` and raises
+``IRQ_ECC_CORR``. A double-bit error is counted in ``ECC_UNCORR_COUNT``, logged
+and raises ``IRQ_ECC_UNCORR``. A frame that read such a row is dropped with
+``REASON_ECC``. A meter state row that cannot be corrected is rewritten with
+empty buckets and ``t_last`` equal to the op's time. A counter row that cannot
+be corrected is cleared. Other rows keep their contents until the host
+rewrites them. ``ECC_INJECT`` flips the given low code bits on every table
+write while it is set, so one bit gives a correctable and two bits an
+uncorrectable error.
+
+Reset and initialization
+------------------------
+
+Reset clears all control state and empties the pipeline. Ops in flight produce
+no result and host commands in flight are lost. After reset the block writes
+every table row to its empty value with a valid code: invalid SID, CAM and
+filter-index entries, zero filter, meter and gate rows, empty buckets with
+``t_last`` zero, zero counters and clear latches. ``STATUS`` bit 0 is set when
+this ends, after at most 8,192 cycles for the default sizes. The ports hold
+ready low and table commands wait until then. The sweep and the scrubber start
+after it.
+
+Where requests meet
+-------------------
+
+- Host command and descriptors on one row: ordered by dispatch.
+- Two descriptors on one meter, filter counter, gate octet count or latch in
+  consecutive cycles: each sees the effect of the one before.
+- A gate admin write and the engine's copy-back: the write is refused.
+- A cancel and the engine taking ``ConfigChangeTime`` into the schedule:
+  decided in one cycle, so either the cancel succeeds or it is refused with
+  ``CERR_TOO_LATE``.
+- A ``INT_STATUS`` clear and a new cause on the same bit: the cause wins.
+- Direct gate commands and the gate engine: the engine has priority, and the
+  command completes within 128 cycles.

@@ -1,0 +1,439 @@
+// Shared types, sizes and pipeline stage numbers of the policing subsystem.
+package hm_pkg;
+
+  // PORTS AND SIZES
+  localparam int unsigned NUM_PORTS = 12;
+  localparam int unsigned NUM_FAST_PORTS = 4;
+  localparam int unsigned PORT_W = 4;
+
+  localparam int unsigned SID_WAYS = 4;
+  localparam int unsigned SID_DEPTH = 2048;
+  localparam int unsigned SID_CAM_DEPTH = 32;
+  localparam int unsigned NUM_HANDLES = 4096;
+  localparam int unsigned NUM_PRIOS = 8;
+  localparam int unsigned NUM_FILTERS = 1024;
+  localparam int unsigned NUM_METERS = 1024;
+  localparam int unsigned NUM_GATES = 128;
+  localparam int unsigned LIST_LEN = 64;
+
+  localparam int unsigned HANDLE_W = 12;
+  localparam int unsigned FILTER_W = 10;
+  localparam int unsigned METER_W = 10;
+  localparam int unsigned GATE_W = 7;
+  localparam int unsigned LIST_IDX_W = 6;
+  localparam int unsigned INDEX_W = 16;
+
+  // PIPELINE STAGES
+  // Cycle after dispatch in which a unit's output register holds the op.
+  localparam int unsigned ST_OP = 2;
+  localparam int unsigned ST_SID_OUT = 8;
+  localparam int unsigned ST_FLT_OUT = 16;
+  localparam int unsigned ST_GATE_OUT = 23;
+  localparam int unsigned ST_MTR_OUT = 26;
+  localparam int unsigned LATENCY = 28;
+
+  // TIME
+  localparam int unsigned TIME_W = 64;
+  localparam int unsigned PTP_SEC_W = 48;
+  localparam int unsigned PTP_NS_W = 32;
+  localparam int unsigned SEC_LIMIT_W = 34;
+  localparam logic [31:0] NS_PER_SEC = 32'd1_000_000_000;
+  localparam int unsigned RANGE_BEHIND_LOG2 = 13;
+  localparam int unsigned RANGE_AHEAD_LOG2 = 10;
+  localparam int unsigned REFRESH_LAG_LOG2 = 13;
+  localparam int unsigned ELAPSED_W = 27;
+  localparam int unsigned REBASE_LOG2 = 20;
+  localparam int unsigned GATE_REF_ALLOW_LOG2 = 18;
+
+  // FRAME FIELDS
+  localparam int unsigned LEN_W = 14;
+  localparam int unsigned VID_W = 12;
+  localparam int unsigned MAC_W = 48;
+  localparam int unsigned IP_W = 128;
+  localparam int unsigned IPV4_W = 32;
+  localparam int unsigned L4_PORT_W = 16;
+
+  typedef enum logic [1:0] {
+    L3_NONE = 2'd0,
+    L3_IPV4 = 2'd1,
+    L3_IPV6 = 2'd2
+  } l3_type_e;
+
+  typedef struct packed {
+    logic [PORT_W-1:0]    port;
+    logic [PTP_SEC_W-1:0] ts_sec;
+    logic [PTP_NS_W-1:0]  ts_ns;
+    logic [LEN_W-1:0]     length;
+    logic [2:0]           pcp;
+    logic                 dei;
+    logic                 vlan_tagged;
+    logic [VID_W-1:0]     vid;
+    logic [MAC_W-1:0]     da;
+    logic [MAC_W-1:0]     sa;
+    l3_type_e             l3_type;
+    logic [IP_W-1:0]      src_ip;
+    logic [IP_W-1:0]      dst_ip;
+    logic [5:0]           dscp;
+    logic [7:0]           ip_proto;
+    logic                 l4_valid;
+    logic [L4_PORT_W-1:0] src_port;
+    logic [L4_PORT_W-1:0] dst_port;
+  } desc_t;
+
+  // OPS
+  typedef enum logic [1:0] {
+    OP_DESC  = 2'd0,
+    OP_HOST  = 2'd1,
+    OP_SWEEP = 2'd2,
+    OP_SCRUB = 2'd3
+  } op_kind_e;
+
+  // Requester numbers of the dispatch calendar, after the ports.
+  localparam int unsigned REQ_HOST = NUM_PORTS;
+  localparam int unsigned REQ_SWEEP = NUM_PORTS + 1;
+  localparam int unsigned REQ_SCRUB = NUM_PORTS + 2;
+  localparam int unsigned NUM_REQ = NUM_PORTS + 3;
+  localparam int unsigned CAL_SLOTS = 32;
+
+  // Op as it leaves linearization. A descriptor's time is its own
+  // timestamp, every other op's time is the local time minus the lag.
+  typedef struct packed {
+    logic                 valid;
+    op_kind_e             kind;
+    logic [PORT_W-1:0]    port;
+    logic [TIME_W-1:0]    time_ns;
+    logic [TIME_W-1:0]    local_ns;
+    logic                 in_range;
+    logic                 malformed;
+    logic [LEN_W-1:0]     length;
+    logic [2:0]           pcp;
+    logic                 dei;
+    logic [INDEX_W-1:0]   index;
+  } op_t;
+
+  // Drop reasons in falling priority; REASON_NONE is a pass.
+  typedef enum logic [3:0] {
+    REASON_NONE        = 4'd0,
+    REASON_MALFORMED   = 4'd1,
+    REASON_ECC         = 4'd2,
+    REASON_BLOCKED     = 4'd3,
+    REASON_SDU         = 4'd4,
+    REASON_GATE_LATCH  = 4'd5,
+    REASON_GATE_CLOSED = 4'd6,
+    REASON_OCTETS      = 4'd7,
+    REASON_RED         = 4'd8,
+    REASON_YELLOW      = 4'd9
+  } reason_e;
+
+  typedef enum logic [1:0] {
+    COLOR_GREEN  = 2'd0,
+    COLOR_YELLOW = 2'd1,
+    COLOR_RED    = 2'd2
+  } color_e;
+
+  // UNIT RESULTS
+  typedef struct packed {
+    logic                handle_valid;
+    logic [HANDLE_W-1:0] handle;
+    logic                multi_hit;
+    logic                ecc_err;
+  } sid_res_t;
+
+  typedef struct packed {
+    logic                filter_valid;
+    logic [FILTER_W-1:0] filter_id;
+    logic                gate_valid;
+    logic [GATE_W-1:0]   gate_id;
+    logic                meter_valid;
+    logic [METER_W-1:0]  meter_id;
+    logic                sdu_fail;
+    logic                blocked;
+    logic                ecc_err;
+  } flt_res_t;
+
+  typedef struct packed {
+    logic    pass;
+    reason_e reason;
+    logic    ipv_valid;
+    logic [2:0] ipv;
+    logic    ecc_err;
+  } gate_res_t;
+
+  typedef struct packed {
+    logic   metered;
+    color_e color;
+    logic   drop;
+    logic   ecc_err;
+  } mtr_res_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [PORT_W-1:0]   port;
+    logic                pass;
+    reason_e             reason;
+    logic [2:0]          ipv;
+    logic                de;
+    logic                handle_valid;
+    logic [HANDLE_W-1:0] handle;
+  } result_t;
+
+  // Counter updates handed from the result to the statistics.
+  typedef enum logic [2:0] {
+    FCNT_MATCH     = 3'd0,
+    FCNT_PASS      = 3'd1,
+    FCNT_NOT_PASS  = 3'd2,
+    FCNT_SDU_PASS  = 3'd3,
+    FCNT_SDU_FAIL  = 3'd4,
+    FCNT_RED       = 3'd5
+  } filter_cnt_e;
+  localparam int unsigned NUM_FILTER_CNT = 6;
+  localparam int unsigned NUM_METER_CNT = 3;
+  localparam int unsigned CNT_W = 48;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      filter_valid;
+    logic [FILTER_W-1:0]       filter_id;
+    logic [NUM_FILTER_CNT-1:0] filter_inc;
+    logic                      meter_valid;
+    logic [METER_W-1:0]        meter_id;
+    color_e                    color;
+  } stats_upd_t;
+
+  // HOST COMMANDS
+  typedef enum logic [3:0] {
+    CMD_NOP        = 4'd0,
+    CMD_READ       = 4'd1,
+    CMD_WRITE      = 4'd2,
+    CMD_COMMIT     = 4'd3,
+    CMD_CLEAR      = 4'd4,
+    CMD_READ_CLEAR = 4'd5,
+    CMD_CHANGE     = 4'd6,
+    CMD_CANCEL     = 4'd7,
+    CMD_LOOKUP     = 4'd8
+  } cmd_op_e;
+
+  typedef enum logic [3:0] {
+    TBL_SID_WAY    = 4'd0,
+    TBL_SID_CAM    = 4'd1,
+    TBL_FILTER_IDX = 4'd2,
+    TBL_FILTER     = 4'd3,
+    TBL_METER_CFG  = 4'd4,
+    TBL_METER_ST   = 4'd5,
+    TBL_GATE_ADMIN = 4'd6,
+    TBL_GATE_OPER  = 4'd7,
+    TBL_GATE_CFG   = 4'd8,
+    TBL_GATE_ST    = 4'd9,
+    TBL_FILTER_CNT = 4'd10,
+    TBL_METER_CNT  = 4'd11
+  } table_e;
+
+  typedef enum logic [2:0] {
+    CERR_NONE     = 3'd0,
+    CERR_TABLE    = 3'd1,
+    CERR_INDEX    = 3'd2,
+    CERR_OP       = 3'd3,
+    CERR_RANGE    = 3'd4,
+    CERR_PENDING  = 3'd5,
+    CERR_TOO_LATE = 3'd6
+  } cmd_err_e;
+
+  localparam int unsigned DATA_WORDS = 16;
+  localparam int unsigned DATA_W = 32 * DATA_WORDS;
+
+  // Held stable by the host interface from issue to response.
+  typedef struct packed {
+    cmd_op_e            op;
+    table_e             tbl;
+    logic [INDEX_W-1:0] index;
+    logic [1:0]         inject;   // code bits to flip on a table write
+    logic [DATA_W-1:0]  wdata;
+  } cmd_t;
+
+  // Commit flag: refill both buckets after installing the configuration
+  localparam int unsigned COMMIT_REFILL_BIT = DATA_W - 1;
+
+  typedef struct packed {
+    logic              valid;
+    cmd_err_e          err;
+    logic [DATA_W-1:0] rdata;
+  } cmd_rsp_t;
+
+  // STREAM IDENTIFICATION
+  typedef enum logic [1:0] {
+    SID_FN_OFF  = 2'd0,
+    SID_FN_NULL = 2'd1,
+    SID_FN_SMAC = 2'd2,
+    SID_FN_IP   = 2'd3
+  } sid_fn_e;
+
+  // IP key field mask bits
+  localparam int unsigned IPM_DA = 0;
+  localparam int unsigned IPM_VID = 1;
+  localparam int unsigned IPM_SRC_IP = 2;
+  localparam int unsigned IPM_DST_IP = 3;
+  localparam int unsigned IPM_DSCP = 4;
+  localparam int unsigned IPM_PROTO = 5;
+  localparam int unsigned IPM_SRC_PORT = 6;
+  localparam int unsigned IPM_DST_PORT = 7;
+
+  typedef struct packed {
+    sid_fn_e             fn_other;
+    sid_fn_e             fn_ipv4;
+    sid_fn_e             fn_ipv6;
+    logic [7:0]          ip_mask;
+    logic                default_valid;
+    logic [HANDLE_W-1:0] default_handle;
+  } port_cfg_t;
+
+  // Key of a lookup: function, frame class and the fields.
+  localparam int unsigned KEY_W = 368;
+  localparam int unsigned HALF_KEY_W = KEY_W / 2;
+  localparam int unsigned HASH_W = 11;
+
+  typedef struct packed {
+    logic [1:0]          fn;
+    logic                wide;
+    logic [KEY_W-4:0]    fields;
+  } sid_key_t;
+
+  // Way row; a wide (IPv6) entry keeps one key half in each way of a pair.
+  localparam int unsigned PAIR_TAG_W = 12;
+  typedef struct packed {
+    logic                  valid;
+    logic                  wide;
+    logic                  upper;
+    logic [PAIR_TAG_W-1:0] pair_tag;
+    logic [NUM_PORTS-1:0]  port_mask;
+    logic [HANDLE_W-1:0]   handle;
+    logic [HALF_KEY_W-1:0] key_half;
+  } sid_way_row_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [NUM_PORTS-1:0] port_mask;
+    logic [HANDLE_W-1:0]  handle;
+    logic [KEY_W-1:0]     key;
+  } sid_cam_row_t;
+
+  typedef struct packed {
+    logic                hit;
+    logic                multi_hit;
+    logic                in_cam;
+    logic [12:0]         location;
+    logic [HANDLE_W-1:0] handle;
+  } sid_lookup_t;
+
+  // FILTERS
+  typedef struct packed {
+    logic                valid;
+    logic [FILTER_W-1:0] filter_id;
+  } filter_idx_t;
+
+  typedef struct packed {
+    logic [LEN_W-1:0]    max_sdu;
+    logic                block_en;
+    logic                gate_valid;
+    logic [GATE_W-1:0]   gate_id;
+    logic                meter_valid;
+    logic [METER_W-1:0]  meter_id;
+  } filter_cfg_t;
+
+  // METERS
+  localparam int unsigned RATE_W = 36;
+  localparam int unsigned BURST_W = 25;
+  localparam int unsigned BUCKET_W = 57;
+  localparam logic [RATE_W-1:0] RATE_MAX = 36'd40_000_000_000;
+  localparam logic [BURST_W-1:0] BURST_MAX = 25'd16_777_216;
+
+  typedef enum logic {
+    MODE_RFC2698 = 1'b0,
+    MODE_MEF     = 1'b1
+  } meter_mode_e;
+
+  typedef struct packed {
+    logic [RATE_W-1:0]  cir;
+    logic [BURST_W-1:0] cbs;
+    logic [RATE_W-1:0]  eir;
+    logic [BURST_W-1:0] ebs;
+    meter_mode_e        mode;
+    logic               coupling;
+    logic               color_aware;
+    logic               drop_yellow;
+    logic               mark_red_en;
+    logic signed [7:0]  overhead;
+  } meter_cfg_t;
+
+  typedef struct packed {
+    logic [BUCKET_W-1:0] c_bucket;
+    logic [BUCKET_W-1:0] e_bucket;
+    logic [TIME_W-1:0]   t_last;
+  } meter_state_t;
+
+  // STREAM GATES
+  localparam int unsigned INTERVAL_W = 32;
+  localparam int unsigned OCTET_W = 32;
+
+  typedef struct packed {
+    logic                  state;
+    logic                  ipv_valid;
+    logic [2:0]            ipv;
+    logic [INTERVAL_W-1:0] interval;
+    logic [OCTET_W-1:0]    octet_max;
+  } gate_entry_t;
+
+  typedef struct packed {
+    logic                  enable;
+    logic                  admin_state;
+    logic                  admin_ipv_valid;
+    logic [2:0]            admin_ipv;
+    logic                  inv_rx_en;
+    logic                  octets_en;
+    logic [LIST_IDX_W:0]   list_len;
+    logic [TIME_W-1:0]     base_time;
+    logic [INTERVAL_W-1:0] cycle_time;
+    logic [INTERVAL_W-1:0] cycle_ext;
+  } gate_cfg_t;
+
+  typedef struct packed {
+    logic              pending;
+    logic              change_known;
+    logic [TIME_W-1:0] change_time;
+    logic              inv_rx_latched;
+    logic              octets_latched;
+    logic              oper_valid;
+    gate_cfg_t         oper;
+  } gate_status_t;
+
+  // INTERRUPT CAUSES
+  localparam int unsigned IRQ_MALFORMED = 0;
+  localparam int unsigned IRQ_RANGE = 1;
+  localparam int unsigned IRQ_MULTI_HIT = 2;
+  localparam int unsigned IRQ_ECC_CORR = 3;
+  localparam int unsigned IRQ_ECC_UNCORR = 4;
+  localparam int unsigned IRQ_CMD_DONE = 5;
+  localparam int unsigned IRQ_CMD_ERR = 6;
+  localparam int unsigned IRQ_BLOCKED = 7;
+  localparam int unsigned IRQ_GATE_LATCH = 8;
+  localparam int unsigned IRQ_MARK_RED = 9;
+  localparam int unsigned IRQ_GATE_CHANGE = 10;
+  localparam int unsigned IRQ_PTP_STEP = 11;
+  localparam int unsigned NUM_IRQ = 12;
+
+  // ECC
+  // Check bits of an extended Hamming code over WIDTH data bits
+  function automatic int unsigned ecc_code_w(int unsigned width);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < width + r + 1) r++;
+    return r + 1;
+  endfunction
+
+  typedef struct packed {
+    logic               corr;
+    logic               uncorr;
+    table_e             tbl;
+    logic [INDEX_W-1:0] index;
+  } ecc_evt_t;
+
+endpackage

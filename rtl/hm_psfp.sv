@@ -1,0 +1,376 @@
+// Per-stream filtering and policing subsystem top level.
+module hm_psfp
+  import hm_pkg::*;
+#(
+  parameter int unsigned NUM_STREAMS = NUM_HANDLES,
+  parameter int unsigned SID_ROWS = SID_DEPTH,
+  parameter int unsigned FILTERS = NUM_FILTERS,
+  parameter int unsigned METERS = NUM_METERS,
+  parameter int unsigned GATES = NUM_GATES,
+  parameter int unsigned GATE_LIST_LEN = LIST_LEN,
+  parameter int unsigned FIFO_DEPTH = 4,
+  parameter int unsigned SWEEP_PERIOD = 1024
+) (
+  input  logic                 i_clk,
+  input  logic                 i_rst_n,
+
+  // Descriptors
+  input  logic [NUM_PORTS-1:0] i_desc_valid,
+  output logic [NUM_PORTS-1:0] o_desc_ready,
+  input  desc_t                i_desc       [NUM_PORTS],
+
+  // Local PTP time
+  input  logic [PTP_SEC_W-1:0] i_ptp_sec,
+  input  logic [PTP_NS_W-1:0]  i_ptp_ns,
+  input  logic                 i_ptp_step,
+
+  // Host
+  input  logic                 i_axi_awvalid,
+  output logic                 o_axi_awready,
+  input  logic [15:0]          i_axi_awaddr,
+  input  logic [2:0]           i_axi_awprot,
+  input  logic                 i_axi_wvalid,
+  output logic                 o_axi_wready,
+  input  logic [31:0]          i_axi_wdata,
+  input  logic [3:0]           i_axi_wstrb,
+  output logic                 o_axi_bvalid,
+  input  logic                 i_axi_bready,
+  output logic [1:0]           o_axi_bresp,
+  input  logic                 i_axi_arvalid,
+  output logic                 o_axi_arready,
+  input  logic [15:0]          i_axi_araddr,
+  input  logic [2:0]           i_axi_arprot,
+  output logic                 o_axi_rvalid,
+  input  logic                 i_axi_rready,
+  output logic [31:0]          o_axi_rdata,
+  output logic [1:0]           o_axi_rresp,
+
+  // Results
+  output logic                 o_res_valid,
+  output logic [PORT_W-1:0]    o_res_port,
+  output logic                 o_res_pass,
+  output reason_e              o_res_reason,
+  output logic [2:0]           o_res_ipv,
+  output logic                 o_res_de,
+  output logic                 o_res_handle_valid,
+  output logic [HANDLE_W-1:0]  o_res_handle,
+
+  // Dispatch
+  output logic                 o_disp_valid,
+  output logic [PORT_W-1:0]    o_disp_port,
+
+  output logic                 o_irq
+);
+
+  localparam int unsigned NUM_RSP = 6;
+  localparam int unsigned NUM_ECC_SRC = 6;
+
+  // INIT
+  logic               init_busy;
+  logic               init_done;
+  logic [INDEX_W-1:0] init_idx;
+
+  // DISPATCH AND OPS
+  logic               host_req;
+  logic               host_gnt;
+  logic               sweep_req;
+  logic               sweep_gnt;
+  logic [INDEX_W-1:0] sweep_index;
+  logic               scrub_req;
+  logic               scrub_gnt;
+  logic [INDEX_W-1:0] scrub_index;
+  op_kind_e           key_kind;
+  desc_t              key_desc;
+  op_t                op_lin;
+  logic [TIME_W-1:0]  local_ns;
+  logic               ptp_step;
+  logic               evt_malformed;
+  logic               evt_range;
+
+  op_t                op_sid;
+  sid_res_t           sid_sid;
+  op_t                op_flt;
+  sid_res_t           sid_flt;
+  flt_res_t           flt_flt;
+  gate_res_t          gate_res;
+  op_t                op_mtr;
+  sid_res_t           sid_mtr;
+  flt_res_t           flt_mtr;
+  gate_res_t          gate_mtr;
+  mtr_res_t           mtr_mtr;
+
+  result_t            result;
+  stats_upd_t         stats_upd;
+  op_t                op_done;
+
+  // HOST
+  cmd_t               cmd;
+  logic               cmd_direct;
+  port_cfg_t          port_cfg  [NUM_PORTS];
+  cmd_rsp_t           rsp       [NUM_RSP];
+  ecc_evt_t           ecc_evt   [NUM_ECC_SRC];
+  logic [NUM_IRQ-1:0] irq_evt;
+  logic               evt_multi_hit;
+  logic               evt_blocked;
+  logic               evt_gate_latch;
+  logic               evt_gate_change;
+  logic               evt_mark_red;
+
+  logic [31:0]        ecc_corr_count;
+  logic [31:0]        ecc_uncorr_count;
+  ecc_evt_t           ecc_last;
+
+  hm_init #(
+    .ROWS(GATES * GATE_LIST_LEN > NUM_STREAMS ? GATES * GATE_LIST_LEN : NUM_STREAMS)
+  ) u_init (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .o_busy     (init_busy),
+    .o_idx      (init_idx),
+    .o_done     (init_done)
+  );
+
+  hm_ingress #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_ingress (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_init_done    (init_done),
+    .i_desc_valid   (i_desc_valid),
+    .o_desc_ready   (o_desc_ready),
+    .i_desc         (i_desc),
+    .i_ptp_sec      (i_ptp_sec),
+    .i_ptp_ns       (i_ptp_ns),
+    .i_ptp_step     (i_ptp_step),
+    .i_host_req     (host_req),
+    .o_host_gnt     (host_gnt),
+    .i_sweep_req    (sweep_req),
+    .i_sweep_index  (sweep_index),
+    .o_sweep_gnt    (sweep_gnt),
+    .i_scrub_req    (scrub_req),
+    .i_scrub_index  (scrub_index),
+    .o_scrub_gnt    (scrub_gnt),
+    .o_disp_valid   (o_disp_valid),
+    .o_disp_port    (o_disp_port),
+    .o_key_kind     (key_kind),
+    .o_key_desc     (key_desc),
+    .o_op           (op_lin),
+    .o_local_ns     (local_ns),
+    .o_ptp_step     (ptp_step),
+    .o_evt_malformed(evt_malformed),
+    .o_evt_range    (evt_range)
+  );
+
+  hm_sid #(
+    .ROWS   (SID_ROWS),
+    .HANDLES(NUM_STREAMS)
+  ) u_sid (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_init_busy    (init_busy),
+    .i_init_idx     (init_idx),
+    .i_key_kind     (key_kind),
+    .i_key_desc     (key_desc),
+    .i_op           (op_lin),
+    .i_port_cfg     (port_cfg),
+    .i_cmd          (cmd),
+    .o_op           (op_sid),
+    .o_sid          (sid_sid),
+    .o_rsp          (rsp[0]),
+    .o_ecc          (ecc_evt[0]),
+    .o_evt_multi_hit(evt_multi_hit)
+  );
+
+  hm_filter #(
+    .HANDLES(NUM_STREAMS),
+    .FILTERS(FILTERS),
+    .GATES  (GATES),
+    .METERS (METERS)
+  ) u_filter (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_init_busy  (init_busy),
+    .i_init_idx   (init_idx),
+    .i_op         (op_sid),
+    .i_sid        (sid_sid),
+    .i_cmd        (cmd),
+    .o_op         (op_flt),
+    .o_sid        (sid_flt),
+    .o_flt        (flt_flt),
+    .o_rsp        (rsp[1]),
+    .o_ecc        (ecc_evt[1]),
+    .o_evt_blocked(evt_blocked)
+  );
+
+  hm_gate #(
+    .GATES   (GATES),
+    .LIST_LEN(GATE_LIST_LEN)
+  ) u_gate (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_init_busy    (init_busy),
+    .i_init_idx     (init_idx),
+    .i_init_done    (init_done),
+    .i_op           (op_flt),
+    .i_flt          (flt_flt),
+    .i_local_ns     (local_ns),
+    .i_ptp_step     (ptp_step),
+    .i_cmd          (cmd),
+    .i_cmd_direct   (cmd_direct),
+    .o_gate         (gate_res),
+    .o_rsp          (rsp[2]),
+    .o_ecc          (ecc_evt[2]),
+    .o_evt_latch    (evt_gate_latch),
+    .o_evt_change   (evt_gate_change)
+  );
+
+  hm_meter #(
+    .METERS(METERS)
+  ) u_meter (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_init_busy    (init_busy),
+    .i_init_idx     (init_idx),
+    .i_op           (op_flt),
+    .i_sid          (sid_flt),
+    .i_flt          (flt_flt),
+    .i_gate         (gate_res),
+    .i_cmd          (cmd),
+    .o_op           (op_mtr),
+    .o_sid          (sid_mtr),
+    .o_flt          (flt_mtr),
+    .o_gate         (gate_mtr),
+    .o_mtr          (mtr_mtr),
+    .o_rsp          (rsp[3]),
+    .o_ecc          (ecc_evt[3]),
+    .o_evt_mark_red (evt_mark_red)
+  );
+
+  hm_sweep #(
+    .METERS(METERS),
+    .PERIOD(SWEEP_PERIOD)
+  ) u_sweep (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_init_done(init_done),
+    .i_gnt      (sweep_gnt),
+    .o_req      (sweep_req),
+    .o_index    (sweep_index)
+  );
+
+  hm_action u_action (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_op     (op_mtr),
+    .i_sid    (sid_mtr),
+    .i_flt    (flt_mtr),
+    .i_gate   (gate_mtr),
+    .i_mtr    (mtr_mtr),
+    .o_result (result),
+    .o_stats  (stats_upd),
+    .o_op     (op_done)
+  );
+
+  hm_stats #(
+    .FILTERS(FILTERS),
+    .METERS (METERS)
+  ) u_stats (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_init_busy(init_busy),
+    .i_init_idx (init_idx),
+    .i_upd      (stats_upd),
+    .i_op       (op_done),
+    .i_cmd      (cmd),
+    .o_rsp      (rsp[4]),
+    .o_ecc      (ecc_evt[4])
+  );
+
+  // Scrubber not built: its requester slot stays idle
+  assign scrub_req = 1'b0;
+  assign scrub_index = '0;
+  assign ecc_evt[5] = '0;
+  assign rsp[5] = '0;
+
+  hm_ecc_log #(
+    .SOURCES(NUM_ECC_SRC)
+  ) u_ecc_log (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_evt         (ecc_evt),
+    .o_corr_count  (ecc_corr_count),
+    .o_uncorr_count(ecc_uncorr_count),
+    .o_last        (ecc_last)
+  );
+
+  // INTERRUPT CAUSES
+  always_comb begin
+    irq_evt = '0;
+    irq_evt[IRQ_MALFORMED] = evt_malformed;
+    irq_evt[IRQ_RANGE] = evt_range;
+    irq_evt[IRQ_MULTI_HIT] = evt_multi_hit;
+    irq_evt[IRQ_BLOCKED] = evt_blocked;
+    irq_evt[IRQ_GATE_LATCH] = evt_gate_latch;
+    irq_evt[IRQ_MARK_RED] = evt_mark_red;
+    irq_evt[IRQ_GATE_CHANGE] = evt_gate_change;
+    irq_evt[IRQ_PTP_STEP] = ptp_step;
+    for (int i = 0; i < NUM_ECC_SRC; i++) begin
+      irq_evt[IRQ_ECC_CORR] |= ecc_evt[i].corr;
+      irq_evt[IRQ_ECC_UNCORR] |= ecc_evt[i].uncorr;
+    end
+  end
+
+  hm_csr #(
+    .SID_ROWS     (SID_ROWS),
+    .HANDLES      (NUM_STREAMS),
+    .FILTERS      (FILTERS),
+    .METERS       (METERS),
+    .GATES        (GATES),
+    .LIST_LEN     (GATE_LIST_LEN)
+  ) u_csr (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_axi_awvalid   (i_axi_awvalid),
+    .o_axi_awready   (o_axi_awready),
+    .i_axi_awaddr    (i_axi_awaddr),
+    .i_axi_awprot    (i_axi_awprot),
+    .i_axi_wvalid    (i_axi_wvalid),
+    .o_axi_wready    (o_axi_wready),
+    .i_axi_wdata     (i_axi_wdata),
+    .i_axi_wstrb     (i_axi_wstrb),
+    .o_axi_bvalid    (o_axi_bvalid),
+    .i_axi_bready    (i_axi_bready),
+    .o_axi_bresp     (o_axi_bresp),
+    .i_axi_arvalid   (i_axi_arvalid),
+    .o_axi_arready   (o_axi_arready),
+    .i_axi_araddr    (i_axi_araddr),
+    .i_axi_arprot    (i_axi_arprot),
+    .o_axi_rvalid    (o_axi_rvalid),
+    .i_axi_rready    (i_axi_rready),
+    .o_axi_rdata     (o_axi_rdata),
+    .o_axi_rresp     (o_axi_rresp),
+    .i_init_done     (init_done),
+    .o_cmd           (cmd),
+    .o_host_req      (host_req),
+    .i_host_gnt      (host_gnt),
+    .o_cmd_direct    (cmd_direct),
+    .i_rsp           (rsp),
+    .o_port_cfg      (port_cfg),
+    .i_irq_evt       (irq_evt),
+    .i_ecc_corr_count  (ecc_corr_count),
+    .i_ecc_uncorr_count(ecc_uncorr_count),
+    .i_ecc_last      (ecc_last),
+    .o_irq           (o_irq)
+  );
+
+  // RESULT PORT
+  assign o_res_valid = result.valid;
+  assign o_res_port = result.port;
+  assign o_res_pass = result.pass;
+  assign o_res_reason = result.reason;
+  assign o_res_ipv = result.ipv;
+  assign o_res_de = result.de;
+  assign o_res_handle_valid = result.handle_valid;
+  assign o_res_handle = result.handle;
+
+endmodule
