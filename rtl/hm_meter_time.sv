@@ -1,0 +1,58 @@
+// Meter time step: elapsed time and the new last-update time.
+module hm_meter_time
+  import hm_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_step,    // op may advance the meter time
+    input  logic                 i_reinit,  // state row lost, restart at i_time
+    input  logic                 i_hit,     // op one stage ahead is on the same meter
+    input  logic [   TIME_W-1:0] i_t_base,  // last update seen by older stages or the RAM
+    input  logic [   TIME_W-1:0] i_time,
+    output logic [   TIME_W-1:0] o_t_last,
+    output logic [ELAPSED_W-1:0] o_elapsed
+);
+
+  localparam logic [TIME_W:0] REBASE = (TIME_W + 1)'(1) << REBASE_LOG2;
+
+  logic [   TIME_W-1:0] t_prev;
+  logic                 later;
+  logic                 rebase;
+  logic [   TIME_W-1:0] diff;
+  logic [ELAPSED_W-1:0] diff_sat;
+  logic [   TIME_W-1:0] t_last_nxt;
+  logic [ELAPSED_W-1:0] elapsed_nxt;
+  logic [   TIME_W-1:0] t_last_r;
+  logic [ELAPSED_W-1:0] elapsed_r;
+
+  // The previous op's result feeds back here, so a same-meter op in the next
+  // cycle steps from it without waiting for the write-back.
+  assign t_prev = i_hit ? t_last_r : i_t_base;
+
+  assign later = (i_time >= t_prev);
+  assign rebase = (({1'b0, i_time} + REBASE) < {1'b0, t_prev});
+  assign diff = i_time - t_prev;
+  assign diff_sat = (|diff[TIME_W-1:ELAPSED_W]) ? '1 : diff[ELAPSED_W-1:0];
+
+  // STEP
+  always_comb begin
+    t_last_nxt  = t_prev;
+    elapsed_nxt = '0;
+    if (i_reinit) begin
+      t_last_nxt = i_time;
+    end else if (i_step && later) begin
+      t_last_nxt  = i_time;
+      elapsed_nxt = diff_sat;
+    end else if (i_step && rebase) begin
+      t_last_nxt = i_time;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t_last_r  <= t_last_nxt;
+    elapsed_r <= elapsed_nxt;
+  end
+
+  assign o_t_last  = t_last_r;
+  assign o_elapsed = elapsed_r;
+
+endmodule
