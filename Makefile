@@ -1,0 +1,45 @@
+include tools/tools.mk
+
+RTL_F := rtl/hm_psfp.f
+TEST_LISTS := dv/tests_unit.list dv/tests_top.list
+BUILD := build
+JOBS ?= $(shell nproc)
+
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt synth clean
+
+all: ci
+
+ci: lint test elab mutants
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module hm_psfp -f $(RTL_F)
+
+lint-slang:
+	slang --top hm_psfp -f $(RTL_F)
+
+test:
+	python3 scripts/run_tests.py --template '$(SIM_TEMPLATE)' --rtl $(RTL_F) \
+	  --lists $(TEST_LISTS) --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+
+elab:
+	$(ELAB_CMD)
+
+mutants:
+	python3 scripts/mutants.py run --template '$(SIM_TEMPLATE)' --table dv/mutants.tsv \
+	  --out $(BUILD)/mutants --jobs $(JOBS)
+
+mutants-draw:
+	python3 scripts/mutants.py draw --table dv/mutants.tsv
+
+# Verilator build of every testbench, one run of each
+vlt:
+	python3 scripts/vlt_build.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/vlt --jobs $(JOBS)
+
+synth:
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, and run them on copies."""
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    ("<=", "<"),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|else|case|valid|ready|req|gnt|busy|pending|state|latch|hit|"
+    r"done|en|wen|ren|we|pass|drop|clear|sel|fwd|match)\w*", re.IGNORECASE)
+
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "in_ci"]
+
+HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy\n"
+          "# of the RTL by scripts/mutants.py and run against its test, which\n"
+          "# must fail. The product RTL never contains them.\n")
+
+
+def unit_of(path):
+    name = pathlib.Path(path).stem
+    return name[len("hm_"):].split("_")[0]
+
+
+def candidates(rtl_files):
+    rows = []
+    for path in rtl_files:
+        in_asserts = False
+        in_ports = False
+        for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+            stripped = text.strip()
+            if "ASSERTIONS" in stripped or stripped.startswith("`ifndef SYNTHESIS"):
+                in_asserts = True
+            if stripped.startswith("`endif"):
+                in_asserts = False
+            if stripped.startswith("module "):
+                in_ports = True
+            if stripped.startswith(");"):
+                in_ports = False
+            code = stripped.split("//", 1)[0]
+            if in_asserts or in_ports or not code:
+                continue
+            if re.match(r"^(localparam|parameter|logic|input|output|typedef|import|`)", code):
+                continue
+            if not any(old in code for old, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            rows.append((path, number, kind, text))
+    return rows
+
+
+def mutate(text):
+    for old, new in OPERATORS:
+        if old in text:
+            return text.replace(old, new, 1)
+    return None
+
+
+def shuf(lines, count, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 100000"],
+                            stdout=subprocess.PIPE, check=True).stdout
+    tmp = pathlib.Path("build/mutants")
+    tmp.mkdir(parents=True, exist_ok=True)
+    (tmp / "seed").write_bytes(source)
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={tmp / 'seed'}"],
+                         input="\n".join(lines) + "\n", stdout=subprocess.PIPE,
+                         text=True, check=True).stdout
+    return [line for line in out.splitlines() if line]
+
+
+def read_table(path):
+    lines = [l for l in pathlib.Path(path).read_text().splitlines() if not l.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def draw(args):
+    table = pathlib.Path(args.table)
+    existing = read_table(table) if table.exists() else []
+    taken = {(r["file"], r["line"]) for r in existing}
+    files = [l.strip() for l in pathlib.Path(args.rtl).read_text().splitlines()
+             if l.strip().endswith(".sv") and "hm_pkg" not in l and "hm_psfp.sv" not in l]
+    pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
+    keys = {f"{c[0]}:{c[1]}": c for c in pool}
+    rows = list(existing)
+    for kind in ("control", "data"):
+        names = sorted(k for k, c in keys.items() if c[2] == kind)
+        for key in shuf(names, args.count // 2, args.seed):
+            path, number, _, text = keys[key]
+            new = mutate(text)
+            rows.append({"id": f"m{len(rows) + 1:02d}", "unit": unit_of(path), "file": path,
+                         "line": str(number), "class": kind, "old": text.strip(),
+                         "new": new.strip(), "test": args.default_test, "in_ci": "no"})
+    write_table(table, rows)
+
+
+def write_table(table, rows):
+    with open(table, "w", newline="") as handle:
+        handle.write(HEADER)
+        writer = csv.DictWriter(handle, COLUMNS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_row(row, template, rtl_f, out, timeout):
+    work = out / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree("rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone", ""
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    mutated_f = work / "hm_psfp.f"
+    mutated_f.write_text("".join(f"{work}/{l}" if l.strip().endswith(".sv") else l
+                                 for l in pathlib.Path(rtl_f).read_text().splitlines(True)))
+    tb, test, seed = row["test"].split(":")
+    tb_f = "dv/top/tb_top.f" if tb == "tb_top" else f"dv/unit/{tb}.f"
+    dut = "hm_psfp" if tb == "tb_top" else tb[3:]
+    cmd = template.format(rtl_f=mutated_f, tb_f=tb_f, tb=tb, dut=dut, seed=seed, test=test)
+    try:
+        proc = subprocess.run(cmd, shell=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, errors="replace", timeout=timeout)
+        text, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired:
+        return row, "wall-clock limit", ""
+    (work / "run.log").write_text(cmd + "\n" + text)
+    if code == 0 and f"TEST PASSED {test}" in text:
+        return row, "survived", text
+    if "TEST FAILED" in text or "Time:" in text:
+        return row, "killed", text
+    return row, "no build", text
+
+
+def run(args):
+    rows = [r for r in read_table(args.table) if r["in_ci"] == "yes"]
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    if not rows:
+        print("no mutant rows have joined")
+        return 1
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, state, _ in pool.map(lambda r: run_row(r, args.template, args.rtl, out,
+                                                        args.timeout), rows):
+            results[row["id"]] = state
+            print(f"{row['id']} {row['unit']:8} {state:16} {row['file']}:{row['line']} "
+                  f"'{row['old']}' -> '{row['new']}'")
+    killed = sum(1 for s in results.values() if s == "killed")
+    bad = len(results) - killed
+    print(f"mutants: {killed} killed, {bad} not killed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="verb", required=True)
+    draw_p = sub.add_parser("draw")
+    draw_p.add_argument("--table", required=True)
+    draw_p.add_argument("--rtl", default="rtl/hm_psfp.f")
+    draw_p.add_argument("--count", type=int, default=30)
+    draw_p.add_argument("--seed", default="homam")
+    draw_p.add_argument("--default-test", default="tb_top:smoke:1")
+    run_p = sub.add_parser("run")
+    run_p.add_argument("--table", required=True)
+    run_p.add_argument("--template", required=True)
+    run_p.add_argument("--rtl", default="rtl/hm_psfp.f")
+    run_p.add_argument("--out", default="build/mutants")
+    run_p.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_p.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    return draw(args) if args.verb == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main() or 0)

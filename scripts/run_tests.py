@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Run the listed simulation tests in parallel and report each result."""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+
+def read_list(path):
+    rows = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            rows.append(line.split())
+    return rows
+
+
+def tb_file_list(tb):
+    if tb == "tb_top":
+        return "dv/top/tb_top.f"
+    return f"dv/unit/{tb}.f"
+
+
+def dut_of(tb):
+    return "hm_psfp" if tb == "tb_top" else tb[len("tb_"):]
+
+
+def run_one(template, rtl_f, tb, test, seed, out_dir, timeout):
+    log = out_dir / f"{tb}.{test}.{seed}.log"
+    cmd = template.format(rtl_f=rtl_f, tb_f=tb_file_list(tb), tb=tb,
+                          dut=dut_of(tb), seed=seed, test=test)
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, shell=True, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, timeout=timeout,
+                              text=True, errors="replace")
+        text = proc.stdout
+        code = proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        text = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        text += f"\nwall-clock limit of {timeout} s reached\n"
+        code = -1
+    log.write_text(cmd + "\n" + text)
+    passed = (code == 0 and f"TEST PASSED {test}" in text
+              and "TEST FAILED" not in text)
+    return passed, time.time() - start, log, text
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--template", required=True)
+    parser.add_argument("--rtl", default="rtl/hm_psfp.f")
+    parser.add_argument("--lists", nargs="+", required=True)
+    parser.add_argument("--known", default="dv/known_failing.list")
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+
+    out_dir = pathlib.Path(args.out)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    rows = []
+    for path in args.lists:
+        rows += read_list(path)
+    if args.only:
+        rows = [r for r in rows if args.only in f"{r[0]}.{r[1]}"]
+    known = set()
+    if pathlib.Path(args.known).exists():
+        known = {f"{r[0]}.{r[1]}" for r in read_list(args.known)}
+    if not rows:
+        print("no tests listed")
+        return 1
+
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        jobs = {pool.submit(run_one, args.template, args.rtl, tb, test, seed,
+                            out_dir, args.timeout): (tb, test, seed)
+                for tb, test, seed in rows}
+        for job in concurrent.futures.as_completed(jobs):
+            tb, test, seed = jobs[job]
+            passed, seconds, log, text = job.result()
+            name = f"{tb}.{test}"
+            if passed:
+                state = "PASS" if name not in known else "PASS (listed as known failing)"
+                counts["passed"] += 1
+            elif name in known:
+                state = "KNOWN FAIL"
+                counts["known"] += 1
+            else:
+                state = "FAIL"
+                counts["failed"] += 1
+            print(f"{state:10} {name} seed={seed} {seconds:6.1f}s {log}")
+            for line in text.splitlines():
+                if line.startswith("MEASURE"):
+                    print("    " + line)
+            sys.stdout.flush()
+
+    print(f"known failures: {counts['known']} (see doc/known_issues.rst)")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
