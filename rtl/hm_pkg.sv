@@ -3,7 +3,6 @@ package hm_pkg;
 
   // PORTS AND SIZES
   localparam int unsigned NUM_PORTS = 12;
-  localparam int unsigned NUM_FAST_PORTS = 4;
   localparam int unsigned PORT_W = 4;
 
   localparam int unsigned SID_WAYS = 4;

@@ -77,7 +77,10 @@ module hm_psfp
   logic               sweep_gnt;
   logic [INDEX_W-1:0] sweep_index;
   logic               scrub_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The scrubber's calendar slot has no requester yet
   logic               scrub_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [INDEX_W-1:0] scrub_index;
   op_kind_e           key_kind;
   desc_t              key_desc;

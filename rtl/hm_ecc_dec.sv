@@ -1,0 +1,67 @@
+// SECDED decoder of hm_ecc_enc's code.
+//
+// o_corr: a single-bit error in data or code, o_data is corrected.
+// o_uncorr: a double-bit error (or a syndrome that points outside the word),
+// o_data is the raw data. Combinational.
+module hm_ecc_dec #(
+  parameter int unsigned DATA_W = 64,
+  localparam int unsigned CODE_W = hm_pkg::ecc_code_w(DATA_W)
+) (
+  input  logic [DATA_W-1:0] i_data,
+  input  logic [CODE_W-1:0] i_code,
+  output logic [DATA_W-1:0] o_data,
+  output logic              o_corr,
+  output logic              o_uncorr
+);
+
+  localparam int unsigned HAM_W = CODE_W - 1;
+  localparam int unsigned WORD_W = DATA_W + HAM_W;
+
+  logic [CODE_W-1:0] code_calc;
+  logic [HAM_W-1:0]  syndrome;
+  logic              parity_err;
+  logic              syndrome_nz;
+  logic              syndrome_ok;
+  logic [DATA_W-1:0] flip;
+
+  hm_ecc_enc #(
+    .DATA_W(DATA_W)
+  ) u_enc (
+    .i_data(i_data),
+    .o_code(code_calc)
+  );
+
+  // Hamming position of each data bit, as in hm_ecc_enc
+  function automatic logic [DATA_W*HAM_W-1:0] pos_table();
+    logic [DATA_W*HAM_W-1:0] table_v;
+    int unsigned pos;
+    pos = 2;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      pos++;
+      while ((pos & (pos - 1)) == 0) begin
+        pos++;
+      end
+      table_v[i*HAM_W +: HAM_W] = HAM_W'(pos);
+    end
+    return table_v;
+  endfunction
+
+  localparam logic [DATA_W*HAM_W-1:0] POS_TABLE = pos_table();
+
+  assign syndrome = code_calc[HAM_W-1:0] ^ i_code[HAM_W-1:0];
+  // Overall parity of data and every code bit
+  assign parity_err = code_calc[HAM_W] ^ i_code[HAM_W] ^ (^syndrome);
+  assign syndrome_nz = |syndrome;
+  // A single error points at a position inside the word
+  assign syndrome_ok = (32'(syndrome) <= WORD_W);
+
+  for (genvar i = 0; i < DATA_W; i++) begin : g_flip
+    localparam logic [HAM_W-1:0] POS = POS_TABLE[i*HAM_W +: HAM_W];
+    assign flip[i] = parity_err && (syndrome == POS);
+  end
+
+  assign o_data = i_data ^ flip;
+  assign o_corr = parity_err && syndrome_ok;
+  assign o_uncorr = (!parity_err && syndrome_nz) || (parity_err && !syndrome_ok);
+
+endmodule

@@ -1,0 +1,58 @@
+// Table initialization sequencer.
+//
+// From the first cycle after reset, o_idx counts 0 to ROWS-1, one row per
+// cycle, with o_busy high. Then o_busy falls and o_done rises and stays high
+// until the next reset (o_done first high in cycle ROWS after reset).
+module hm_init
+  import hm_pkg::*;
+#(
+  parameter int unsigned ROWS = 8192
+) (
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  output logic               o_busy,
+  output logic [INDEX_W-1:0] o_idx,
+  output logic               o_done
+);
+
+  logic               busy_r;
+  logic               done_r;
+  logic [INDEX_W-1:0] idx_r;
+  logic               last;
+
+  assign last = (32'(idx_r) == ROWS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b1;
+      done_r <= 1'b0;
+      idx_r <= '0;
+    end else if (busy_r) begin
+      if (last) begin
+        busy_r <= 1'b0;
+        done_r <= 1'b1;
+      end else begin
+        idx_r <= idx_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_busy = busy_r;
+  assign o_idx = idx_r;
+  assign o_done = done_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (ROWS >= 1 && ROWS <= (1 << INDEX_W))
+    else $error("hm_init: ROWS out of range");
+  end
+  a_busy_done_exclusive: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(busy_r && done_r));
+  a_idx_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r |-> (32'(idx_r) < ROWS));
+  a_done_sticky: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_r |=> done_r);
+`endif
+
+endmodule
