@@ -1,0 +1,91 @@
+// Descriptor FIFO of one port, in flops.
+//
+// o_ready is a register: high while i_en is high and the FIFO will have room
+// in the next cycle. A push is i_valid && o_ready. o_nonempty is a register
+// and o_head the oldest entry; i_pop removes it and is only allowed while
+// o_nonempty is high.
+module hm_ingress_fifo #(
+  parameter int unsigned DEPTH = 4,
+  parameter int unsigned WIDTH = 32
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic             i_en,
+  input  logic             i_valid,
+  output logic             o_ready,
+  input  logic [WIDTH-1:0] i_data,
+  output logic             o_nonempty,
+  output logic [WIDTH-1:0] o_head,
+  input  logic             i_pop
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+
+  logic [WIDTH-1:0] mem [DEPTH];
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [CNT_W-1:0] count_r;
+  logic [CNT_W-1:0] count_nxt;
+  logic             ready_r;
+  logic             nonempty_r;
+  logic             push;
+
+  function automatic logic [PTR_W-1:0] ptr_inc(logic [PTR_W-1:0] ptr);
+    return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign push = i_valid && ready_r;
+
+  always_comb begin
+    count_nxt = count_r;
+    if (push && !i_pop) begin
+      count_nxt = count_r + 1'b1;
+    end else if (i_pop && !push) begin
+      count_nxt = count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r <= '0;
+      ready_r <= 1'b0;
+      nonempty_r <= 1'b0;
+    end else begin
+      if (push) begin
+        wr_ptr_r <= ptr_inc(wr_ptr_r);
+      end
+      if (i_pop) begin
+        rd_ptr_r <= ptr_inc(rd_ptr_r);
+      end
+      count_r <= count_nxt;
+      ready_r <= i_en && (32'(count_nxt) < DEPTH);
+      nonempty_r <= (count_nxt != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      mem[wr_ptr_r] <= i_data;
+    end
+  end
+
+  assign o_ready = ready_r;
+  assign o_nonempty = nonempty_r;
+  assign o_head = mem[rd_ptr_r];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push |-> (32'(count_r) < DEPTH));
+  a_no_underflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pop |-> (count_r != '0));
+  a_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(count_r) <= DEPTH);
+  a_nonempty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    nonempty_r == (count_r != '0));
+`endif
+
+endmodule
