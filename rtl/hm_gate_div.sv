@@ -1,0 +1,166 @@
+// Shared radix-2 divider that finds the first cycle boundary at or after a reference time.
+module hm_gate_div
+  import hm_pkg::*;
+#(
+    parameter int unsigned GATES = NUM_GATES,
+    parameter int unsigned EPOCH_W = 4,
+    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Job, taken when i_start is high and o_busy low
+    input  logic                  i_start,
+    input  logic [GATE_IDX_W-1:0] i_gate,
+    input  logic                  i_sync,   // step re-sync, else config change
+    input  logic [   EPOCH_W-1:0] i_epoch,
+    input  logic [    TIME_W-1:0] i_base,
+    input  logic [INTERVAL_W-1:0] i_cycle,
+    input  logic [    TIME_W-1:0] i_ref,
+    output logic                  o_busy,
+
+    // Result, held until i_take
+    output logic                  o_valid,
+    output logic [GATE_IDX_W-1:0] o_gate,
+    output logic                  o_sync,
+    output logic [   EPOCH_W-1:0] o_epoch,
+    output logic [    TIME_W-1:0] o_time,
+    input  logic                  i_take
+);
+
+  localparam int unsigned REM_W = INTERVAL_W + 1;
+  localparam int unsigned STEP_W = $clog2(TIME_W + 1);
+
+  typedef enum logic [2:0] {
+    DS_IDLE,
+    DS_CHECK,
+    DS_ITER,
+    DS_GAP,
+    DS_SUM,
+    DS_DONE
+  } div_state_e;
+
+  div_state_e                  state_r;
+  logic       [GATE_IDX_W-1:0] gate_r;
+  logic                        sync_r;
+  logic       [   EPOCH_W-1:0] epoch_r;
+  logic       [    TIME_W-1:0] base_r;
+  logic       [    TIME_W-1:0] ref_r;
+  logic       [INTERVAL_W-1:0] cycle_r;
+  logic       [    TIME_W-1:0] diff_r;
+  logic       [     REM_W-1:0] rem_r;
+  logic       [    STEP_W-1:0] step_r;
+  logic       [INTERVAL_W-1:0] gap_r;
+  logic       [    TIME_W-1:0] time_r;
+
+  logic       [    TIME_W-1:0] diff;
+  logic       [     REM_W-1:0] rem_shift;
+  logic       [     REM_W-1:0] rem_sub;
+  logic                        rem_ge;
+
+  // ITERATION
+  // The remainder of (ref - base) by the cycle is all that is needed:
+  // base + N x cycle = ref + (cycle - rem) when rem is not zero.
+  assign diff = ref_r - base_r;
+  assign rem_shift = {rem_r[REM_W-2:0], diff_r[TIME_W-1]};
+  assign rem_sub = rem_shift - REM_W'(cycle_r);
+  assign rem_ge = !rem_sub[REM_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= DS_IDLE;
+    end else begin
+      unique case (state_r)
+        DS_IDLE: begin
+          if (i_start) begin
+            state_r <= DS_CHECK;
+          end
+        end
+        DS_CHECK: begin
+          // Base at or after the reference: no division
+          state_r <= diff[TIME_W-1] || (diff == '0) ? DS_DONE : DS_ITER;
+        end
+        DS_ITER: begin
+          if (step_r == STEP_W'(TIME_W - 1)) begin
+            state_r <= DS_GAP;
+          end
+        end
+        DS_GAP: begin
+          state_r <= DS_SUM;
+        end
+        DS_SUM: begin
+          state_r <= DS_DONE;
+        end
+        DS_DONE: begin
+          if (i_take) begin
+            state_r <= DS_IDLE;
+          end
+        end
+        default: begin
+          state_r <= DS_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    unique case (state_r)
+      DS_IDLE: begin
+        gate_r  <= i_gate;
+        sync_r  <= i_sync;
+        epoch_r <= i_epoch;
+        base_r  <= i_base;
+        cycle_r <= i_cycle;
+        ref_r   <= i_ref;
+      end
+      DS_CHECK: begin
+        diff_r <= diff;
+        rem_r  <= '0;
+        step_r <= '0;
+        time_r <= (diff[TIME_W-1] || (diff == '0)) ? base_r : ref_r;
+      end
+      DS_ITER: begin
+        diff_r <= {diff_r[TIME_W-2:0], 1'b0};
+        rem_r  <= rem_ge ? rem_sub : rem_shift;
+        step_r <= step_r + 1'b1;
+      end
+      DS_GAP: begin
+        gap_r <= (rem_r == '0) ? '0 : cycle_r - rem_r[INTERVAL_W-1:0];
+      end
+      DS_SUM: begin
+        time_r <= ref_r + TIME_W'(gap_r);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign o_busy  = state_r != DS_IDLE;
+  assign o_valid = state_r == DS_DONE;
+  assign o_gate  = gate_r;
+  assign o_sync  = sync_r;
+  assign o_epoch = epoch_r;
+  assign o_time  = time_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_cycle_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == DS_ITER) |-> (cycle_r != '0));
+  a_rem_below_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == DS_GAP) |-> (rem_r < REM_W'(cycle_r)));
+  logic [TIME_W-1:0] early;
+
+  assign early = time_r - ref_r;
+
+  a_result_not_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !early[TIME_W-1]);
+  a_take_only_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid);
+  a_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == DS_CHECK) |-> ##[1:TIME_W + 4] (state_r == DS_DONE));
+`endif
+
+endmodule

@@ -1,0 +1,184 @@
+// Ring of the eight latest boundaries of every gate, appended by the engine and read by the pipeline.
+module hm_gate_window
+  import hm_pkg::*;
+#(
+    parameter int unsigned GATES = NUM_GATES,
+    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1,
+    localparam int unsigned SLOTS = 8,
+    localparam int unsigned SLOT_IDX_W = 3,
+    localparam int unsigned STATE_W = 7
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_init_busy,
+    input logic [INDEX_W-1:0] i_init_idx,
+
+    // Engine append
+    input  logic                  i_push,
+    input  logic [GATE_IDX_W-1:0] i_push_gate,
+    input  logic [    TIME_W-1:0] i_push_time,
+    input  logic [   STATE_W-1:0] i_push_state,
+    input  logic [   OCTET_W-1:0] i_push_octet_max,
+    input  logic [   STATE_W-1:0] i_push_before,
+    output logic [SLOT_IDX_W-1:0] o_push_slot,
+
+    // Pipeline read, row out three cycles after i_read
+    input  logic                  i_read,
+    input  logic [GATE_IDX_W-1:0] i_read_gate,
+    output logic [    TIME_W-1:0] o_time     [SLOTS],
+    output logic [   STATE_W-1:0] o_state    [SLOTS],
+    output logic [   OCTET_W-1:0] o_octet_max[SLOTS],
+    output logic [   STATE_W-1:0] o_before   [SLOTS],
+    output logic [SLOT_IDX_W-1:0] o_oldest,
+    output logic                  o_corr,
+    output logic                  o_uncorr
+);
+
+  // SLOT LAYOUT
+  typedef struct packed {
+    logic [TIME_W-1:0]  time_ns;
+    logic [STATE_W-1:0] state;
+    logic [OCTET_W-1:0] octet_max;
+    logic [STATE_W-1:0] prior;
+  } slot_t;
+
+  localparam int unsigned SLOT_DATA_W = $bits(slot_t);
+  localparam int unsigned SLOT_CODE_W = ecc_code_w(SLOT_DATA_W);
+  localparam int unsigned SLOT_W = SLOT_DATA_W + SLOT_CODE_W;
+  localparam int unsigned ROW_W = SLOTS * SLOT_W;
+
+  // WRITE POINTERS
+  logic [SLOT_IDX_W-1:0] ptr_r[GATES];
+  logic [SLOT_IDX_W-1:0] ptr_read;
+  logic [SLOT_IDX_W-1:0] oldest_r[1:3];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int g = 0; g < GATES; g++) begin
+        ptr_r[g] <= '0;
+      end
+    end else if (i_push) begin
+      ptr_r[i_push_gate] <= ptr_r[i_push_gate] + 1'b1;
+    end
+  end
+
+  assign o_push_slot = ptr_r[i_push_gate];
+
+  // The RAM forwards a same-cycle write to the read, so the pointer must
+  // move with it.
+  assign ptr_read = (i_push && (i_push_gate == i_read_gate)) ? ptr_r[i_read_gate] + 1'b1
+                                                             : ptr_r[i_read_gate];
+
+  always_ff @(posedge i_clk) begin
+    oldest_r[1] <= ptr_read;
+    oldest_r[2] <= oldest_r[1];
+    oldest_r[3] <= oldest_r[2];
+  end
+
+  assign o_oldest = oldest_r[3];
+
+  // RAM
+  slot_t                   push_slot;
+  logic  [SLOT_CODE_W-1:0] push_code;
+  logic                    ram_we;
+  logic  [ GATE_IDX_W-1:0] ram_waddr;
+  logic  [      ROW_W-1:0] ram_wdata;
+  logic  [      ROW_W-1:0] ram_wmask;
+  logic  [      ROW_W-1:0] ram_rdata;
+
+  always_comb begin
+    push_slot.time_ns = i_push_time;
+    push_slot.state = i_push_state;
+    push_slot.octet_max = i_push_octet_max;
+    push_slot.prior = i_push_before;
+  end
+
+  hm_ecc_enc #(
+      .DATA_W(SLOT_DATA_W)
+  ) u_enc (
+      .i_data(push_slot),
+      .o_code(push_code)
+  );
+
+  // An all-zero row has an all-zero code, so init writes plain zeros.
+  always_comb begin
+    if (i_init_busy) begin
+      ram_we = 32'(i_init_idx) < GATES;
+      ram_waddr = GATE_IDX_W'(i_init_idx);
+      ram_wdata = '0;
+      ram_wmask = '1;
+    end else begin
+      ram_we = i_push;
+      ram_waddr = i_push_gate;
+      ram_wdata = {SLOTS{push_code, push_slot}};
+      ram_wmask = ROW_W'({SLOT_W{1'b1}}) << (SLOT_W * o_push_slot);
+    end
+  end
+
+  hm_ram_2p #(
+      .DEPTH(GATES),
+      .WIDTH(ROW_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_re   (i_read),
+      .i_raddr(i_read_gate),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata),
+      .i_wmask(ram_wmask)
+  );
+
+  // DECODE
+  slot_t [SLOTS-1:0] dec_slot;
+  logic  [SLOTS-1:0] dec_corr;
+  logic  [SLOTS-1:0] dec_uncorr;
+  logic              valid_r    [1:2];
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_dec
+    hm_ecc_dec #(
+        .DATA_W(SLOT_DATA_W)
+    ) u_dec (
+        .i_data  (ram_rdata[s*SLOT_W+:SLOT_DATA_W]),
+        .i_code  (ram_rdata[s*SLOT_W+SLOT_DATA_W+:SLOT_CODE_W]),
+        .o_data  (dec_slot[s]),
+        .o_corr  (dec_corr[s]),
+        .o_uncorr(dec_uncorr[s])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r[1] <= 1'b0;
+      valid_r[2] <= 1'b0;
+      o_corr <= 1'b0;
+      o_uncorr <= 1'b0;
+    end else begin
+      valid_r[1] <= i_read;
+      valid_r[2] <= valid_r[1];
+      o_corr <= valid_r[2] && (dec_corr != '0) && (dec_uncorr == '0);
+      o_uncorr <= valid_r[2] && (dec_uncorr != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      o_time[s] <= dec_slot[s].time_ns;
+      o_state[s] <= dec_slot[s].state;
+      o_octet_max[s] <= dec_slot[s].octet_max;
+      o_before[s] <= dec_slot[s].prior;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_push_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_push);
+  a_no_read_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_read);
+  a_push_gate_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (32'(i_push_gate) < GATES));
+`endif
+
+endmodule
