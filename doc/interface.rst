@@ -487,26 +487,32 @@ when it falls inside the extension. Otherwise the cycle ends at
 start. A gate without an operational configuration holds its admin state and
 IPV until ``ConfigChangeTime``.
 
-At ``ConfigChangeTime`` the admin configuration and list become operational,
-the first cycle starts there, and ``IRQ_GATE_CHANGE`` is raised. The block then
+At ``ConfigChangeTime`` the admin configuration and list become operational
+and the first cycle starts there. ``IRQ_GATE_CHANGE`` is raised, and the change
+stops being pending, within ``GATES + 16`` cycles after it. The block then
 copies the new operational list back into the admin bank. While a change is
 pending or the copy runs, writes of that gate's admin list and configuration
 are refused with ``CERR_PENDING``.
 
 ``CMD_CANCEL`` withdraws a pending change. It is refused with
 ``CERR_TOO_LATE`` once ``ConfigChangeTime`` has been taken into the gate's
-schedule, which happens at most 3 boundaries and at least 4 us before it. A
-cancel that is not refused leaves the operational schedule exactly as if the
-change had never been issued.
+schedule. The gate takes it when it is among the gate's next three boundaries
+and less than 2^17 ns ahead of the local time, so a cancel issued at least
+2^17 ns before ``ConfigChangeTime`` always succeeds. A cancel that is not
+refused leaves the operational schedule exactly as if the change had never been
+issued. Once the change is taken, reads of the operational list and
+configuration return the new ones.
 
 PTP step
 ~~~~~~~~
 
-On ``i_ptp_step`` every gate re-synchronizes. It holds its admin gate state and
-IPV until the first cycle boundary of its operational schedule at or after the
-step reference time, the local time after the step plus 2^18 ns, and then
-runs its list from entry 0. Every pending change has its ``ConfigChangeTime``
-recomputed from ``AdminBaseTime`` with the step reference time.
+On ``i_ptp_step`` every gate re-synchronizes at its next engine visit, within
+``GATES + 16`` cycles. It holds its admin gate state and IPV until the first
+cycle boundary of its operational schedule at or after the step reference
+time, the local time after the step plus 2^18 ns, and then runs its list from
+entry 0. Every pending change that has not yet been taken into the schedule has
+its ``ConfigChangeTime`` recomputed from ``AdminBaseTime`` with the step
+reference time.
 
 Octet maximum and latches
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -888,8 +894,9 @@ a pipeline op.
    * - 4
      - ``CERR_RANGE``
      - A commit beyond the meter ranges, a gate entry interval below 2,000 ns,
-       a cycle time below 16,000 ns, or a list length of 0 or above
-       ``GATE_LIST_LEN``
+       a cycle time below 16,000 ns, a list length of 0 or above
+       ``GATE_LIST_LEN``, or a filter-index or filter row that names a filter,
+       gate or meter beyond the configured sizes
    * - 5
      - ``CERR_PENDING``
      - A gate admin write while its change is pending or being copied
@@ -938,4 +945,4 @@ Where requests meet
   ``CERR_TOO_LATE``.
 - A ``INT_STATUS`` clear and a new cause on the same bit: the cause wins.
 - Direct gate commands and the gate engine: the engine has priority, and the
-  command completes within 128 cycles.
+  command completes within ``GATES + 16`` cycles.
