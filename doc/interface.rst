@@ -464,8 +464,10 @@ entry running at that time.
 The gate decision for a frame uses the frame's time ``t`` (``T_local`` when it
 is out of range). A frame at ``t`` sees the entry running at ``t``. A frame
 timestamped 1 ns before a transition therefore sees the old state and a frame
-timestamped exactly at it sees the new one. This holds for every ``t`` at least
-6 us before the local time of the frame's arrival at the gate.
+timestamped exactly at it sees the new one. This holds for every ``t`` that lies
+at most 6 us before the local time at which the frame reaches the gate. An older
+frame gets the state in force before the oldest boundary the gate still holds,
+and no octet maximum.
 
 Config change
 ~~~~~~~~~~~~~
