@@ -869,9 +869,11 @@ runs at a time.
 Op codes: 1 read, 2 write, 3 commit, 4 clear, 5 read-and-clear, 6 change,
 7 cancel, 8 lookup.
 
-A lookup takes a ``desc_t`` in the data and returns ``sid_lookup_t``: the
-result of identifying that descriptor on its ``port`` exactly as a frame
-would be, with the location of the first match (``way x SID_ROWS + row``,
+A lookup takes a descriptor in the data and returns ``sid_lookup_t``. The data
+holds ``desc_t`` without its ``port`` field (the low 512 bits of the struct),
+and ``CMD_INDEX[3:0]`` gives the port. The result is that of identifying the
+descriptor on that port exactly as a frame would be, except that a miss
+returns no handle rather than the default, with the location of the first match (``way x SID_ROWS + row``,
 the even way for a pair, or the CAM entry with ``in_cam`` set).
 
 Gate list, configuration and status commands other than clear are served by

@@ -1,8 +1,4 @@
-// SECDED decoder of hm_ecc_enc's code.
-//
-// o_corr: a single-bit error in data or code, o_data is corrected.
-// o_uncorr: a double-bit error (or a syndrome that points outside the word),
-// o_data is the raw data. Combinational.
+// SECDED decoder for the code of hm_ecc_enc.
 module hm_ecc_dec #(
   parameter int unsigned DATA_W = 64,
   localparam int unsigned CODE_W = hm_pkg::ecc_code_w(DATA_W)
@@ -31,7 +27,7 @@ module hm_ecc_dec #(
     .o_code(code_calc)
   );
 
-  // Hamming position of each data bit, as in hm_ecc_enc
+  // Data bit positions, as in hm_ecc_enc
   function automatic logic [DATA_W*HAM_W-1:0] pos_table();
     logic [DATA_W*HAM_W-1:0] table_v;
     int unsigned pos;
@@ -48,13 +44,14 @@ module hm_ecc_dec #(
 
   localparam logic [DATA_W*HAM_W-1:0] POS_TABLE = pos_table();
 
+  // SYNDROME
   assign syndrome = code_calc[HAM_W-1:0] ^ i_code[HAM_W-1:0];
-  // Overall parity of data and every code bit
   assign parity_err = code_calc[HAM_W] ^ i_code[HAM_W] ^ (^syndrome);
   assign syndrome_nz = |syndrome;
-  // A single error points at a position inside the word
+  // A syndrome past the last position can only come from a multi-bit error
   assign syndrome_ok = (32'(syndrome) <= WORD_W);
 
+  // CORRECTION
   for (genvar i = 0; i < DATA_W; i++) begin : g_flip
     localparam logic [HAM_W-1:0] POS = POS_TABLE[i*HAM_W +: HAM_W];
     assign flip[i] = parity_err && (syndrome == POS);

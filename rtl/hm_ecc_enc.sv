@@ -1,10 +1,4 @@
-// SECDED encoder: extended Hamming code over DATA_W data bits.
-//
-// The code word is positions 1..DATA_W+CODE_W-1 of a Hamming code, with
-// check bit j at position 2^j and the data bits, lowest first, at the other
-// positions. o_code[CODE_W-2:0] are the Hamming check bits and
-// o_code[CODE_W-1] is the overall parity of data and check bits, so that the
-// XOR of every data and code bit is zero. Combinational.
+// SECDED encoder of an extended Hamming code.
 module hm_ecc_enc #(
   parameter int unsigned DATA_W = 64,
   localparam int unsigned CODE_W = hm_pkg::ecc_code_w(DATA_W)
@@ -15,8 +9,7 @@ module hm_ecc_enc #(
 
   localparam int unsigned HAM_W = CODE_W - 1;
 
-  // Hamming position of each data bit: the positions that are not a power
-  // of two, from 3 up
+  // Data bit positions, skipping powers of two
   function automatic logic [DATA_W*HAM_W-1:0] pos_table();
     logic [DATA_W*HAM_W-1:0] table_v;
     int unsigned pos;
@@ -44,11 +37,13 @@ module hm_ecc_enc #(
 
   logic [HAM_W-1:0] ham;
 
+  // CHECK BITS
   for (genvar j = 0; j < HAM_W; j++) begin : g_check
     localparam logic [DATA_W-1:0] MASK = check_mask(j);
     assign ham[j] = ^(i_data & MASK);
   end
 
+  // Overall parity last
   assign o_code = {(^i_data) ^ (^ham), ham};
 
 endmodule

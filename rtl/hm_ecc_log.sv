@@ -1,10 +1,4 @@
-// ECC error log: counts the corrected and uncorrectable errors reported by
-// every source and keeps the last error.
-//
-// Every source may report in the same cycle; each corr and uncorr flag
-// counts once. The counters wrap at 2^32. o_last takes the event of the
-// lowest-numbered source that reports in a cycle. Outputs are registers and
-// show a cycle's events in the next cycle.
+// Error counters and last error event of the ECC decoders.
 module hm_ecc_log
   import hm_pkg::*;
 #(
@@ -28,6 +22,7 @@ module hm_ecc_log
   logic [31:0]          uncorr_count_r;
   ecc_evt_t             last_r;
 
+  // Count the flags, lowest source wins
   always_comb begin
     corr_inc = '0;
     uncorr_inc = '0;
@@ -43,6 +38,7 @@ module hm_ecc_log
     end
   end
 
+  // COUNTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       corr_count_r <= '0;

@@ -1,8 +1,4 @@
-// Table initialization sequencer.
-//
-// From the first cycle after reset, o_idx counts 0 to ROWS-1, one row per
-// cycle, with o_busy high. Then o_busy falls and o_done rises and stays high
-// until the next reset (o_done first high in cycle ROWS after reset).
+// Row sequencer for the table initialization after reset.
 module hm_init
   import hm_pkg::*;
 #(

@@ -1,6 +1,4 @@
-// One IHP SG13G2 single-port SRAM macro, picked by its word count and width.
-// Used by hm_ram_1p in synthesis, and as a behavioral model in simulation
-// with HM_RAM_TILES defined. BIST pins are tied off.
+// One single-port SRAM macro of the IHP SG13G2 library.
 module hm_ram_1p_tile #(
   parameter int unsigned WORDS = 1024,
   parameter int unsigned BITS = 32,
@@ -37,35 +35,70 @@ module hm_ram_1p_tile #(
       .A_BIST_BM  ('0) \
     );
 
+  // MACRO
 `ifdef SYNTHESIS
   localparam int unsigned SHAPE = WORDS * 1000 + BITS;
 
   generate
     case (SHAPE)
-      64 * 1000 + 64:   begin : g_64x64   `HM_RAM_1P_MACRO(RM_IHPSG13_1P_64x64_c2_bm_bist) end
-      256 * 1000 + 8:   begin : g_256x8   `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x8_c3_bm_bist) end
-      256 * 1000 + 16:  begin : g_256x16  `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x16_c2_bm_bist) end
-      256 * 1000 + 32:  begin : g_256x32  `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x32_c2_bm_bist) end
-      256 * 1000 + 48:  begin : g_256x48  `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x48_c2_bm_bist) end
-      256 * 1000 + 64:  begin : g_256x64  `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x64_c2_bm_bist) end
-      512 * 1000 + 8:   begin : g_512x8   `HM_RAM_1P_MACRO(RM_IHPSG13_1P_512x8_c3_bm_bist) end
-      512 * 1000 + 16:  begin : g_512x16  `HM_RAM_1P_MACRO(RM_IHPSG13_1P_512x16_c2_bm_bist) end
-      512 * 1000 + 32:  begin : g_512x32  `HM_RAM_1P_MACRO(RM_IHPSG13_1P_512x32_c2_bm_bist) end
-      512 * 1000 + 64:  begin : g_512x64  `HM_RAM_1P_MACRO(RM_IHPSG13_1P_512x64_c2_bm_bist) end
-      1024 * 1000 + 8:  begin : g_1024x8  `HM_RAM_1P_MACRO(RM_IHPSG13_1P_1024x8_c2_bm_bist) end
-      1024 * 1000 + 16: begin : g_1024x16 `HM_RAM_1P_MACRO(RM_IHPSG13_1P_1024x16_c2_bm_bist) end
-      1024 * 1000 + 32: begin : g_1024x32 `HM_RAM_1P_MACRO(RM_IHPSG13_1P_1024x32_c2_bm_bist) end
-      1024 * 1000 + 64: begin : g_1024x64 `HM_RAM_1P_MACRO(RM_IHPSG13_1P_1024x64_c2_bm_bist) end
-      2048 * 1000 + 64: begin : g_2048x64 `HM_RAM_1P_MACRO(RM_IHPSG13_1P_2048x64_c2_bm_bist) end
-      4096 * 1000 + 8:  begin : g_4096x8  `HM_RAM_1P_MACRO(RM_IHPSG13_1P_4096x8_c3_bm_bist) end
-      4096 * 1000 + 16: begin : g_4096x16 `HM_RAM_1P_MACRO(RM_IHPSG13_1P_4096x16_c3_bm_bist) end
+      64 * 1000 + 64: begin : g_64x64
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_64x64_c2_bm_bist)
+      end
+      256 * 1000 + 8: begin : g_256x8
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x8_c3_bm_bist)
+      end
+      256 * 1000 + 16: begin : g_256x16
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x16_c2_bm_bist)
+      end
+      256 * 1000 + 32: begin : g_256x32
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x32_c2_bm_bist)
+      end
+      256 * 1000 + 48: begin : g_256x48
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x48_c2_bm_bist)
+      end
+      256 * 1000 + 64: begin : g_256x64
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_256x64_c2_bm_bist)
+      end
+      512 * 1000 + 8: begin : g_512x8
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_512x8_c3_bm_bist)
+      end
+      512 * 1000 + 16: begin : g_512x16
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_512x16_c2_bm_bist)
+      end
+      512 * 1000 + 32: begin : g_512x32
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_512x32_c2_bm_bist)
+      end
+      512 * 1000 + 64: begin : g_512x64
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_512x64_c2_bm_bist)
+      end
+      1024 * 1000 + 8: begin : g_1024x8
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_1024x8_c2_bm_bist)
+      end
+      1024 * 1000 + 16: begin : g_1024x16
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_1024x16_c2_bm_bist)
+      end
+      1024 * 1000 + 32: begin : g_1024x32
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_1024x32_c2_bm_bist)
+      end
+      1024 * 1000 + 64: begin : g_1024x64
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_1024x64_c2_bm_bist)
+      end
+      2048 * 1000 + 64: begin : g_2048x64
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_2048x64_c2_bm_bist)
+      end
+      4096 * 1000 + 8: begin : g_4096x8
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_4096x8_c3_bm_bist)
+      end
+      4096 * 1000 + 16: begin : g_4096x16
+        `HM_RAM_1P_MACRO(RM_IHPSG13_1P_4096x16_c3_bm_bist)
+      end
       default: begin : g_none
         $error("hm_ram_1p_tile: no single-port macro of this shape");
       end
     endcase
   endgenerate
 `else
-  // Behavioral model of the macro, used in simulation with HM_RAM_TILES
+  // BEHAVIORAL MODEL
   logic [BITS-1:0] mem [WORDS];
   logic [BITS-1:0] dout_r;
 

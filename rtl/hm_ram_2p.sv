@@ -1,20 +1,4 @@
-// Two-port RAM wrapper: one write port and one read port.
-//
-// A read issued in cycle c (i_re high) shows its row on o_rdata in cycle c+2,
-// and o_rdata holds it until the data of the next read arrives. A write
-// (i_we high) changes the bits of the row selected by i_wmask. A read of the
-// row written in the same cycle returns the written data on the bits of
-// i_wmask and the row's previous contents on the others (the macros have no
-// collision logic, so the wrapper forwards the write). The array is not
-// initialized.
-//
-// In simulation, and for arrays of 4,096 bits or fewer, the array is
-// behavioral (flops in synthesis). Defining HM_RAM_TILES in simulation
-// builds the synthesis tiling from behavioral macro models. In synthesis a larger array is tiled in
-// depth and width from IHP SG13G2 two-port macros (port A writes, port B
-// reads), picking the shape of least total macro area. Every macro output is
-// registered with nothing in front of the register; the bank select and the
-// forwarding mux follow the registers.
+// Two-port RAM wrapper with one write port and one registered read port.
 module hm_ram_2p #(
   parameter int unsigned DEPTH = 1024,
   parameter int unsigned WIDTH = 32,
@@ -31,43 +15,47 @@ module hm_ram_2p #(
   input  logic [WIDTH-1:0]  i_wmask
 );
 
+  // MACRO CHOICE
   localparam int unsigned FLOP_MAX_BITS = 4096;
+
 `ifdef SYNTHESIS
+  localparam bit TILED = 1'b1;
+
+  // Reset only feeds the assertions
   logic unused_rst_n;
   assign unused_rst_n = i_rst_n;
-  localparam bit USE_MACRO = (DEPTH * WIDTH > FLOP_MAX_BITS);
 `elsif HM_RAM_TILES
-  // Simulation of the synthesis structure with behavioral macro models
-  localparam bit USE_MACRO = (DEPTH * WIDTH > FLOP_MAX_BITS);
+  localparam bit TILED = 1'b1;  // macro models in simulation
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit TILED = 1'b0;
 `endif
 
-  // MACRO CHOICE
+  localparam bit USE_MACRO = TILED && (DEPTH * WIDTH > FLOP_MAX_BITS);
+
   localparam int unsigned NUM_SHAPES = 8;
-  localparam int unsigned SHAPE_WORDS [NUM_SHAPES] = '{
+  localparam int unsigned SHAPE_WORDS[NUM_SHAPES] = '{
     256, 256, 256, 512, 512, 512, 1024, 1024
   };
-  localparam int unsigned SHAPE_BITS [NUM_SHAPES] = '{
+  localparam int unsigned SHAPE_BITS[NUM_SHAPES] = '{
     8, 16, 32, 8, 16, 32, 16, 32
   };
-  // Macro area in square micrometres
-  localparam longint unsigned SHAPE_AREA [NUM_SHAPES] = '{
+  localparam longint unsigned SHAPE_AREA[NUM_SHAPES] = '{  // square micrometres
     38148, 57521, 96267, 57397, 88482, 150650, 155154, 264167
   };
 
+  // Shape of least total macro area
   function automatic int unsigned pick_shape();
     longint unsigned best_area;
     longint unsigned area;
-    int unsigned tiles_d;
-    int unsigned tiles_w;
-    int unsigned best;
+    int unsigned     tiles_deep;
+    int unsigned     tiles_wide;
+    int unsigned     best;
     best = 0;
     best_area = '1;
     for (int unsigned k = 0; k < NUM_SHAPES; k++) begin
-      tiles_d = (DEPTH + SHAPE_WORDS[k] - 1) / SHAPE_WORDS[k];
-      tiles_w = (WIDTH + SHAPE_BITS[k] - 1) / SHAPE_BITS[k];
-      area = 64'(tiles_d * tiles_w) * SHAPE_AREA[k];
+      tiles_deep = (DEPTH + SHAPE_WORDS[k] - 1) / SHAPE_WORDS[k];
+      tiles_wide = (WIDTH + SHAPE_BITS[k] - 1) / SHAPE_BITS[k];
+      area = 64'(tiles_deep * tiles_wide) * SHAPE_AREA[k];
       if (area < best_area) begin
         best_area = area;
         best = k;
@@ -77,16 +65,19 @@ module hm_ram_2p #(
   endfunction
 
   localparam int unsigned SHAPE = pick_shape();
-  localparam int unsigned M_WORDS = SHAPE_WORDS[SHAPE];
-  localparam int unsigned M_BITS = SHAPE_BITS[SHAPE];
-  localparam int unsigned M_ADDR_W = $clog2(M_WORDS);
-  localparam int unsigned TILES_D = (DEPTH + M_WORDS - 1) / M_WORDS;
-  localparam int unsigned TILES_W = (WIDTH + M_BITS - 1) / M_BITS;
-  localparam int unsigned PAD_W = TILES_W * M_BITS;
+  localparam int unsigned MACRO_WORDS = SHAPE_WORDS[SHAPE];
+  localparam int unsigned MACRO_BITS = SHAPE_BITS[SHAPE];
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_WORDS);
+  localparam int unsigned TILES_D = (DEPTH + MACRO_WORDS - 1) / MACRO_WORDS;
+  localparam int unsigned TILES_W = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
+  localparam int unsigned PAD_W = TILES_W * MACRO_BITS;
   localparam int unsigned BANK_W = (TILES_D > 1) ? $clog2(TILES_D) : 1;
-  localparam int unsigned EXT_W = (ADDR_W > M_ADDR_W) ? ADDR_W : M_ADDR_W;
+  localparam int unsigned EXT_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
 
-  // FORWARDING of a same-cycle write to the read
+  // WRITE FORWARDING
+  // The macros have no collision logic. A write to the row being read in the
+  // same cycle is carried beside the read and merged after the output
+  // register.
   logic             collide;
   logic             fwd_d1_r;
   logic             fwd_d2_r;
@@ -112,59 +103,61 @@ module hm_ram_2p #(
   assign o_rdata = fwd_d2_r ? ((array_q & ~fwd_mask_d2_r) | (fwd_data_d2_r & fwd_mask_d2_r))
                             : array_q;
 
+  // STORAGE
   generate
     if (USE_MACRO) begin : g_macro
-      logic [PAD_W-1:0]    wdata_pad;
-      logic [PAD_W-1:0]    wmask_pad;
-      logic [PAD_W-1:0]    dout   [TILES_D];
-      logic [PAD_W-1:0]    dout_r [TILES_D];
-      logic [BANK_W-1:0]   wbank;
-      logic [BANK_W-1:0]   rbank;
-      logic [BANK_W-1:0]   bank_d1_r;
-      logic [BANK_W-1:0]   bank_d2_r;
-
-      logic [EXT_W-1:0] waddr_ext;
-      logic [M_ADDR_W-1:0] mwaddr;
-      logic [EXT_W-1:0] raddr_ext;
-      logic [M_ADDR_W-1:0] mraddr;
+      logic [       PAD_W-1:0] wdata_pad;
+      logic [       PAD_W-1:0] wmask_pad;
+      logic [       PAD_W-1:0] dout                           [TILES_D];
+      logic [       PAD_W-1:0] dout_r                         [TILES_D];
+      logic [      BANK_W-1:0] write_bank;
+      logic [      BANK_W-1:0] read_bank;
+      logic [      BANK_W-1:0] bank_d1_r;
+      logic [      BANK_W-1:0] bank_d2_r;
+      logic [       EXT_W-1:0] waddr_ext;
+      logic [       EXT_W-1:0] raddr_ext;
+      logic [MACRO_ADDR_W-1:0] macro_waddr;
+      logic [MACRO_ADDR_W-1:0] macro_raddr;
 
       assign waddr_ext = EXT_W'(i_waddr);
-      assign mwaddr = waddr_ext[M_ADDR_W-1:0];
+      assign macro_waddr = waddr_ext[MACRO_ADDR_W-1:0];
       assign raddr_ext = EXT_W'(i_raddr);
-      assign mraddr = raddr_ext[M_ADDR_W-1:0];
+      assign macro_raddr = raddr_ext[MACRO_ADDR_W-1:0];
       assign wdata_pad = PAD_W'(i_wdata);
       assign wmask_pad = PAD_W'(i_wmask);
 
       if (TILES_D > 1) begin : g_bank
-        assign wbank = BANK_W'(waddr_ext >> M_ADDR_W);
-        assign rbank = BANK_W'(raddr_ext >> M_ADDR_W);
+        assign write_bank = BANK_W'(waddr_ext >> MACRO_ADDR_W);
+        assign read_bank = BANK_W'(raddr_ext >> MACRO_ADDR_W);
       end else begin : g_one_bank
-        assign wbank = '0;
-        assign rbank = '0;
+        assign write_bank = '0;
+        assign read_bank = '0;
       end
 
       for (genvar d = 0; d < TILES_D; d++) begin : g_depth
-        logic wsel;
-        logic rsel;
-        assign wsel = (wbank == BANK_W'(d));
-        assign rsel = (rbank == BANK_W'(d));
+        logic write_sel;
+        logic read_sel;
+        assign write_sel = (write_bank == BANK_W'(d));
+        assign read_sel = (read_bank == BANK_W'(d));
+
         for (genvar w = 0; w < TILES_W; w++) begin : g_width
           hm_ram_2p_tile #(
-            .WORDS(M_WORDS),
-            .BITS (M_BITS)
+            .WORDS(MACRO_WORDS),
+            .BITS (MACRO_BITS)
           ) u_tile (
             .i_clk  (i_clk),
-            .i_wen  (i_we & wsel),
-            .i_waddr(mwaddr),
-            .i_din  (wdata_pad[w*M_BITS +: M_BITS]),
-            .i_bm   (wmask_pad[w*M_BITS +: M_BITS]),
-            .i_ren  (i_re & rsel),
-            .i_raddr(mraddr),
-            .o_dout (dout[d][w*M_BITS +: M_BITS])
+            .i_wen  (i_we & write_sel),
+            .i_waddr(macro_waddr),
+            .i_din  (wdata_pad[w*MACRO_BITS+:MACRO_BITS]),
+            .i_bm   (wmask_pad[w*MACRO_BITS+:MACRO_BITS]),
+            .i_ren  (i_re & read_sel),
+            .i_raddr(macro_raddr),
+            .o_dout (dout[d][w*MACRO_BITS+:MACRO_BITS])
           );
         end
 
-        // Output register beside the macro, nothing in front of it
+        // The macro output goes straight into this register with no logic in
+        // front, because the macro's clock-to-output leaves no room for any.
         always_ff @(posedge i_clk) begin
           dout_r[d] <= dout[d];
         end
@@ -172,22 +165,22 @@ module hm_ram_2p #(
 
       always_ff @(posedge i_clk) begin
         if (i_re) begin
-          bank_d1_r <= rbank;
+          bank_d1_r <= read_bank;
         end
         bank_d2_r <= bank_d1_r;
       end
 
       // Bank select after the output registers
       always_comb begin
-        logic [PAD_W-1:0] sel_q;
-        sel_q = '0;
+        logic [PAD_W-1:0] selected;
+        selected = '0;
         for (int d = 0; d < TILES_D; d++) begin
-          sel_q = sel_q | ((bank_d2_r == BANK_W'(d)) ? dout_r[d] : '0);
+          selected = selected | ((bank_d2_r == BANK_W'(d)) ? dout_r[d] : '0);
         end
-        array_q = sel_q[WIDTH-1:0];
+        array_q = selected[WIDTH-1:0];
       end
     end else begin : g_array
-      logic [WIDTH-1:0] mem [DEPTH];
+      logic [WIDTH-1:0] mem    [DEPTH];
       logic [WIDTH-1:0] q_r;
       logic [WIDTH-1:0] rdata_r;
 
@@ -207,10 +200,10 @@ module hm_ram_2p #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_raddr_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_re |-> (32'(i_raddr) < DEPTH));
-  a_waddr_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_we |-> (32'(i_waddr) < DEPTH));
+  a_raddr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_re |-> (32'(i_raddr) < DEPTH));
+  a_waddr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> (32'(i_waddr) < DEPTH));
 `endif
 
 endmodule

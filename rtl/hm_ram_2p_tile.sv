@@ -1,7 +1,4 @@
-// One IHP SG13G2 two-port SRAM macro, picked by its word count and width.
-// Port A writes, port B reads. Used by hm_ram_2p in synthesis, and as a
-// behavioral model in simulation with HM_RAM_TILES defined. BIST pins are
-// tied off.
+// One two-port SRAM macro of the IHP SG13G2 library.
 module hm_ram_2p_tile #(
   parameter int unsigned WORDS = 1024,
   parameter int unsigned BITS = 32,
@@ -57,27 +54,45 @@ module hm_ram_2p_tile #(
       .B_BIST_BM  ('0) \
     );
 
+  // MACRO
 `ifdef SYNTHESIS
   localparam int unsigned SHAPE = WORDS * 1000 + BITS;
 
   generate
     case (SHAPE)
-      256 * 1000 + 8:   begin : g_256x8   `HM_RAM_2P_MACRO(RM_IHPSG13_2P_256x8_c2_bm_bist) end
-      256 * 1000 + 16:  begin : g_256x16  `HM_RAM_2P_MACRO(RM_IHPSG13_2P_256x16_c2_bm_bist) end
-      256 * 1000 + 32:  begin : g_256x32  `HM_RAM_2P_MACRO(RM_IHPSG13_2P_256x32_c2_bm_bist) end
-      512 * 1000 + 8:   begin : g_512x8   `HM_RAM_2P_MACRO(RM_IHPSG13_2P_512x8_c2_bm_bist) end
-      512 * 1000 + 16:  begin : g_512x16  `HM_RAM_2P_MACRO(RM_IHPSG13_2P_512x16_c2_bm_bist) end
-      512 * 1000 + 32:  begin : g_512x32  `HM_RAM_2P_MACRO(RM_IHPSG13_2P_512x32_c2_bm_bist) end
-      1024 * 1000 + 16: begin : g_1024x16 `HM_RAM_2P_MACRO(RM_IHPSG13_2P_1024x16_c2_bm_bist) end
-      1024 * 1000 + 32: begin : g_1024x32 `HM_RAM_2P_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist) end
+      256 * 1000 + 8: begin : g_256x8
+        `HM_RAM_2P_MACRO(RM_IHPSG13_2P_256x8_c2_bm_bist)
+      end
+      256 * 1000 + 16: begin : g_256x16
+        `HM_RAM_2P_MACRO(RM_IHPSG13_2P_256x16_c2_bm_bist)
+      end
+      256 * 1000 + 32: begin : g_256x32
+        `HM_RAM_2P_MACRO(RM_IHPSG13_2P_256x32_c2_bm_bist)
+      end
+      512 * 1000 + 8: begin : g_512x8
+        `HM_RAM_2P_MACRO(RM_IHPSG13_2P_512x8_c2_bm_bist)
+      end
+      512 * 1000 + 16: begin : g_512x16
+        `HM_RAM_2P_MACRO(RM_IHPSG13_2P_512x16_c2_bm_bist)
+      end
+      512 * 1000 + 32: begin : g_512x32
+        `HM_RAM_2P_MACRO(RM_IHPSG13_2P_512x32_c2_bm_bist)
+      end
+      1024 * 1000 + 16: begin : g_1024x16
+        `HM_RAM_2P_MACRO(RM_IHPSG13_2P_1024x16_c2_bm_bist)
+      end
+      1024 * 1000 + 32: begin : g_1024x32
+        `HM_RAM_2P_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist)
+      end
       default: begin : g_none
         $error("hm_ram_2p_tile: no two-port macro of this shape");
       end
     endcase
   endgenerate
 `else
-  // Behavioral model of the macro, used in simulation with HM_RAM_TILES.
-  // A read of the row written in the same cycle returns its old contents.
+  // BEHAVIORAL MODEL
+  // A read of the row written in the same cycle returns the old contents. The
+  // macros have no collision logic, so the wrapper forwards the write itself.
   logic [BITS-1:0] mem [WORDS];
   logic [BITS-1:0] dout_r;
 
