@@ -496,11 +496,13 @@ copies the new operational list back into the admin bank. While a change is
 pending or the copy runs, writes of that gate's admin list and configuration
 are refused with ``CERR_PENDING``.
 
-``CMD_CANCEL`` withdraws a pending change. It is refused with
+A second ``CMD_CHANGE`` while a change is pending is refused with
+``CERR_PENDING``. ``CMD_CANCEL`` withdraws a pending change. It is refused with
 ``CERR_TOO_LATE`` once ``ConfigChangeTime`` has been taken into the gate's
-schedule. The gate takes it when it is among the gate's next three boundaries
-and less than 2^17 ns ahead of the local time, so a cancel issued at least
-2^17 ns before ``ConfigChangeTime`` always succeeds. A cancel that is not
+schedule. The gate takes it at the first engine visit at which it lies less
+than 2^17 ns ahead of the local time and no more than two other boundaries of
+the current schedule come before it. A cancel issued while ``ConfigChangeTime``
+is 2^17 ns or more ahead therefore always succeeds. A cancel that is not
 refused leaves the operational schedule exactly as if the change had never been
 issued. Once the change is taken, reads of the operational list and
 configuration return the new ones.
@@ -514,7 +516,12 @@ cycle boundary of its operational schedule at or after the step reference
 time, the local time after the step plus 2^18 ns, and then runs its list from
 entry 0. Every pending change that has not yet been taken into the schedule has
 its ``ConfigChangeTime`` recomputed from ``AdminBaseTime`` with the step
-reference time.
+reference time, and stays pending. A change already taken completes: after a
+forward step its ``ConfigChangeTime`` has passed, so its configuration and list
+become operational at once, and the re-synchronization above then runs on the
+new schedule. A gate that never had an operational configuration holds its
+admin state and IPV through a step, and ``oper_valid`` stays clear until its
+first change completes.
 
 Octet maximum and latches
 ~~~~~~~~~~~~~~~~~~~~~~~~~

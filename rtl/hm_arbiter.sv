@@ -1,50 +1,66 @@
-// Dispatch arbiter: a calendar of CAL_SLOTS slots, one slot per cycle.
-//
-// The calendar names the requester that owns each slot (requester numbers
-// as in hm_pkg: ports, then REQ_HOST, REQ_SWEEP, REQ_SCRUB). The owner of
-// the current slot is granted when it requests. Otherwise the slot goes to
-// the first requester at or after a round-robin pointer (cyclic order ports,
-// host, sweep, scrubber), and the pointer moves past it. At most one grant
-// per cycle; o_gnt is combinational from i_req (valid/ready).
-//
-// Default calendar: five frames of 6, 6, 7, 6 and 7 slots. Each frame starts
-// with ports 0 to 3, so each 10GbE port has 5 slots at most 7 apart; the
-// other slots hold ports 4 to 11 (one each), the host (two, 13 and 19
-// slots apart), the sweep and the scrubber (one each).
+// Slot calendar arbiter that grants one requester per cycle.
 module hm_arbiter
   import hm_pkg::*;
 #(
-  parameter int unsigned REQS = NUM_REQ,
-  parameter int unsigned SLOTS = CAL_SLOTS,
-  parameter logic [SLOTS-1:0][7:0] CALENDAR = {
-    // slot 31 ... slot 0
-    8'd11, 8'd14, 8'd10, 8'd3, 8'd2, 8'd1, 8'd0,
-    8'd9, 8'd13, 8'd3, 8'd2, 8'd1, 8'd0,
-    8'd8, 8'd12, 8'd7, 8'd3, 8'd2, 8'd1, 8'd0,
-    8'd6, 8'd5, 8'd3, 8'd2, 8'd1, 8'd0,
-    8'd4, 8'd12, 8'd3, 8'd2, 8'd1, 8'd0
-  },
-  localparam int unsigned REQ_W = $clog2(REQS),
-  localparam int unsigned SLOT_W = $clog2(SLOTS)
+    parameter int unsigned REQS = NUM_REQ,
+    parameter int unsigned SLOTS = CAL_SLOTS,
+    parameter logic [SLOTS-1:0][7:0] CALENDAR = {
+      // slot 31 down to slot 0
+      8'd11,
+      8'd14,
+      8'd10,
+      8'd3,
+      8'd2,
+      8'd1,
+      8'd0,
+      8'd9,
+      8'd13,
+      8'd3,
+      8'd2,
+      8'd1,
+      8'd0,
+      8'd8,
+      8'd12,
+      8'd7,
+      8'd3,
+      8'd2,
+      8'd1,
+      8'd0,
+      8'd6,
+      8'd5,
+      8'd3,
+      8'd2,
+      8'd1,
+      8'd0,
+      8'd4,
+      8'd12,
+      8'd3,
+      8'd2,
+      8'd1,
+      8'd0
+    },
+    localparam int unsigned REQ_W = $clog2(REQS),
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_en,
-  input  logic [REQS-1:0]  i_req,
-  output logic [REQS-1:0]  o_gnt,
-  output logic             o_gnt_valid,
-  output logic [REQ_W-1:0] o_gnt_idx
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_en,
+    input  logic [ REQS-1:0] i_req,
+    output logic [ REQS-1:0] o_gnt,
+    output logic             o_gnt_valid,
+    output logic [REQ_W-1:0] o_gnt_idx
 );
 
   logic [SLOT_W-1:0] slot_r;
-  logic [REQ_W-1:0]  rr_ptr_r;
-  logic [REQ_W-1:0]  owner;
-  logic [REQS-1:0]   req;
+  logic [ REQ_W-1:0] rr_ptr_r;
+  logic [ REQ_W-1:0] owner;
+  logic [  REQS-1:0] req;
   logic              owner_req;
   logic              spare_found;
-  logic [REQ_W-1:0]  spare_idx;
+  logic [ REQ_W-1:0] spare_idx;
 
-  assign req = i_en ? i_req : '0;
+  // SLOT OWNER
+  assign req   = i_en ? i_req : '0;
   assign owner = REQ_W'(CALENDAR[slot_r]);
 
   always_comb begin
@@ -54,6 +70,7 @@ module hm_arbiter
     end
   end
 
+  // SPARE SLOT
   // First requester at or after the round-robin pointer
   always_comb begin
     logic [2*REQS-1:0] req_dbl;
@@ -69,30 +86,32 @@ module hm_arbiter
     for (int i = 2 * REQS - 1; i >= 0; i--) begin
       if (req_dbl[i]) begin
         spare_found = 1'b1;
-        spare_idx = REQ_W'((i >= REQS) ? i - REQS : i);
+        spare_idx   = REQ_W'((i >= REQS) ? i - REQS : i);
       end
     end
   end
 
+  // GRANT
   always_comb begin
     o_gnt = '0;
     o_gnt_valid = 1'b0;
     o_gnt_idx = '0;
     if (owner_req) begin
       o_gnt_valid = 1'b1;
-      o_gnt_idx = owner;
+      o_gnt_idx   = owner;
     end else if (spare_found) begin
       o_gnt_valid = 1'b1;
-      o_gnt_idx = spare_idx;
+      o_gnt_idx   = spare_idx;
     end
     for (int r = 0; r < REQS; r++) begin
       o_gnt[r] = o_gnt_valid && (o_gnt_idx == REQ_W'(r));
     end
   end
 
+  // SLOT AND POINTER
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_r <= '0;
+      slot_r   <= '0;
       rr_ptr_r <= '0;
     end else begin
       slot_r <= (32'(slot_r) == SLOTS - 1) ? '0 : slot_r + 1'b1;
@@ -110,16 +129,16 @@ module hm_arbiter
       else $error("hm_arbiter: calendar slot %0d names no requester", s);
     end
   end
-  a_one_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_gnt));
-  a_grant_requested: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_gnt & ~req) == '0);
-  a_work_conserving: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (req != '0) |-> o_gnt_valid);
-  a_owner_served: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    owner_req |-> (o_gnt_idx == owner));
-  a_ptr_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(rr_ptr_r) < REQS);
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~req) == '0);
+  a_work_conserving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req != '0) |-> o_gnt_valid);
+  a_owner_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_req |-> (o_gnt_idx == owner));
+  a_ptr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rr_ptr_r) < REQS);
 `endif
 
 endmodule

@@ -1,10 +1,10 @@
 // SECDED encoder of an extended Hamming code.
 module hm_ecc_enc #(
-  parameter int unsigned DATA_W = 64,
-  localparam int unsigned CODE_W = hm_pkg::ecc_code_w(DATA_W)
+    parameter  int unsigned DATA_W = 64,
+    localparam int unsigned CODE_W = hm_pkg::ecc_code_w(DATA_W)
 ) (
-  input  logic [DATA_W-1:0] i_data,
-  output logic [CODE_W-1:0] o_code
+    input  logic [DATA_W-1:0] i_data,
+    output logic [CODE_W-1:0] o_code
 );
 
   localparam int unsigned HAM_W = CODE_W - 1;
@@ -19,7 +19,7 @@ module hm_ecc_enc #(
       while ((pos & (pos - 1)) == 0) begin
         pos++;
       end
-      table_v[i*HAM_W +: HAM_W] = HAM_W'(pos);
+      table_v[i*HAM_W+:HAM_W] = HAM_W'(pos);
     end
     return table_v;
   endfunction
@@ -30,7 +30,7 @@ module hm_ecc_enc #(
   function automatic logic [DATA_W-1:0] check_mask(int unsigned j);
     logic [DATA_W-1:0] mask;
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      mask[i] = POS_TABLE[i*HAM_W + j];
+      mask[i] = POS_TABLE[i*HAM_W+j];
     end
     return mask;
   endfunction

@@ -2,25 +2,25 @@
 module hm_ecc_log
   import hm_pkg::*;
 #(
-  parameter int unsigned SOURCES = 6
+    parameter int unsigned SOURCES = 6
 ) (
-  input  logic     i_clk,
-  input  logic     i_rst_n,
-  input  ecc_evt_t i_evt [SOURCES],
-  output logic [31:0] o_corr_count,
-  output logic [31:0] o_uncorr_count,
-  output ecc_evt_t o_last
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  ecc_evt_t        i_evt         [SOURCES],
+    output logic     [31:0] o_corr_count,
+    output logic     [31:0] o_uncorr_count,
+    output ecc_evt_t        o_last
 );
 
   localparam int unsigned CNT_INC_W = $clog2(SOURCES + 1);
 
-  logic [CNT_INC_W-1:0] corr_inc;
-  logic [CNT_INC_W-1:0] uncorr_inc;
-  logic                 any_evt;
-  ecc_evt_t             first_evt;
-  logic [31:0]          corr_count_r;
-  logic [31:0]          uncorr_count_r;
-  ecc_evt_t             last_r;
+  logic     [CNT_INC_W-1:0] corr_inc;
+  logic     [CNT_INC_W-1:0] uncorr_inc;
+  logic                     any_evt;
+  ecc_evt_t                 first_evt;
+  logic     [         31:0] corr_count_r;
+  logic     [         31:0] uncorr_count_r;
+  ecc_evt_t                 last_r;
 
   // Count the flags, lowest source wins
   always_comb begin
@@ -29,10 +29,10 @@ module hm_ecc_log
     any_evt = 1'b0;
     first_evt = '0;
     for (int i = SOURCES - 1; i >= 0; i--) begin
-      corr_inc = corr_inc + CNT_INC_W'(i_evt[i].corr);
+      corr_inc   = corr_inc + CNT_INC_W'(i_evt[i].corr);
       uncorr_inc = uncorr_inc + CNT_INC_W'(i_evt[i].uncorr);
       if (i_evt[i].corr || i_evt[i].uncorr) begin
-        any_evt = 1'b1;
+        any_evt   = 1'b1;
         first_evt = i_evt[i];
       end
     end
@@ -45,7 +45,7 @@ module hm_ecc_log
       uncorr_count_r <= '0;
       last_r <= '0;
     end else begin
-      corr_count_r <= corr_count_r + 32'(corr_inc);
+      corr_count_r   <= corr_count_r + 32'(corr_inc);
       uncorr_count_r <= uncorr_count_r + 32'(uncorr_inc);
       if (any_evt) begin
         last_r <= first_evt;
@@ -59,7 +59,8 @@ module hm_ecc_log
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_last_is_error: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_last_is_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (last_r == '0) || last_r.corr || last_r.uncorr);
 `endif
 

@@ -1,139 +1,125 @@
-// Ingress: per-port descriptor FIFOs, the dispatch calendar arbiter,
-// timestamp linearization, range and malformed checks.
-//
-// Cycles, counted from dispatch (stage 0):
-//   arbitration (stage -1): the arbiter grants one requester from the FIFO
-//     non-empty flags and the host, sweep and scrub requests; the granted
-//     FIFO is popped and its head taken into the stage 0 register.
-//   stage 0: o_disp_valid, o_disp_port, o_key_kind, o_key_desc. The local
-//     PTP time is sampled; both linearizers and the range check take their
-//     first step.
-//   stage 1: partial sums, second and nanosecond differences, malformed.
-//   stage 2: o_op with time_ns, local_ns, in_range and malformed;
-//     o_evt_malformed and o_evt_range for the descriptor in o_op.
-// o_local_ns is the local time linearized with the same two-cycle delay, so
-// o_op.local_ns equals o_local_ns; o_ptp_step is delayed to line up with it.
+// Port FIFOs, dispatch arbiter and timestamp checks of the ingress.
 module hm_ingress
   import hm_pkg::*;
 #(
-  parameter int unsigned FIFO_DEPTH = 4
+    parameter int unsigned FIFO_DEPTH = 4
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  input  logic                 i_init_done,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
 
-  // Descriptors
-  input  logic [NUM_PORTS-1:0] i_desc_valid,
-  output logic [NUM_PORTS-1:0] o_desc_ready,
-  input  desc_t                i_desc          [NUM_PORTS],
+    // Descriptors
+    input  logic  [NUM_PORTS-1:0] i_desc_valid,
+    output logic  [NUM_PORTS-1:0] o_desc_ready,
+    input  desc_t                 i_desc      [NUM_PORTS],
 
-  // Local PTP time
-  input  logic [PTP_SEC_W-1:0] i_ptp_sec,
-  input  logic [PTP_NS_W-1:0]  i_ptp_ns,
-  input  logic                 i_ptp_step,
+    // Local PTP time
+    input logic [PTP_SEC_W-1:0] i_ptp_sec,
+    input logic [ PTP_NS_W-1:0] i_ptp_ns,
+    input logic                 i_ptp_step,
 
-  // Other requesters
-  input  logic                 i_host_req,
-  output logic                 o_host_gnt,
-  input  logic                 i_sweep_req,
-  input  logic [INDEX_W-1:0]   i_sweep_index,
-  output logic                 o_sweep_gnt,
-  input  logic                 i_scrub_req,
-  input  logic [INDEX_W-1:0]   i_scrub_index,
-  output logic                 o_scrub_gnt,
+    // Other requesters
+    input  logic               i_host_req,
+    output logic               o_host_gnt,
+    input  logic               i_sweep_req,
+    input  logic [INDEX_W-1:0] i_sweep_index,
+    output logic               o_sweep_gnt,
+    input  logic               i_scrub_req,
+    input  logic [INDEX_W-1:0] i_scrub_index,
+    output logic               o_scrub_gnt,
 
-  // Stage 0
-  output logic                 o_disp_valid,
-  output logic [PORT_W-1:0]    o_disp_port,
-  output op_kind_e             o_key_kind,
-  output desc_t                o_key_desc,
+    // Stage 0
+    output logic                  o_disp_valid,
+    output logic     [PORT_W-1:0] o_disp_port,
+    output op_kind_e              o_key_kind,
+    output desc_t                 o_key_desc,
 
-  // Stage 2
-  output op_t                  o_op,
-  output logic [TIME_W-1:0]    o_local_ns,
-  output logic                 o_ptp_step,
-  output logic                 o_evt_malformed,
-  output logic                 o_evt_range
+    // Stage 2
+    output op_t               o_op,
+    output logic [TIME_W-1:0] o_local_ns,
+    output logic              o_ptp_step,
+    output logic              o_evt_malformed,
+    output logic              o_evt_range
 );
 
   localparam int unsigned DESC_W = $bits(desc_t);
   localparam int unsigned REQ_W = $clog2(NUM_REQ);
-  localparam int unsigned DNS_W = PTP_NS_W + 1;
-  localparam logic signed [DNS_W-1:0] BEHIND = DNS_W'(1) << RANGE_BEHIND_LOG2;
-  localparam logic signed [DNS_W-1:0] AHEAD = DNS_W'(1) << RANGE_AHEAD_LOG2;
-  localparam logic signed [DNS_W-1:0] SEC_NS = DNS_W'(NS_PER_SEC);
+  localparam int unsigned NS_DIFF_W = PTP_NS_W + 1;
+  localparam logic signed [NS_DIFF_W-1:0] BEHIND = NS_DIFF_W'(1) << RANGE_BEHIND_LOG2;
+  localparam logic signed [NS_DIFF_W-1:0] AHEAD = NS_DIFF_W'(1) << RANGE_AHEAD_LOG2;
+  localparam logic signed [NS_DIFF_W-1:0] SEC_NS = NS_DIFF_W'(NS_PER_SEC);
 
-  // ARBITRATION
-  logic [NUM_PORTS-1:0]  fifo_nonempty;
-  logic [DESC_W-1:0]     fifo_head       [NUM_PORTS];
-  logic [NUM_REQ-1:0]    req;
-  logic [NUM_REQ-1:0]    gnt;
-  logic                  gnt_valid;
-  logic [REQ_W-1:0]      gnt_idx;
-  logic                  gnt_port;
-  logic [DESC_W-1:0]     gnt_desc;
-  op_kind_e              gnt_kind;
-  logic [INDEX_W-1:0]    gnt_index;
+  // Arbitration
+  logic        [NUM_PORTS-1:0] fifo_nonempty;
+  logic        [   DESC_W-1:0] fifo_head          [NUM_PORTS];
+  logic        [  NUM_REQ-1:0] req;
+  logic        [  NUM_REQ-1:0] gnt;
+  logic                        gnt_valid;
+  logic        [    REQ_W-1:0] gnt_idx;
+  logic                        gnt_port;
+  logic        [   DESC_W-1:0] gnt_desc;
+  op_kind_e                    gnt_kind;
+  logic        [  INDEX_W-1:0] gnt_index;
 
-  // STAGE 0
-  logic                  s0_valid_r;
-  logic                  s0_disp_r;
-  op_kind_e              s0_kind_r;
-  logic [PORT_W-1:0]     s0_port_r;
-  logic [INDEX_W-1:0]    s0_index_r;
-  desc_t                 s0_desc_r;
-  logic                  s0_is_desc;
-  logic                  s0_malformed;
-  logic [PTP_SEC_W-1:0]  op_sec;
-  logic [PTP_NS_W-1:0]   op_ns;
+  // Stage 0
+  logic                        s0_valid_r;
+  logic                        s0_disp_r;
+  op_kind_e                    s0_kind_r;
+  logic        [   PORT_W-1:0] s0_port_r;
+  logic        [  INDEX_W-1:0] s0_index_r;
+  desc_t                       s0_desc_r;
+  logic                        s0_is_desc;
+  logic                        s0_malformed;
+  logic        [PTP_SEC_W-1:0] op_sec;
+  logic        [ PTP_NS_W-1:0] op_ns;
 
-  // STAGE 1
-  logic                  s1_valid_r;
-  op_kind_e              s1_kind_r;
-  logic [PORT_W-1:0]     s1_port_r;
-  logic [INDEX_W-1:0]    s1_index_r;
-  logic [LEN_W-1:0]      s1_length_r;
-  logic [2:0]            s1_pcp_r;
-  logic                  s1_dei_r;
-  logic                  s1_malformed_r;
-  logic                  s1_sec_same_r;
-  logic                  s1_sec_ahead_r;
-  logic                  s1_sec_behind_r;
-  logic signed [DNS_W-1:0] s1_dns_r;
-  logic                  s1_step_r;
-  logic                  s1_in_range;
+  // Stage 1
+  logic                        s1_valid_r;
+  op_kind_e                    s1_kind_r;
+  logic        [   PORT_W-1:0] s1_port_r;
+  logic        [  INDEX_W-1:0] s1_index_r;
+  logic        [    LEN_W-1:0] s1_length_r;
+  logic        [          2:0] s1_pcp_r;
+  logic                        s1_dei_r;
+  logic                        s1_malformed_r;
+  logic                        s1_sec_same_r;
+  logic                        s1_sec_ahead_r;
+  logic                        s1_sec_behind_r;
+  logic signed [NS_DIFF_W-1:0] s1_ns_diff_r;
+  logic                        s1_step_r;
+  logic                        s1_in_range;
 
-  // STAGE 2
-  logic                  s2_valid_r;
-  op_kind_e              s2_kind_r;
-  logic [PORT_W-1:0]     s2_port_r;
-  logic [INDEX_W-1:0]    s2_index_r;
-  logic [LEN_W-1:0]      s2_length_r;
-  logic [2:0]            s2_pcp_r;
-  logic                  s2_dei_r;
-  logic                  s2_malformed_r;
-  logic                  s2_in_range_r;
-  logic                  s2_step_r;
-  logic                  s2_evt_malformed_r;
-  logic                  s2_evt_range_r;
-  logic [TIME_W-1:0]     op_time;
-  logic [TIME_W-1:0]     local_time;
+  // Stage 2
+  logic                        s2_valid_r;
+  op_kind_e                    s2_kind_r;
+  logic        [   PORT_W-1:0] s2_port_r;
+  logic        [  INDEX_W-1:0] s2_index_r;
+  logic        [    LEN_W-1:0] s2_length_r;
+  logic        [          2:0] s2_pcp_r;
+  logic                        s2_dei_r;
+  logic                        s2_malformed_r;
+  logic                        s2_in_range_r;
+  logic                        s2_step_r;
+  logic                        s2_evt_malformed_r;
+  logic                        s2_evt_range_r;
+  logic        [   TIME_W-1:0] op_time;
+  logic        [   TIME_W-1:0] local_time;
 
   // PORT FIFOS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     hm_ingress_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(DESC_W)
+        .DEPTH(FIFO_DEPTH),
+        .WIDTH(DESC_W)
     ) u_fifo (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (i_init_done),
-      .i_valid   (i_desc_valid[p]),
-      .o_ready   (o_desc_ready[p]),
-      .i_data    (i_desc[p]),
-      .o_nonempty(fifo_nonempty[p]),
-      .o_head    (fifo_head[p]),
-      .i_pop     (gnt[p])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_en      (i_init_done),
+        .i_valid   (i_desc_valid[p]),
+        .o_ready   (o_desc_ready[p]),
+        .i_data    (i_desc[p]),
+        .o_nonempty(fifo_nonempty[p]),
+        .o_head    (fifo_head[p]),
+        .i_pop     (gnt[p])
     );
   end
 
@@ -147,13 +133,13 @@ module hm_ingress
   end
 
   hm_arbiter u_arbiter (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_en       (i_init_done),
-    .i_req      (req),
-    .o_gnt      (gnt),
-    .o_gnt_valid(gnt_valid),
-    .o_gnt_idx  (gnt_idx)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_init_done),
+      .i_req      (req),
+      .o_gnt      (gnt),
+      .o_gnt_valid(gnt_valid),
+      .o_gnt_idx  (gnt_idx)
   );
 
   assign o_host_gnt = gnt[REQ_HOST];
@@ -180,22 +166,20 @@ module hm_ingress
     end
   end
 
-  assign gnt_index = gnt[REQ_SWEEP] ? i_sweep_index
-                   : gnt[REQ_SCRUB] ? i_scrub_index
-                   : '0;
+  assign gnt_index = gnt[REQ_SWEEP] ? i_sweep_index : gnt[REQ_SCRUB] ? i_scrub_index : '0;
 
-  // STAGE 0 REGISTER
+  // STAGE 0
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
-      s0_disp_r <= 1'b0;
-      s0_kind_r <= OP_DESC;
-      s0_port_r <= '0;
+      s0_disp_r  <= 1'b0;
+      s0_kind_r  <= OP_DESC;
+      s0_port_r  <= '0;
     end else begin
       s0_valid_r <= gnt_valid;
-      s0_disp_r <= gnt_port;
-      s0_kind_r <= gnt_kind;
-      s0_port_r <= gnt_port ? PORT_W'(gnt_idx) : '0;
+      s0_disp_r  <= gnt_port;
+      s0_kind_r  <= gnt_kind;
+      s0_port_r  <= gnt_port ? PORT_W'(gnt_idx) : '0;
     end
   end
 
@@ -211,29 +195,30 @@ module hm_ingress
   assign o_key_kind = s0_kind_r;
   assign o_key_desc = s0_desc_r;
 
-  // STAGE 0 TO 1: linearization, differences, malformed
+  // STAGE 1
   assign s0_is_desc = (s0_kind_r == OP_DESC);
   assign op_sec = s0_is_desc ? s0_desc_r.ts_sec : i_ptp_sec;
   assign op_ns = s0_is_desc ? s0_desc_r.ts_ns : i_ptp_ns;
 
-  // Descriptor time, or local time minus the lag for the other ops
+  // Op time, lagged for host, sweep and scrub
   hm_linearize u_lin_op (
-    .i_clk (i_clk),
-    .i_sec (op_sec),
-    .i_ns  (op_ns),
-    .i_lag (!s0_is_desc),
-    .o_time(op_time)
+      .i_clk (i_clk),
+      .i_sec (op_sec),
+      .i_ns  (op_ns),
+      .i_lag (!s0_is_desc),
+      .o_time(op_time)
   );
 
-  // Local time, every cycle
+  // Local time
   hm_linearize u_lin_local (
-    .i_clk (i_clk),
-    .i_sec (i_ptp_sec),
-    .i_ns  (i_ptp_ns),
-    .i_lag (1'b0),
-    .o_time(local_time)
+      .i_clk (i_clk),
+      .i_sec (i_ptp_sec),
+      .i_ns  (i_ptp_ns),
+      .i_lag (1'b0),
+      .o_time(local_time)
   );
 
+  // Malformed and second tests
   assign s0_malformed = (s0_desc_r.port != s0_port_r)
                      || (s0_desc_r.ts_ns >= NS_PER_SEC)
                      || (s0_desc_r.ts_sec[PTP_SEC_W-1:SEC_LIMIT_W] != '0)
@@ -242,10 +227,10 @@ module hm_ingress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
-      s1_step_r <= 1'b0;
+      s1_step_r  <= 1'b0;
     end else begin
       s1_valid_r <= s0_valid_r;
-      s1_step_r <= i_ptp_step;
+      s1_step_r  <= i_ptp_step;
     end
   end
 
@@ -260,18 +245,18 @@ module hm_ingress
     s1_sec_same_r <= (s0_desc_r.ts_sec == i_ptp_sec);
     s1_sec_ahead_r <= (s0_desc_r.ts_sec == i_ptp_sec + 1'b1);
     s1_sec_behind_r <= (s0_desc_r.ts_sec + 1'b1 == i_ptp_sec);
-    s1_dns_r <= $signed({1'b0, s0_desc_r.ts_ns}) - $signed({1'b0, i_ptp_ns});
+    s1_ns_diff_r <= $signed({1'b0, s0_desc_r.ts_ns}) - $signed({1'b0, i_ptp_ns});
   end
 
-  // STAGE 1 TO 2: window test
-  // t - T_local = dsec x 10^9 + dns with |dns| < 10^9, so only dsec of -1, 0
-  // and 1 can be in the window [-2^13, 2^10].
+  // STAGE 2
+  // The nanosecond difference is under one second in magnitude, so only a
+  // second difference of -1, 0 or 1 can land in the window.
   always_comb begin
     s1_in_range = 1'b1;
     if (s1_kind_r == OP_DESC && !s1_malformed_r) begin
-      s1_in_range = (s1_sec_same_r && (s1_dns_r >= -BEHIND) && (s1_dns_r <= AHEAD))
-                 || (s1_sec_ahead_r && (s1_dns_r <= AHEAD - SEC_NS))
-                 || (s1_sec_behind_r && (s1_dns_r >= SEC_NS - BEHIND));
+      s1_in_range = (s1_sec_same_r && (s1_ns_diff_r >= -BEHIND) && (s1_ns_diff_r <= AHEAD))
+                 || (s1_sec_ahead_r && (s1_ns_diff_r <= AHEAD - SEC_NS))
+                 || (s1_sec_behind_r && (s1_ns_diff_r >= SEC_NS - BEHIND));
     end
   end
 
@@ -300,6 +285,7 @@ module hm_ingress
     s2_in_range_r <= s1_in_range;
   end
 
+  // OUTPUTS
   always_comb begin
     o_op.valid = s2_valid_r;
     o_op.kind = s2_kind_r;
@@ -322,9 +308,9 @@ module hm_ingress
   // ASSERTIONS
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assume
-    // The port holds a descriptor until it is taken. Written with explicit
-    // registers: Verilator 5.052 samples $stable in a |=> consequent a cycle
-    // early.
+    // The port holds a descriptor until it is taken. This is written with
+    // explicit registers because Verilator 5.052 samples $stable in a |=>
+    // consequent a cycle early.
     logic [DESC_W-1:0] desc_bits;
     logic [DESC_W-1:0] desc_prev_r;
     logic              held_r;
@@ -333,24 +319,35 @@ module hm_ingress
       desc_prev_r <= desc_bits;
       held_r <= i_rst_n && i_desc_valid[p] && !o_desc_ready[p];
     end
-    m_valid_held: assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_r |-> i_desc_valid[p]);
-    m_desc_stable: assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_r |-> (desc_bits == desc_prev_r));
+    m_valid_held :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> i_desc_valid[p]);
+    m_desc_stable :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> (desc_bits == desc_prev_r));
   end
 
-  a_one_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(gnt));
-  a_ready_after_init: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_init_done |-> (o_desc_ready == '0));
-  a_no_op_before_init: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_init_done |-> !gnt_valid);
-  a_disp_is_op: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(gnt));
+  a_no_ready_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> (o_desc_ready == '0));
+  a_no_op_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !gnt_valid);
+  a_host_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_gnt |-> i_host_req);
+  a_sweep_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sweep_gnt |-> i_sweep_req);
+  a_scrub_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_scrub_gnt |-> i_scrub_req);
+  a_pop_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (gnt[NUM_PORTS-1:0] & ~fifo_nonempty) == '0);
+  a_disp_is_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s0_disp_r |-> (s0_valid_r && s0_kind_r == OP_DESC));
-  a_events_with_op: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_events_with_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_evt_malformed || o_evt_range) |-> (o_op.valid && o_op.kind == OP_DESC));
-  a_events_exclusive: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_evt_malformed && o_evt_range));
+  a_events_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_evt_malformed && o_evt_range));
 `endif
 
 endmodule

@@ -1,28 +1,23 @@
-// Descriptor FIFO of one port, in flops.
-//
-// o_ready is a register: high while i_en is high and the FIFO will have room
-// in the next cycle. A push is i_valid && o_ready. o_nonempty is a register
-// and o_head the oldest entry; i_pop removes it and is only allowed while
-// o_nonempty is high.
+// Descriptor FIFO of one port, built from flops.
 module hm_ingress_fifo #(
-  parameter int unsigned DEPTH = 4,
-  parameter int unsigned WIDTH = 32
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned WIDTH = 32
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_en,
-  input  logic             i_valid,
-  output logic             o_ready,
-  input  logic [WIDTH-1:0] i_data,
-  output logic             o_nonempty,
-  output logic [WIDTH-1:0] o_head,
-  input  logic             i_pop
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_en,
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_nonempty,
+    output logic [WIDTH-1:0] o_head,
+    input  logic             i_pop
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem        [DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [CNT_W-1:0] count_r;
@@ -35,6 +30,7 @@ module hm_ingress_fifo #(
     return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
 
+  // OCCUPANCY
   assign push = i_valid && ready_r;
 
   always_comb begin
@@ -61,11 +57,13 @@ module hm_ingress_fifo #(
         rd_ptr_r <= ptr_inc(rd_ptr_r);
       end
       count_r <= count_nxt;
+      // Flags from the next count so that both leave registers
       ready_r <= i_en && (32'(count_nxt) < DEPTH);
       nonempty_r <= (count_nxt != '0);
     end
   end
 
+  // STORAGE
   always_ff @(posedge i_clk) begin
     if (push) begin
       mem[wr_ptr_r] <= i_data;
@@ -78,14 +76,16 @@ module hm_ingress_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push |-> (32'(count_r) < DEPTH));
-  a_no_underflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pop |-> (count_r != '0));
-  a_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(count_r) <= DEPTH);
-  a_nonempty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    nonempty_r == (count_r != '0));
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (32'(count_r) < DEPTH));
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (count_r != '0));
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
+  a_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nonempty_r == (count_r != '0));
+  a_no_ready_when_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |=> !o_ready);
 `endif
 
 endmodule

@@ -2,13 +2,13 @@
 module hm_init
   import hm_pkg::*;
 #(
-  parameter int unsigned ROWS = 8192
+    parameter int unsigned ROWS = 8192
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  output logic               o_busy,
-  output logic [INDEX_W-1:0] o_idx,
-  output logic               o_done
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    output logic               o_busy,
+    output logic [INDEX_W-1:0] o_idx,
+    output logic               o_done
 );
 
   logic               busy_r;
@@ -22,7 +22,7 @@ module hm_init
     if (!i_rst_n) begin
       busy_r <= 1'b1;
       done_r <= 1'b0;
-      idx_r <= '0;
+      idx_r  <= '0;
     end else if (busy_r) begin
       if (last) begin
         busy_r <= 1'b0;
@@ -34,7 +34,7 @@ module hm_init
   end
 
   assign o_busy = busy_r;
-  assign o_idx = idx_r;
+  assign o_idx  = idx_r;
   assign o_done = done_r;
 
   // ASSERTIONS
@@ -43,12 +43,12 @@ module hm_init
     assert (ROWS >= 1 && ROWS <= (1 << INDEX_W))
     else $error("hm_init: ROWS out of range");
   end
-  a_busy_done_exclusive: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(busy_r && done_r));
-  a_idx_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r |-> (32'(idx_r) < ROWS));
-  a_done_sticky: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_r |=> done_r);
+  a_busy_done_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(busy_r && done_r));
+  a_idx_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> (32'(idx_r) < ROWS));
+  a_done_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> done_r);
 `endif
 
 endmodule

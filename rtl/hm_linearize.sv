@@ -1,18 +1,12 @@
-// Timestamp linearization: o_time = i_sec x 10^9 + i_ns - (i_lag ? 2^13 : 0),
-// modulo 2^64, two cycles after the inputs.
-//
-// No multiplier: 10^9 in canonical signed digits is
-//   2^30 - 2^26 - 2^23 + 2^21 - 2^18 - 2^16 - 2^14 + 2^11 + 2^9.
-// Stage 1 registers two partial sums (the five upper terms, and the four
-// lower terms with the nanoseconds and the lag), stage 2 adds them.
+// Converts a PTP timestamp to a 64-bit nanosecond count in two stages.
 module hm_linearize
   import hm_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic [PTP_SEC_W-1:0] i_sec,
-  input  logic [PTP_NS_W-1:0]  i_ns,
-  input  logic                 i_lag,
-  output logic [TIME_W-1:0]    o_time
+    input  logic                 i_clk,
+    input  logic [PTP_SEC_W-1:0] i_sec,
+    input  logic [ PTP_NS_W-1:0] i_ns,
+    input  logic                 i_lag,
+    output logic [   TIME_W-1:0] o_time
 );
 
   localparam logic [TIME_W-1:0] LAG = TIME_W'(1) << REFRESH_LAG_LOG2;
@@ -24,11 +18,16 @@ module hm_linearize
   logic [TIME_W-1:0] part_lo_r;
   logic [TIME_W-1:0] time_r;
 
+  // PARTIAL SUMS
+  // The seconds are multiplied by 10^9 as a sum of shifts, 2^30 - 2^26 - 2^23
+  // + 2^21 - 2^18 - 2^16 - 2^14 + 2^11 + 2^9, split in two halves to meet the
+  // clock.
   assign sec = TIME_W'(i_sec);
   assign part_hi = (sec << 30) - (sec << 26) - (sec << 23) + (sec << 21) - (sec << 18);
   assign part_lo = (sec << 11) + (sec << 9) - (sec << 16) - (sec << 14) + TIME_W'(i_ns)
                  - (i_lag ? LAG : '0);
 
+  // STAGES
   always_ff @(posedge i_clk) begin
     part_hi_r <= part_hi;
     part_lo_r <= part_lo;

@@ -1,17 +1,17 @@
 // Single-port RAM wrapper with a registered read.
 module hm_ram_1p #(
-  parameter int unsigned DEPTH = 1024,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  input  logic              i_re,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  input  logic [WIDTH-1:0]  i_wmask,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_re,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic [ WIDTH-1:0] i_wmask,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   // MACRO CHOICE
@@ -33,16 +33,61 @@ module hm_ram_1p #(
 
   localparam int unsigned NUM_SHAPES = 17;
   localparam int unsigned SHAPE_WORDS[NUM_SHAPES] = '{
-    64, 256, 256, 256, 256, 256, 512, 512, 512, 512,
-    1024, 1024, 1024, 1024, 2048, 4096, 4096
+      64,
+      256,
+      256,
+      256,
+      256,
+      256,
+      512,
+      512,
+      512,
+      512,
+      1024,
+      1024,
+      1024,
+      1024,
+      2048,
+      4096,
+      4096
   };
   localparam int unsigned SHAPE_BITS[NUM_SHAPES] = '{
-    64, 8, 16, 32, 48, 64, 8, 16, 32, 64,
-    8, 16, 32, 64, 64, 8, 16
+      64,
+      8,
+      16,
+      32,
+      48,
+      64,
+      8,
+      16,
+      32,
+      64,
+      8,
+      16,
+      32,
+      64,
+      64,
+      8,
+      16
   };
   localparam longint unsigned SHAPE_AREA[NUM_SHAPES] = '{  // square micrometres
-    50489, 17547, 28127, 49489, 70850, 93181, 26138, 45309, 79720, 150102,
-    49419, 79674, 140183, 263946, 491634, 146413, 257609
+      50489,
+      17547,
+      28127,
+      49489,
+      70850,
+      93181,
+      26138,
+      45309,
+      79720,
+      150102,
+      49419,
+      79674,
+      140183,
+      263946,
+      491634,
+      146413,
+      257609
   };
 
   // Shape of least total macro area
@@ -81,18 +126,18 @@ module hm_ram_1p #(
     if (USE_MACRO) begin : g_macro
       logic [       PAD_W-1:0] wdata_pad;
       logic [       PAD_W-1:0] wmask_pad;
-      logic [       PAD_W-1:0] dout                           [TILES_D];
-      logic [       PAD_W-1:0] dout_r                         [TILES_D];
+      logic [       PAD_W-1:0] dout       [TILES_D];
+      logic [       PAD_W-1:0] dout_r     [TILES_D];
       logic [      BANK_W-1:0] bank;
       logic [      BANK_W-1:0] bank_d1_r;
       logic [      BANK_W-1:0] bank_d2_r;
       logic [       EXT_W-1:0] addr_ext;
       logic [MACRO_ADDR_W-1:0] macro_addr;
 
-      assign addr_ext = EXT_W'(i_addr);
+      assign addr_ext   = EXT_W'(i_addr);
       assign macro_addr = addr_ext[MACRO_ADDR_W-1:0];
-      assign wdata_pad = PAD_W'(i_wdata);
-      assign wmask_pad = PAD_W'(i_wmask);
+      assign wdata_pad  = PAD_W'(i_wdata);
+      assign wmask_pad  = PAD_W'(i_wmask);
 
       if (TILES_D > 1) begin : g_bank
         assign bank = BANK_W'(addr_ext >> MACRO_ADDR_W);
@@ -106,17 +151,17 @@ module hm_ram_1p #(
 
         for (genvar w = 0; w < TILES_W; w++) begin : g_width
           hm_ram_1p_tile #(
-            .WORDS(MACRO_WORDS),
-            .BITS (MACRO_BITS)
+              .WORDS(MACRO_WORDS),
+              .BITS (MACRO_BITS)
           ) u_tile (
-            .i_clk (i_clk),
-            .i_men ((i_re | i_we) & sel),
-            .i_wen (i_we & sel),
-            .i_ren (i_re & sel),
-            .i_addr(macro_addr),
-            .i_din (wdata_pad[w*MACRO_BITS+:MACRO_BITS]),
-            .i_bm  (wmask_pad[w*MACRO_BITS+:MACRO_BITS]),
-            .o_dout(dout[d][w*MACRO_BITS+:MACRO_BITS])
+              .i_clk (i_clk),
+              .i_men ((i_re | i_we) & sel),
+              .i_wen (i_we & sel),
+              .i_ren (i_re & sel),
+              .i_addr(macro_addr),
+              .i_din (wdata_pad[w*MACRO_BITS+:MACRO_BITS]),
+              .i_bm  (wmask_pad[w*MACRO_BITS+:MACRO_BITS]),
+              .o_dout(dout[d][w*MACRO_BITS+:MACRO_BITS])
           );
         end
 
@@ -144,7 +189,7 @@ module hm_ram_1p #(
         o_rdata = selected[WIDTH-1:0];
       end
     end else begin : g_array
-      logic [WIDTH-1:0] mem    [DEPTH];
+      logic [WIDTH-1:0] mem     [DEPTH];
       logic [WIDTH-1:0] q_r;
       logic [WIDTH-1:0] rdata_r;
 

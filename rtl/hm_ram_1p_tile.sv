@@ -1,20 +1,20 @@
 // One single-port SRAM macro of the IHP SG13G2 library.
 module hm_ram_1p_tile #(
-  parameter int unsigned WORDS = 1024,
-  parameter int unsigned BITS = 32,
-  localparam int unsigned ADDR_W = $clog2(WORDS)
+    parameter  int unsigned WORDS  = 1024,
+    parameter  int unsigned BITS   = 32,
+    localparam int unsigned ADDR_W = $clog2(WORDS)
 ) (
-  input  logic              i_clk,
-  input  logic              i_men,
-  input  logic              i_wen,
-  input  logic              i_ren,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [BITS-1:0]   i_din,
-  input  logic [BITS-1:0]   i_bm,
-  output logic [BITS-1:0]   o_dout
+    input  logic              i_clk,
+    input  logic              i_men,
+    input  logic              i_wen,
+    input  logic              i_ren,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [  BITS-1:0] i_din,
+    input  logic [  BITS-1:0] i_bm,
+    output logic [  BITS-1:0] o_dout
 );
 
-`define HM_RAM_1P_MACRO(NAME) \
+  `define HM_RAM_1P_MACRO(NAME) \
     NAME u_macro ( \
       .A_CLK      (i_clk), \
       .A_MEN      (i_men), \
@@ -92,14 +92,15 @@ module hm_ram_1p_tile #(
       4096 * 1000 + 16: begin : g_4096x16
         `HM_RAM_1P_MACRO(RM_IHPSG13_1P_4096x16_c3_bm_bist)
       end
-      default: begin : g_none
+      default:
+      begin : g_none
         $error("hm_ram_1p_tile: no single-port macro of this shape");
       end
     endcase
   endgenerate
 `else
   // BEHAVIORAL MODEL
-  logic [BITS-1:0] mem [WORDS];
+  logic [BITS-1:0] mem[WORDS];
   logic [BITS-1:0] dout_r;
 
   always_ff @(posedge i_clk) begin
@@ -116,6 +117,6 @@ module hm_ram_1p_tile #(
   assign o_dout = dout_r;
 `endif
 
-`undef HM_RAM_1P_MACRO
+  `undef HM_RAM_1P_MACRO
 
 endmodule

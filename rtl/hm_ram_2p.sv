@@ -1,18 +1,18 @@
 // Two-port RAM wrapper with one write port and one registered read port.
 module hm_ram_2p #(
-  parameter int unsigned DEPTH = 1024,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  input  logic              i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [WIDTH-1:0]  o_rdata,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  input  logic [WIDTH-1:0]  i_wmask
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic [ WIDTH-1:0] i_wmask
 );
 
   // MACRO CHOICE
@@ -33,14 +33,17 @@ module hm_ram_2p #(
   localparam bit USE_MACRO = TILED && (DEPTH * WIDTH > FLOP_MAX_BITS);
 
   localparam int unsigned NUM_SHAPES = 8;
-  localparam int unsigned SHAPE_WORDS[NUM_SHAPES] = '{
-    256, 256, 256, 512, 512, 512, 1024, 1024
-  };
-  localparam int unsigned SHAPE_BITS[NUM_SHAPES] = '{
-    8, 16, 32, 8, 16, 32, 16, 32
-  };
+  localparam int unsigned SHAPE_WORDS[NUM_SHAPES] = '{256, 256, 256, 512, 512, 512, 1024, 1024};
+  localparam int unsigned SHAPE_BITS[NUM_SHAPES] = '{8, 16, 32, 8, 16, 32, 16, 32};
   localparam longint unsigned SHAPE_AREA[NUM_SHAPES] = '{  // square micrometres
-    38148, 57521, 96267, 57397, 88482, 150650, 155154, 264167
+      38148,
+      57521,
+      96267,
+      57397,
+      88482,
+      150650,
+      155154,
+      264167
   };
 
   // Shape of least total macro area
@@ -108,8 +111,8 @@ module hm_ram_2p #(
     if (USE_MACRO) begin : g_macro
       logic [       PAD_W-1:0] wdata_pad;
       logic [       PAD_W-1:0] wmask_pad;
-      logic [       PAD_W-1:0] dout                           [TILES_D];
-      logic [       PAD_W-1:0] dout_r                         [TILES_D];
+      logic [       PAD_W-1:0] dout        [TILES_D];
+      logic [       PAD_W-1:0] dout_r      [TILES_D];
       logic [      BANK_W-1:0] write_bank;
       logic [      BANK_W-1:0] read_bank;
       logic [      BANK_W-1:0] bank_d1_r;
@@ -119,40 +122,40 @@ module hm_ram_2p #(
       logic [MACRO_ADDR_W-1:0] macro_waddr;
       logic [MACRO_ADDR_W-1:0] macro_raddr;
 
-      assign waddr_ext = EXT_W'(i_waddr);
+      assign waddr_ext   = EXT_W'(i_waddr);
       assign macro_waddr = waddr_ext[MACRO_ADDR_W-1:0];
-      assign raddr_ext = EXT_W'(i_raddr);
+      assign raddr_ext   = EXT_W'(i_raddr);
       assign macro_raddr = raddr_ext[MACRO_ADDR_W-1:0];
-      assign wdata_pad = PAD_W'(i_wdata);
-      assign wmask_pad = PAD_W'(i_wmask);
+      assign wdata_pad   = PAD_W'(i_wdata);
+      assign wmask_pad   = PAD_W'(i_wmask);
 
       if (TILES_D > 1) begin : g_bank
         assign write_bank = BANK_W'(waddr_ext >> MACRO_ADDR_W);
-        assign read_bank = BANK_W'(raddr_ext >> MACRO_ADDR_W);
+        assign read_bank  = BANK_W'(raddr_ext >> MACRO_ADDR_W);
       end else begin : g_one_bank
         assign write_bank = '0;
-        assign read_bank = '0;
+        assign read_bank  = '0;
       end
 
       for (genvar d = 0; d < TILES_D; d++) begin : g_depth
         logic write_sel;
         logic read_sel;
         assign write_sel = (write_bank == BANK_W'(d));
-        assign read_sel = (read_bank == BANK_W'(d));
+        assign read_sel  = (read_bank == BANK_W'(d));
 
         for (genvar w = 0; w < TILES_W; w++) begin : g_width
           hm_ram_2p_tile #(
-            .WORDS(MACRO_WORDS),
-            .BITS (MACRO_BITS)
+              .WORDS(MACRO_WORDS),
+              .BITS (MACRO_BITS)
           ) u_tile (
-            .i_clk  (i_clk),
-            .i_wen  (i_we & write_sel),
-            .i_waddr(macro_waddr),
-            .i_din  (wdata_pad[w*MACRO_BITS+:MACRO_BITS]),
-            .i_bm   (wmask_pad[w*MACRO_BITS+:MACRO_BITS]),
-            .i_ren  (i_re & read_sel),
-            .i_raddr(macro_raddr),
-            .o_dout (dout[d][w*MACRO_BITS+:MACRO_BITS])
+              .i_clk  (i_clk),
+              .i_wen  (i_we & write_sel),
+              .i_waddr(macro_waddr),
+              .i_din  (wdata_pad[w*MACRO_BITS+:MACRO_BITS]),
+              .i_bm   (wmask_pad[w*MACRO_BITS+:MACRO_BITS]),
+              .i_ren  (i_re & read_sel),
+              .i_raddr(macro_raddr),
+              .o_dout (dout[d][w*MACRO_BITS+:MACRO_BITS])
           );
         end
 
@@ -180,7 +183,7 @@ module hm_ram_2p #(
         array_q = selected[WIDTH-1:0];
       end
     end else begin : g_array
-      logic [WIDTH-1:0] mem    [DEPTH];
+      logic [WIDTH-1:0] mem     [DEPTH];
       logic [WIDTH-1:0] q_r;
       logic [WIDTH-1:0] rdata_r;
 

@@ -1,22 +1,22 @@
 // One two-port SRAM macro of the IHP SG13G2 library.
 module hm_ram_2p_tile #(
-  parameter int unsigned WORDS = 1024,
-  parameter int unsigned BITS = 32,
-  localparam int unsigned ADDR_W = $clog2(WORDS)
+    parameter  int unsigned WORDS  = 1024,
+    parameter  int unsigned BITS   = 32,
+    localparam int unsigned ADDR_W = $clog2(WORDS)
 ) (
-  input  logic              i_clk,
-  input  logic              i_wen,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [BITS-1:0]   i_din,
-  input  logic [BITS-1:0]   i_bm,
-  input  logic              i_ren,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [BITS-1:0]   o_dout
+    input  logic              i_clk,
+    input  logic              i_wen,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [  BITS-1:0] i_din,
+    input  logic [  BITS-1:0] i_bm,
+    input  logic              i_ren,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [  BITS-1:0] o_dout
 );
 
   logic [BITS-1:0] unused_a_dout;
 
-`define HM_RAM_2P_MACRO(NAME) \
+  `define HM_RAM_2P_MACRO(NAME) \
     NAME u_macro ( \
       .A_CLK      (i_clk), \
       .A_MEN      (i_wen), \
@@ -84,7 +84,8 @@ module hm_ram_2p_tile #(
       1024 * 1000 + 32: begin : g_1024x32
         `HM_RAM_2P_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist)
       end
-      default: begin : g_none
+      default:
+      begin : g_none
         $error("hm_ram_2p_tile: no two-port macro of this shape");
       end
     endcase
@@ -93,7 +94,7 @@ module hm_ram_2p_tile #(
   // BEHAVIORAL MODEL
   // A read of the row written in the same cycle returns the old contents. The
   // macros have no collision logic, so the wrapper forwards the write itself.
-  logic [BITS-1:0] mem [WORDS];
+  logic [BITS-1:0] mem[WORDS];
   logic [BITS-1:0] dout_r;
 
   assign unused_a_dout = '0;
@@ -110,6 +111,6 @@ module hm_ram_2p_tile #(
   assign o_dout = dout_r;
 `endif
 
-`undef HM_RAM_2P_MACRO
+  `undef HM_RAM_2P_MACRO
 
 endmodule
