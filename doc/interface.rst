@@ -516,10 +516,11 @@ cycle boundary of its operational schedule at or after the step reference
 time, the local time after the step plus 2^18 ns, and then runs its list from
 entry 0. Every pending change that has not yet been taken into the schedule has
 its ``ConfigChangeTime`` recomputed from ``AdminBaseTime`` with the step
-reference time, and stays pending. A change already taken completes: after a
-forward step its ``ConfigChangeTime`` has passed, so its configuration and list
-become operational at once, and the re-synchronization above then runs on the
-new schedule. A gate that never had an operational configuration holds its
+reference time, and stays pending. A change already taken keeps its
+``ConfigChangeTime``. After a forward step that time has passed, so its
+configuration and list become operational at once, and the re-synchronization
+above then runs on the new schedule. After a backward step the change completes
+when the local time reaches its ``ConfigChangeTime``. A gate that never had an operational configuration holds its
 admin state and IPV through a step, and ``oper_valid`` stays clear until its
 first change completes.
 
