@@ -1,0 +1,529 @@
+// One stretch of a gate's schedule, from start until the next epoch starts
+class hm_ref_gate_epoch;
+  longint unsigned start;
+  bit run;  // clear: the gate holds its admin state and IPV
+  bit live_admin;  // hold the admin configuration as written
+  gate_cfg_t cfg;
+  gate_entry_t list[];
+  bit has_end;  // set when a change ends the epoch at end_time
+  longint unsigned end_time;
+  longint unsigned final_start;  // start of the cycle that ends at end_time
+  int unsigned octets[longint unsigned];  // passed octets by run start
+
+  function new(longint unsigned start, bit run, gate_cfg_t cfg, gate_entry_t list[]);
+    this.start = start;
+    this.run = run;
+    this.cfg = cfg;
+    this.list = list;
+    this.live_admin = 1'b0;
+    this.has_end = 1'b0;
+    this.end_time = 0;
+    this.final_start = 0;
+  endfunction
+endclass
+
+class hm_ref_gate_sched;
+  hm_ref_gate_epoch epochs[$];
+  hm_ref_gate_epoch change_epoch;  // epoch of the pending change
+  hm_ref_gate_epoch change_prev;  // epoch that the pending change ends
+  hm_ref_gate_epoch change_removed[$];  // epochs the pending change replaced
+endclass
+
+// What a gate does at one instant
+typedef struct {
+  bit              open;
+  bit              ipv_valid;
+  logic [2:0]      ipv;
+  longint unsigned octet_max;
+  bit              limited;
+  longint unsigned run_start;
+  int              entry;
+} hm_ref_gate_point_t;
+
+class hm_ref_gate;
+
+  localparam longint unsigned REF_ALLOW = 64'd1 << GATE_REF_ALLOW_LOG2;
+  localparam longint unsigned CANCEL_GUARD = 64'd4_000;
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  int unsigned num_gates;
+  int unsigned list_len;
+
+  gate_cfg_t admin_cfg_q[];
+  gate_entry_t admin_list_q[][];
+  bit oper_valid_q[];
+  gate_cfg_t oper_cfg_q[];
+  gate_entry_t oper_list_q[][];
+  bit pending_q[];
+  longint unsigned change_time_q[];
+  longint unsigned applied_time_q[];
+  bit inv_latch_q[];
+  bit oct_latch_q[];
+  hm_ref_gate_sched sched[];
+  int unsigned changes_applied;
+
+  function new(int unsigned gates, int unsigned list_len);
+    gate_entry_t empty_list[];
+    num_gates = gates;
+    this.list_len = list_len;
+    admin_cfg_q = new[gates];
+    admin_list_q = new[gates];
+    oper_valid_q = new[gates];
+    oper_cfg_q = new[gates];
+    oper_list_q = new[gates];
+    pending_q = new[gates];
+    change_time_q = new[gates];
+    applied_time_q = new[gates];
+    inv_latch_q = new[gates];
+    oct_latch_q = new[gates];
+    sched = new[gates];
+    changes_applied = 0;
+    empty_list = new[list_len];
+    foreach (empty_list[i]) empty_list[i] = '0;
+    for (int unsigned g = 0; g < gates; g++) begin
+      hm_ref_gate_epoch idle;
+      admin_cfg_q[g] = '0;
+      admin_list_q[g] = empty_list;
+      oper_valid_q[g] = 1'b0;
+      oper_cfg_q[g] = '0;
+      oper_list_q[g] = empty_list;
+      pending_q[g] = 1'b0;
+      change_time_q[g] = 0;
+      applied_time_q[g] = NEVER;
+      inv_latch_q[g] = 1'b0;
+      oct_latch_q[g] = 1'b0;
+      sched[g] = new();
+      idle = new(0, 1'b0, '0, empty_list);
+      idle.live_admin = 1'b1;
+      sched[g].epochs.push_back(idle);
+    end
+  endfunction
+
+  // ARITHMETIC
+  static function longint unsigned ceil_steps(longint unsigned span, longint unsigned step);
+    return (span + step - 1) / step;
+  endfunction
+
+  // First time at or after ref that lies on base + N x cycle, N >= 0
+  static function longint unsigned change_time_for(gate_cfg_t cfg, longint unsigned ref_time);
+    if (cfg.base_time >= ref_time) return cfg.base_time;
+    return cfg.base_time + ceil_steps(ref_time - cfg.base_time, cfg.cycle_time) * cfg.cycle_time;
+  endfunction
+
+  // First boundary at or after ref on the grid base + k x cycle, any integer k
+  static function longint unsigned grid_at_or_after(longint unsigned base, longint unsigned cycle,
+                                                    longint unsigned ref_time);
+    if (ref_time >= base) return base + ceil_steps(ref_time - base, cycle) * cycle;
+    return base - ((base - ref_time) / cycle) * cycle;
+  endfunction
+
+  static function cmd_err_e entry_err(gate_entry_t e);
+    if (e.interval < 2_000) return CERR_RANGE;
+    return CERR_NONE;
+  endfunction
+
+  function cmd_err_e cfg_err(gate_cfg_t c);
+    if (c.cycle_time < 16_000) return CERR_RANGE;
+    if (c.list_len == 0 || c.list_len > list_len) return CERR_RANGE;
+    return CERR_NONE;
+  endfunction
+
+  // SCHEDULE LOOKUP
+  protected function int epoch_index(int unsigned g, longint unsigned t);
+    int found;
+    found = 0;
+    foreach (sched[g].epochs[i]) begin
+      if (sched[g].epochs[i].start <= t) found = i;
+    end
+    return found;
+  endfunction
+
+  // A gate that never had an operational configuration holds the admin
+  // configuration as written, otherwise the admin state and IPV of the
+  // operational configuration in force.
+  protected function gate_cfg_t hold_cfg(int unsigned g, hm_ref_gate_epoch ep);
+    return ep.live_admin ? admin_cfg_q[g] : ep.cfg;
+  endfunction
+
+  // Start of the cycle in force at t and the offset into it
+  protected function void cycle_at(
+      hm_ref_gate_epoch ep, longint unsigned t, output longint unsigned cycle_start,
+      output longint unsigned offset, output longint unsigned cycle_end);
+    longint unsigned cycle;
+    cycle = ep.cfg.cycle_time;
+    if (ep.has_end && t >= ep.final_start) begin
+      cycle_start = ep.final_start;
+      offset = t - cycle_start;
+      cycle_end = ep.end_time;
+      // Extension keeps the entry in force at the nominal cycle end
+      if (offset >= cycle) offset = cycle - 1;
+    end else begin
+      cycle_start = ep.start + ((t - ep.start) / cycle) * cycle;
+      offset = t - cycle_start;
+      cycle_end = cycle_start + cycle;
+    end
+  endfunction
+
+  function hm_ref_gate_point_t point(int unsigned g, longint unsigned t);
+    hm_ref_gate_point_t p;
+    hm_ref_gate_epoch ep;
+    gate_cfg_t hold;
+    longint unsigned cycle_start;
+    longint unsigned offset;
+    longint unsigned cycle_end;
+    longint unsigned acc;
+    int unsigned len;
+
+    ep = sched[g].epochs[epoch_index(g, t)];
+    p.limited = 1'b0;
+    p.octet_max = 0;
+    p.run_start = ep.start;
+    p.entry = -1;
+    if (!ep.run || !ep.cfg.enable) begin
+      hold = hold_cfg(g, ep);
+      p.open = hold.admin_state;
+      p.ipv_valid = hold.admin_ipv_valid;
+      p.ipv = hold.admin_ipv;
+      return p;
+    end
+
+    cycle_at(ep, t, cycle_start, offset, cycle_end);
+    len = ep.cfg.list_len;
+    acc = 0;
+    for (int unsigned i = 0; i < len; i++) begin
+      if (offset < acc + ep.list[i].interval || i == len - 1) begin
+        p.entry = i;
+        p.run_start = cycle_start + acc;
+        p.open = ep.list[i].state;
+        p.ipv_valid = ep.list[i].ipv_valid;
+        p.ipv = ep.list[i].ipv;
+        p.octet_max = ep.list[i].octet_max;
+        p.limited = (ep.list[i].octet_max != 0);
+        break;
+      end
+      acc += ep.list[i].interval;
+    end
+    return p;
+  endfunction
+
+  // Next transition (entry run start, cycle start or epoch start) after t
+  function longint unsigned next_boundary(int unsigned g, longint unsigned t);
+    hm_ref_gate_epoch ep;
+    int index;
+    longint unsigned next_epoch;
+    longint unsigned cycle_start;
+    longint unsigned offset;
+    longint unsigned cycle_end;
+    longint unsigned acc;
+    longint unsigned best;
+
+    index = epoch_index(g, t);
+    ep = sched[g].epochs[index];
+    next_epoch = NEVER;
+    for (int i = index + 1; i < sched[g].epochs.size(); i++) begin
+      if (sched[g].epochs[i].start > t && sched[g].epochs[i].start < next_epoch) begin
+        next_epoch = sched[g].epochs[i].start;
+      end
+    end
+    if (!ep.run || !ep.cfg.enable) return next_epoch;
+
+    cycle_at(ep, t, cycle_start, offset, cycle_end);
+    best = cycle_end;
+    acc  = 0;
+    for (int unsigned i = 0; i + 1 < ep.cfg.list_len; i++) begin
+      acc += ep.list[i].interval;
+      if (acc >= ep.cfg.cycle_time) break;
+      if (cycle_start + acc > t && cycle_start + acc < best) begin
+        best = cycle_start + acc;
+        break;
+      end
+    end
+    if (next_epoch < best) best = next_epoch;
+    return best;
+  endfunction
+
+  // HOST ACCESS
+  function void write_admin_entry(int unsigned g, int unsigned i, gate_entry_t e);
+    admin_list_q[g][i] = e;
+  endfunction
+
+  function void write_admin_cfg(int unsigned g, gate_cfg_t c);
+    admin_cfg_q[g] = c;
+  endfunction
+
+  // Error of an admin list or configuration write, CERR_NONE when it takes effect
+  function cmd_err_e admin_write_err(int unsigned g);
+    if (pending_q[g]) return CERR_PENDING;
+    return CERR_NONE;
+  endfunction
+
+  // The copy-back after a change may still refuse an admin write
+  function bit copy_may_run(int unsigned g, longint unsigned t_now, longint unsigned copy_span);
+    return applied_time_q[g] != NEVER && t_now < applied_time_q[g] + copy_span;
+  endfunction
+
+  // Cycle rule: the epoch's first cycle, from the one in force at t_known,
+  // whose end plus extension reaches the change time ends at it.
+  protected function void end_epoch(hm_ref_gate_epoch ep, longint unsigned change_time,
+                                    longint unsigned t_known);
+    longint unsigned cycle;
+    longint unsigned reach;
+    longint unsigned first;
+    ep.has_end = 1'b1;
+    ep.end_time = change_time;
+    ep.final_start = ep.start;
+    if (!ep.run || !ep.cfg.enable) return;
+
+    cycle = ep.cfg.cycle_time;
+    reach = cycle + ep.cfg.cycle_ext;
+    first = 0;
+    if (t_known > ep.start) first = (t_known - ep.start) / cycle;
+    if (change_time > ep.start + reach) begin
+      longint unsigned k;
+      k = ceil_steps(change_time - ep.start - reach, cycle);
+      if (k > first) first = k;
+    end
+    ep.final_start = ep.start + first * cycle;
+  endfunction
+
+  protected function void install_change(int unsigned g, longint unsigned t_known);
+    hm_ref_gate_epoch next;
+    hm_ref_gate_epoch prev;
+    longint unsigned  change_time;
+    change_time = change_time_q[g];
+    next = new(change_time, 1'b1, admin_cfg_q[g], admin_list_q[g]);
+    sched[g].change_removed.delete();
+    while (sched[g].epochs.size() > 1 && sched[g].epochs[$].start >= change_time) begin
+      sched[g].change_removed.push_front(sched[g].epochs.pop_back());
+    end
+    prev = sched[g].epochs[$];
+    end_epoch(prev, change_time, t_known);
+    sched[g].epochs.push_back(next);
+    sched[g].change_epoch = next;
+    sched[g].change_prev  = prev;
+  endfunction
+
+  function cmd_err_e change(int unsigned g, longint unsigned t_accept);
+    advance(t_accept);
+    if (pending_q[g]) return CERR_PENDING;
+    pending_q[g] = 1'b1;
+    change_time_q[g] = change_time_for(admin_cfg_q[g], t_accept + REF_ALLOW);
+    install_change(g, t_accept);
+    return CERR_NONE;
+  endfunction
+
+  // Outcome of a cancel at t_now is fixed when the change is at most 4 us
+  // away, or when at least four boundaries still lie between the engine's
+  // reach and the change, since it fetches at most three ahead.
+  function bit cancel_fixed(int unsigned g, longint unsigned t_now, longint unsigned reach);
+    longint unsigned x;
+    int unsigned count;
+    if (!pending_q[g]) return 1'b1;
+    if (t_now + CANCEL_GUARD >= change_time_q[g]) return 1'b1;
+    x = t_now + reach;
+    count = 0;
+    while (count < 4) begin
+      x = next_boundary(g, x);
+      if (x >= change_time_q[g]) break;
+      count++;
+    end
+    return count >= 4;
+  endfunction
+
+  function cmd_err_e cancel(int unsigned g, longint unsigned t_now);
+    if (!pending_q[g]) return CERR_TOO_LATE;
+    if (t_now + CANCEL_GUARD >= change_time_q[g]) return CERR_TOO_LATE;
+    void'(sched[g].epochs.pop_back());
+    sched[g].change_prev.has_end = 1'b0;
+    foreach (sched[g].change_removed[i]) sched[g].epochs.push_back(sched[g].change_removed[i]);
+    sched[g].change_removed.delete();
+    pending_q[g] = 1'b0;
+    return CERR_NONE;
+  endfunction
+
+  // Changes whose time has come become operational
+  function void advance(longint unsigned t_now);
+    for (int unsigned g = 0; g < num_gates; g++) begin
+      if (pending_q[g] && t_now >= change_time_q[g]) begin
+        pending_q[g] = 1'b0;
+        oper_valid_q[g] = 1'b1;
+        oper_cfg_q[g] = sched[g].change_epoch.cfg;
+        oper_list_q[g] = sched[g].change_epoch.list;
+        admin_list_q[g] = sched[g].change_epoch.list;
+        applied_time_q[g] = change_time_q[g];
+        changes_applied++;
+      end
+      while (sched[g].epochs.size() > 2 && sched[g].epochs[1].start + 64'd2_000_000 < t_now) begin
+        void'(sched[g].epochs.pop_front());
+      end
+    end
+  endfunction
+
+  // PTP step: hold the admin state up to the first boundary of the
+  // operational schedule at or after the reference, then rerun the list.
+  function void step(longint unsigned t_local_after);
+    longint unsigned ref_time;
+    gate_entry_t empty_list[];
+    ref_time   = t_local_after + REF_ALLOW;
+    empty_list = new[list_len];
+    foreach (empty_list[i]) empty_list[i] = '0;
+    for (int unsigned g = 0; g < num_gates; g++) begin
+      hm_ref_gate_epoch hold;
+      sched[g].epochs.delete();
+      hold = new(0, 1'b0, oper_cfg_q[g], empty_list);
+      hold.live_admin = !oper_valid_q[g];
+      sched[g].epochs.push_back(hold);
+      if (oper_valid_q[g]) begin
+        hm_ref_gate_epoch resume;
+        longint unsigned  first;
+        first  = grid_at_or_after(oper_cfg_q[g].base_time, oper_cfg_q[g].cycle_time, ref_time);
+        resume = new(first, 1'b1, oper_cfg_q[g], oper_list_q[g]);
+        sched[g].epochs.push_back(resume);
+      end
+      if (pending_q[g]) begin
+        change_time_q[g] = change_time_for(admin_cfg_q[g], ref_time);
+        install_change(g, 0);
+      end
+    end
+  endfunction
+
+  // DECISION
+  function void decide(int unsigned g, longint unsigned t, int unsigned length, output bit pass,
+                       output reason_e reason, output bit ipv_valid, output logic [2:0] ipv,
+                       output bit latch_set);
+    hm_ref_gate_point_t p;
+    hm_ref_gate_epoch ep;
+    gate_cfg_t cfg;
+    longint unsigned count;
+
+    p = point(g, t);
+    ep = sched[g].epochs[epoch_index(g, t)];
+    cfg = hold_cfg(g, ep);
+    pass = 1'b0;
+    reason = REASON_NONE;
+    ipv_valid = p.ipv_valid;
+    ipv = p.ipv;
+    latch_set = 1'b0;
+
+    if (inv_latch_q[g] || oct_latch_q[g]) begin
+      reason = REASON_GATE_LATCH;
+      return;
+    end
+
+    if (!p.open) begin
+      reason = REASON_GATE_CLOSED;
+      if (cfg.inv_rx_en) begin
+        inv_latch_q[g] = 1'b1;
+        latch_set = 1'b1;
+      end
+      return;
+    end
+
+    count = 0;
+    if (ep.octets.exists(p.run_start)) count = ep.octets[p.run_start];
+    if (p.limited && count + length > p.octet_max) begin
+      reason = REASON_OCTETS;
+      if (cfg.octets_en) begin
+        oct_latch_q[g] = 1'b1;
+        latch_set = 1'b1;
+      end
+      return;
+    end
+
+    if (p.limited) ep.octets[p.run_start] = count + length;
+    pass = 1'b1;
+  endfunction
+
+  function void clear_latches(int unsigned g);
+    inv_latch_q[g] = 1'b0;
+    oct_latch_q[g] = 1'b0;
+  endfunction
+
+  // READERS
+  function gate_entry_t admin_entry(int unsigned g, int unsigned i);
+    return admin_list_q[g][i];
+  endfunction
+
+  function gate_entry_t oper_entry(int unsigned g, int unsigned i);
+    return oper_list_q[g][i];
+  endfunction
+
+  function gate_cfg_t admin_config(int unsigned g);
+    return admin_cfg_q[g];
+  endfunction
+
+  function gate_cfg_t oper_config(int unsigned g);
+    return oper_cfg_q[g];
+  endfunction
+
+  function gate_status_t status(int unsigned g);
+    gate_status_t s;
+    s = '0;
+    s.pending = pending_q[g];
+    s.change_known = pending_q[g];
+    s.change_time = pending_q[g] ? change_time_q[g] : '0;
+    s.inv_rx_latched = inv_latch_q[g];
+    s.octets_latched = oct_latch_q[g];
+    s.oper_valid = oper_valid_q[g];
+    s.oper = oper_cfg_q[g];
+    return s;
+  endfunction
+
+  // Schedule of a gate, for error reports
+  function string describe(int unsigned g);
+    string text;
+    text = $sformatf(
+        "gate %0d pending %0b change %0d admin %0b/%0b/%0d oper %0b/%0b/%0d base %0d:",
+        g,
+        pending_q[g],
+        change_time_q[g],
+        admin_cfg_q[g].admin_state,
+        admin_cfg_q[g].admin_ipv_valid,
+        admin_cfg_q[g].admin_ipv,
+        oper_cfg_q[g].admin_state,
+        oper_cfg_q[g].admin_ipv_valid,
+        oper_cfg_q[g].admin_ipv,
+        oper_cfg_q[g].base_time
+    );
+    for (int unsigned i = 0; i < oper_cfg_q[g].list_len; i++) begin
+      text = {
+        text,
+        $sformatf(
+            " %0b/%0b/%0d/%0d",
+            oper_list_q[g][i].state,
+            oper_list_q[g][i].ipv_valid,
+            oper_list_q[g][i].ipv,
+            oper_list_q[g][i].interval
+        )
+      };
+    end
+    foreach (sched[g].epochs[i]) begin
+      hm_ref_gate_epoch ep;
+      ep = sched[g].epochs[i];
+      text = {
+        text,
+        $sformatf(
+            " [start %0d run %0b en %0b cycle %0d ext %0d len %0d",
+            ep.start,
+            ep.run,
+            ep.cfg.enable,
+            ep.cfg.cycle_time,
+            ep.cfg.cycle_ext,
+            ep.cfg.list_len
+        )
+      };
+      if (ep.has_end) text = {text, $sformatf(" final %0d end %0d", ep.final_start, ep.end_time)};
+      text = {text, "]"};
+    end
+    return text;
+  endfunction
+
+  function bit pending(int unsigned g);
+    return pending_q[g];
+  endfunction
+
+  function longint unsigned change_time(int unsigned g);
+    return change_time_q[g];
+  endfunction
+
+endclass

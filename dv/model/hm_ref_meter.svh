@@ -1,0 +1,250 @@
+class hm_ref_meter;
+
+  typedef logic [127:0] wide_t;
+  typedef logic signed [127:0] swide_t;
+
+  localparam longint unsigned NB_PER_BYTE = 64'd8_000_000_000;
+  localparam longint unsigned ELAPSED_MAX = (64'd1 << ELAPSED_W) - 1;
+  localparam longint unsigned REBASE_SPAN = 64'd1 << REBASE_LOG2;
+
+  int unsigned     num_meters;
+  meter_cfg_t      cfg_q            [];
+  wide_t           c_q              [];
+  wide_t           e_q              [];
+  longint unsigned t_last_q         [];
+  bit              latch_q          [];
+
+  // GREEN-BYTES BOUND
+  // One epoch per meter, restarted by a commit, a rebase and an ECC reinit.
+  bit              bound_open       [];
+  longint unsigned bound_t0         [];
+  wide_t           bound_green      [];  // charged green nano-bits so far in the epoch
+  swide_t          bound_min        [];  // minimum of green_before - CIR x (t - t0)
+  int unsigned     bound_frames     [];
+  int unsigned     bound_violations;
+  int unsigned     bound_checks;
+
+  function new(int unsigned meters);
+    num_meters = meters;
+    cfg_q = new[meters];
+    c_q = new[meters];
+    e_q = new[meters];
+    t_last_q = new[meters];
+    latch_q = new[meters];
+    bound_open = new[meters];
+    bound_t0 = new[meters];
+    bound_green = new[meters];
+    bound_min = new[meters];
+    bound_frames = new[meters];
+    bound_violations = 0;
+    bound_checks = 0;
+    for (int unsigned m = 0; m < meters; m++) begin
+      cfg_q[m] = '0;
+      c_q[m] = '0;
+      e_q[m] = '0;
+      t_last_q[m] = 0;
+      latch_q[m] = 1'b0;
+      bound_open[m] = 1'b0;
+    end
+  endfunction
+
+  // LIMITS AND CHECKS
+  static function wide_t burst_nb(logic [BURST_W-1:0] burst);
+    return wide_t'(burst) * wide_t'(NB_PER_BYTE);
+  endfunction
+
+  static function cmd_err_e commit_err(meter_cfg_t cfg);
+    if (cfg.cir > RATE_MAX || cfg.eir > RATE_MAX) return CERR_RANGE;
+    if (cfg.cbs > BURST_MAX || cfg.ebs > BURST_MAX) return CERR_RANGE;
+    return CERR_NONE;
+  endfunction
+
+  static function wide_t charge_nb(int unsigned length, logic signed [7:0] overhead);
+    int signed bytes;
+    bytes = int'(length) + int'(overhead);
+    if (bytes < 0) bytes = 0;
+    return wide_t'(bytes) * wide_t'(NB_PER_BYTE);
+  endfunction
+
+  // TIME STEP AND REFILL
+  protected function longint unsigned time_step(int unsigned m, longint unsigned t, bit in_range);
+    longint unsigned elapsed;
+    elapsed = 0;
+    if (!in_range) return 0;
+
+    if (t >= t_last_q[m]) begin
+      elapsed = t - t_last_q[m];
+      if (elapsed > ELAPSED_MAX) elapsed = ELAPSED_MAX;
+      t_last_q[m] = t;
+    end else if (t_last_q[m] >= REBASE_SPAN && t < t_last_q[m] - REBASE_SPAN) begin
+      t_last_q[m]   = t;
+      bound_open[m] = 1'b0;
+    end
+    return elapsed;
+  endfunction
+
+  protected function void refill(int unsigned m, longint unsigned elapsed);
+    meter_cfg_t cfg;
+    wide_t cbs_nb;
+    wide_t ebs_nb;
+    wide_t c_sum;
+    wide_t e_sum;
+    cfg = cfg_q[m];
+    cbs_nb = burst_nb(cfg.cbs);
+    ebs_nb = burst_nb(cfg.ebs);
+    c_sum = c_q[m] + wide_t'(cfg.cir) * wide_t'(elapsed);
+    e_sum = e_q[m] + wide_t'(cfg.eir) * wide_t'(elapsed);
+    if (cfg.mode == MODE_MEF && cfg.coupling && c_sum > cbs_nb) e_sum += c_sum - cbs_nb;
+    c_q[m] = (c_sum > cbs_nb) ? cbs_nb : c_sum;
+    e_q[m] = (e_sum > ebs_nb) ? ebs_nb : e_sum;
+  endfunction
+
+  // OPS
+  function void commit(int unsigned m, meter_cfg_t cfg, bit refill_flag, longint unsigned t);
+    wide_t cbs_nb;
+    wide_t ebs_nb;
+    refill(m, time_step(m, t, 1'b1));
+    cfg_q[m] = cfg;
+    cbs_nb   = burst_nb(cfg.cbs);
+    ebs_nb   = burst_nb(cfg.ebs);
+    if (c_q[m] > cbs_nb) c_q[m] = cbs_nb;
+    if (e_q[m] > ebs_nb) e_q[m] = ebs_nb;
+    if (refill_flag) begin
+      c_q[m] = cbs_nb;
+      e_q[m] = ebs_nb;
+    end
+    bound_open[m] = 1'b0;
+  endfunction
+
+  function void refresh(int unsigned m, longint unsigned t);
+    refill(m, time_step(m, t, 1'b1));
+  endfunction
+
+  function void frame(int unsigned m, longint unsigned t, bit in_range, bit colorable,
+                      int unsigned length, bit dei, output color_e color, output bit colored,
+                      output bit drop, output bit latch_set);
+    meter_cfg_t cfg;
+    wide_t charge;
+    bit in_yellow;
+    cfg = cfg_q[m];
+    color = COLOR_GREEN;
+    colored = 1'b0;
+    drop = 1'b0;
+    latch_set = 1'b0;
+
+    refill(m, time_step(m, t, in_range));
+    if (!colorable) return;
+
+    colored = 1'b1;
+    charge = charge_nb(length, cfg.overhead);
+    in_yellow = cfg.color_aware && dei;
+
+    if (latch_q[m]) begin
+      color = COLOR_RED;
+    end else if (cfg.mode == MODE_RFC2698) begin
+      if (e_q[m] < charge) begin
+        color = COLOR_RED;
+      end else if (in_yellow || c_q[m] < charge) begin
+        color = COLOR_YELLOW;
+        e_q[m] -= charge;
+      end else begin
+        color = COLOR_GREEN;
+        e_q[m] -= charge;
+        c_q[m] -= charge;
+      end
+    end else begin
+      if (!in_yellow && c_q[m] >= charge) begin
+        color = COLOR_GREEN;
+        c_q[m] -= charge;
+      end else if (e_q[m] >= charge) begin
+        color = COLOR_YELLOW;
+        e_q[m] -= charge;
+      end else begin
+        color = COLOR_RED;
+      end
+    end
+
+    if (color == COLOR_RED && cfg.mark_red_en && !latch_q[m]) begin
+      latch_q[m] = 1'b1;
+      latch_set  = 1'b1;
+    end
+    drop = (color == COLOR_RED) || (color == COLOR_YELLOW && cfg.drop_yellow);
+    if (color == COLOR_GREEN) bound_green_frame(m, charge);
+  endfunction
+
+  function void clear_latch(int unsigned m);
+    latch_q[m] = 1'b0;
+  endfunction
+
+  function void ecc_reinit(int unsigned m, longint unsigned t);
+    c_q[m] = '0;
+    e_q[m] = '0;
+    t_last_q[m] = t;
+    bound_open[m] = 1'b0;
+  endfunction
+
+  // READERS
+  function meter_state_t state(int unsigned m);
+    meter_state_t s;
+    s.c_bucket = c_q[m][BUCKET_W-1:0];
+    s.e_bucket = e_q[m][BUCKET_W-1:0];
+    s.t_last   = t_last_q[m];
+    return s;
+  endfunction
+
+  function bit latch(int unsigned m);
+    return latch_q[m];
+  endfunction
+
+  function meter_cfg_t cfg(int unsigned m);
+    return cfg_q[m];
+  endfunction
+
+  function wide_t c_bucket(int unsigned m);
+    return c_q[m];
+  endfunction
+
+  function longint unsigned t_last(int unsigned m);
+    return t_last_q[m];
+  endfunction
+
+  // Green charge in every window [a, b] of effective meter time must stay
+  // within CBS + CIR x (b - a). A running minimum over the window starts
+  // makes this one compare per green frame.
+  protected function void bound_green_frame(int unsigned m, wide_t charge);
+    longint unsigned t;
+    swide_t offset;
+    swide_t start_term;
+    swide_t end_term;
+    t = t_last_q[m];
+    if (!bound_open[m]) begin
+      bound_open[m] = 1'b1;
+      bound_t0[m] = t;
+      bound_green[m] = '0;
+      bound_min[m] = '0;
+      bound_frames[m] = 0;
+    end
+
+    offset = swide_t'(wide_t'(cfg_q[m].cir) * wide_t'(t - bound_t0[m]));
+    start_term = swide_t'(bound_green[m]) - offset;
+    if (bound_frames[m] == 0 || start_term < bound_min[m]) bound_min[m] = start_term;
+
+    bound_green[m] += charge;
+    bound_frames[m]++;
+    end_term = swide_t'(bound_green[m]) - offset;
+    bound_checks++;
+    if (end_term - bound_min[m] > swide_t'(burst_nb(cfg_q[m].cbs))) begin
+      bound_violations++;
+      $display("hm_ref_meter: green bound exceeded on meter %0d at t=%0d", m, t);
+    end
+  endfunction
+
+  function int unsigned violations();
+    return bound_violations;
+  endfunction
+
+  function int unsigned green_checks();
+    return bound_checks;
+  endfunction
+
+endclass

@@ -1,0 +1,3 @@
++incdir+dv/model
+dv/model/hm_ref_pkg.sv
+dv/unit/tb_hm_gate.sv

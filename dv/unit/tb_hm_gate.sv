@@ -1,0 +1,1142 @@
+module tb_hm_gate;
+  import hm_pkg::*;
+  import hm_ref_pkg::*;
+
+  parameter int unsigned GATES = 16;
+  parameter int unsigned LIST_LEN = 16;
+  parameter int unsigned MAX_CYCLES = 3_000_000;
+
+  localparam int unsigned INIT_ROWS = GATES * LIST_LEN;
+  localparam int unsigned OUT_DELAY = ST_GATE_OUT - ST_FLT_OUT;
+  localparam int unsigned RING = 16;
+  localparam int unsigned RSP_TIMEOUT = 2 * GATES + 64;
+  localparam longint unsigned PS_PER_CYCLE = 64'd10_417;
+  localparam longint unsigned DISPATCH_AGE = ST_FLT_OUT * PS_PER_CYCLE / 1000;
+  localparam longint unsigned BEHIND = 64'd1 << RANGE_BEHIND_LOG2;
+  localparam longint unsigned AHEAD = 64'd1 << RANGE_AHEAD_LOG2;
+  localparam longint unsigned REF_ALLOW = 64'd1 << GATE_REF_ALLOW_LOG2;
+  localparam longint unsigned PORT_LAG = 64'd4_000;
+  localparam longint unsigned COPY_SPAN = 64'd300_000;
+  localparam longint unsigned SEC = 64'd1_000_000_000;
+  localparam longint unsigned ACCEPT_SPAN = RSP_TIMEOUT * PS_PER_CYCLE / 1000 + 100;
+  localparam longint unsigned ADMIN_SETTLE = 64'd6_000;
+  localparam longint unsigned ENGINE_REACH = 64'd3_000;
+  localparam int unsigned MAX_REPORTS = 30;
+
+  typedef enum {
+    BASE_FIXED,
+    BASE_PAST,
+    BASE_FUTURE
+  } base_e;
+
+  typedef struct {
+    bit        valid;
+    op_t       op;
+    flt_res_t  flt;
+    bit        host;
+    bit        probe;
+    gate_res_t want;
+  } slot_t;
+
+  // CLOCK AND DUT
+  logic clk;
+  logic rst_n;
+  logic init_busy;
+  logic [INDEX_W-1:0] init_idx;
+  logic init_done;
+  op_t op_in;
+  flt_res_t flt_in;
+  logic [TIME_W-1:0] local_in;
+  logic ptp_step;
+  cmd_t cmd;
+  logic cmd_direct;
+  gate_res_t gate_out;
+  cmd_rsp_t rsp;
+  ecc_evt_t ecc;
+  logic evt_latch;
+  logic evt_change;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  hm_gate #(
+      .GATES   (GATES),
+      .LIST_LEN(LIST_LEN)
+  ) dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_init_busy (init_busy),
+      .i_init_idx  (init_idx),
+      .i_init_done (init_done),
+      .i_op        (op_in),
+      .i_flt       (flt_in),
+      .i_local_ns  (local_in),
+      .i_ptp_step  (ptp_step),
+      .i_cmd       (cmd),
+      .i_cmd_direct(cmd_direct),
+      .o_gate      (gate_out),
+      .o_rsp       (rsp),
+      .o_ecc       (ecc),
+      .o_evt_latch (evt_latch),
+      .o_evt_change(evt_change)
+  );
+
+  // STATE
+  hm_ref_gate model;
+  string test_name;
+  int unsigned checks;
+  int unsigned errors;
+  longint unsigned cyc;
+  longint unsigned now_ns;  // local time shown on i_local_ns
+  longint unsigned phase_ps;
+  longint signed step_pending;  // step applied at the next falling edge
+  bit step_request;
+
+  slot_t pend;
+  slot_t ring[RING];
+  longint unsigned last_op_cyc;
+  longint unsigned admin_quiet[GATES];
+  longint unsigned step_quiet;  // no frame stamped before a step and shortly after
+
+  bit cmd_busy;
+  bit cmd_release;
+  bit cmd_is_direct;
+  bit direct_pulse;
+  cmd_t pend_cmd;
+  bit pend_cmd_valid;
+  longint unsigned cmd_issue_ns;
+  int unsigned rsp_wait;
+  cmd_err_e last_err;
+
+  int unsigned latch_expected;
+  int unsigned latch_seen;
+  int unsigned change_seen;
+  int unsigned frames;
+  int unsigned passes;
+  int unsigned reason_count[16];
+  int unsigned probes;
+  int unsigned cancel_open;
+
+  function automatic slot_t empty_slot();
+    slot_t s;
+    s.valid = 1'b0;
+    s.op = '0;
+    s.flt = '0;
+    s.host = 1'b0;
+    s.probe = 1'b0;
+    s.want = '0;
+    return s;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR cycle %0d local %0d: %s", cyc, now_ns, what);
+  endtask
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= MAX_REPORTS) $display("ERROR cycle %0d local %0d: %s", cyc, now_ns, what);
+    end
+  endfunction
+
+  // COVERAGE
+  covergroup cg_decision with function sample (reason_e reason, bit probe, bit limited);
+    cp_reason: coverpoint reason {
+      bins pass = {REASON_NONE};
+      bins latch = {REASON_GATE_LATCH};
+      bins closed = {REASON_GATE_CLOSED};
+      bins octets = {REASON_OCTETS};
+    }
+    cp_probe: coverpoint probe;
+    cp_limited: coverpoint limited;
+    x_reason_probe: cross cp_reason, cp_probe;
+  endgroup
+
+  covergroup cg_command with function sample (cmd_op_e op, table_e tbl, cmd_err_e err);
+    cp_op: coverpoint op {
+      bins read = {CMD_READ};
+      bins write = {CMD_WRITE};
+      bins change = {CMD_CHANGE};
+      bins cancel = {CMD_CANCEL};
+      bins clear = {CMD_CLEAR};
+    }
+    cp_err: coverpoint err {
+      bins none = {CERR_NONE};
+      bins pending = {CERR_PENDING};
+      bins too_late = {CERR_TOO_LATE};
+      bins range = {CERR_RANGE};
+    }
+    x_op_err: cross cp_op, cp_err;
+  endgroup
+
+  cg_decision cov_decision = new();
+  cg_command  cov_command = new();
+
+  // MODEL AT STAGE 16
+  function automatic void model_op(ref slot_t s);
+    bit latch_set;
+    longint unsigned t;
+    s.host = 1'b0;
+    s.want = '0;
+    if (s.op.kind == OP_HOST) begin
+      s.host = 1'b1;
+      if (cmd.op == CMD_CLEAR && cmd.tbl == TBL_GATE_ST && cmd.index < GATES) begin
+        model.clear_latches(cmd.index);
+      end
+      return;
+    end
+    if (s.op.kind != OP_DESC || !s.flt.filter_valid || !s.flt.gate_valid) return;
+    if (s.flt.sdu_fail || s.flt.blocked) return;
+
+    t = s.op.in_range ? s.op.time_ns : s.op.local_ns;
+    model.decide(s.flt.gate_id, t, s.op.length, s.want.pass, s.want.reason, s.want.ipv_valid,
+                 s.want.ipv, latch_set);
+    if (latch_set) latch_expected++;
+    frames++;
+    if (s.want.pass) passes++;
+    reason_count[s.want.reason]++;
+    cov_decision.sample(s.want.reason, s.probe, model.point(s.flt.gate_id, t).limited);
+  endfunction
+
+  // RESPONSE OF A DIRECT OR PIPELINE COMMAND
+  function automatic void check_rsp();
+    int unsigned g;
+    int unsigned i;
+    cmd_err_e err;
+    logic [DATA_W-1:0] data;
+    bit check_data;
+    gate_entry_t entry;
+    gate_cfg_t gcfg;
+    string what;
+
+    what = $sformatf("%s %s %0d", cmd.op.name(), cmd.tbl.name(), cmd.index);
+    err = CERR_NONE;
+    data = '0;
+    check_data = 1'b0;
+    g = (cmd.tbl == TBL_GATE_ADMIN || cmd.tbl == TBL_GATE_OPER) ? cmd.index / LIST_LEN : cmd.index;
+    i = cmd.index % LIST_LEN;
+    entry = cmd.wdata[$bits(gate_entry_t)-1:0];
+    gcfg = cmd.wdata[$bits(gate_cfg_t)-1:0];
+    model.advance(now_ns);
+
+    if (g >= GATES) begin
+      err = CERR_INDEX;
+    end else begin
+      case ({
+        cmd.tbl, cmd.op
+      })
+        {
+          TBL_GATE_ADMIN, CMD_READ
+        } : begin
+          check_data = 1'b1;
+          data[$bits(gate_entry_t)-1:0] = model.admin_entry(g, i);
+        end
+        {
+          TBL_GATE_ADMIN, CMD_WRITE
+        } : begin
+          err = hm_ref_gate::entry_err(entry);
+          if (err == CERR_NONE) err = model.admin_write_err(g);
+          if (err == CERR_NONE && rsp.err == CERR_PENDING && model.copy_may_run(
+                  g, now_ns, COPY_SPAN
+              ))
+            err = CERR_PENDING;
+          if (err == CERR_NONE) model.write_admin_entry(g, i, entry);
+        end
+        {
+          TBL_GATE_OPER, CMD_READ
+        } : begin
+          check_data = 1'b1;
+          data[$bits(gate_entry_t)-1:0] = model.oper_entry(g, i);
+        end
+        {
+          TBL_GATE_CFG, CMD_READ
+        } : begin
+          check_data = 1'b1;
+          data[$bits(gate_cfg_t)-1:0] = model.admin_config(g);
+        end
+        {
+          TBL_GATE_CFG, CMD_WRITE
+        } : begin
+          err = model.cfg_err(gcfg);
+          if (err == CERR_NONE) err = model.admin_write_err(g);
+          if (err == CERR_NONE && rsp.err == CERR_PENDING && model.copy_may_run(
+                  g, now_ns, COPY_SPAN
+              ))
+            err = CERR_PENDING;
+          if (err == CERR_NONE) begin
+            model.write_admin_cfg(g, gcfg);
+            admin_quiet[g] = now_ns + ADMIN_SETTLE;
+          end
+        end
+        {
+          TBL_GATE_CFG, CMD_CHANGE
+        } : begin
+          err = model.change(g, cmd_issue_ns);
+        end
+        {
+          TBL_GATE_CFG, CMD_CANCEL
+        } : begin
+          if (!model.cancel_fixed(g, now_ns, ENGINE_REACH)) begin
+            cancel_open++;
+            if (rsp.err == CERR_NONE) err = model.cancel(g, now_ns);
+            else err = CERR_TOO_LATE;
+          end else begin
+            err = model.cancel(g, now_ns);
+          end
+        end
+        {TBL_GATE_ST, CMD_READ} : check_status(g);
+        {TBL_GATE_ST, CMD_CLEAR} : ;
+        default: err = CERR_OP;
+      endcase
+    end
+
+    check(rsp.err == err, $sformatf("%s: err %s, expected %s", what, rsp.err.name(), err.name()));
+    if (check_data) begin
+      check(rsp.rdata == data, $sformatf(
+            "%s: rdata %h, expected %h", what, rsp.rdata[191:0], data[191:0]));
+    end
+    last_err = rsp.err;
+    cov_command.sample(cmd.op, cmd.tbl, rsp.err);
+  endfunction
+
+  // Latches are compared only with no frame in flight, because a direct
+  // read is not ordered with descriptors.
+  function automatic void check_status(int unsigned g);
+    gate_status_t seen;
+    gate_status_t want;
+    seen = rsp.rdata[$bits(gate_status_t)-1:0];
+    want = model.status(g);
+    check(rsp.rdata[DATA_W-1:$bits(gate_status_t)] == '0, "status bits above the row not zero");
+    check(seen.pending == want.pending, $sformatf(
+          "gate %0d pending %0b, expected %0b", g, seen.pending, want.pending));
+    if (want.pending && seen.change_known) begin
+      check(seen.change_time == want.change_time, $sformatf(
+            "gate %0d ConfigChangeTime %0d, expected %0d", g, seen.change_time, want.change_time));
+    end
+    check(seen.oper_valid == want.oper_valid, $sformatf(
+          "gate %0d oper_valid %0b, expected %0b", g, seen.oper_valid, want.oper_valid));
+    if (want.oper_valid) begin
+      check(seen.oper == want.oper, $sformatf(
+            "gate %0d oper config %p, expected %p", g, seen.oper, want.oper));
+    end
+    if (cyc > last_op_cyc + OUT_DELAY + 2) begin
+      check(
+          seen.inv_rx_latched == want.inv_rx_latched, $sformatf(
+          "gate %0d invalid-rx latch %0b, expected %0b", g, seen.inv_rx_latched, want.inv_rx_latched
+          ));
+      check(seen.octets_latched == want.octets_latched, $sformatf(
+            "gate %0d octets latch %0b, expected %0b", g, seen.octets_latched, want.octets_latched
+            ));
+    end
+  endfunction
+
+  // DRIVER AND MONITOR
+  always @(negedge clk) begin
+    slot_t s;
+    slot_t done;
+    int unsigned out_slot;
+
+    if (rst_n && !init_busy) begin
+      // gate result of the op driven OUT_DELAY cycles ago
+      out_slot = (cyc + RING - OUT_DELAY) % RING;
+      done = ring[out_slot];
+      if (done.valid && !done.host && done.op.kind == OP_DESC && done.flt.gate_valid
+          && !done.flt.sdu_fail && !done.flt.blocked) begin
+        string what;
+        what = $sformatf(
+            "gate %0d t=%0d len=%0d",
+            done.flt.gate_id,
+            done.op.in_range ? done.op.time_ns : done.op.local_ns,
+            done.op.length
+        );
+        check(gate_out.pass == done.want.pass && gate_out.reason == done.want.reason, $sformatf(
+              "%s: pass %0b %s, expected %0b %s",
+              what,
+              gate_out.pass,
+              gate_out.reason.name(),
+              done.want.pass,
+              done.want.reason.name()
+              ));
+        if (errors > 0 && errors <= 6) begin
+          $display("  %s", model.describe(done.flt.gate_id));
+        end
+        if (done.want.pass) begin
+          check(
+              gate_out.ipv_valid == done.want.ipv_valid &&
+                (!done.want.ipv_valid || gate_out.ipv == done.want.ipv),
+              $sformatf(
+              "%s: ipv %0b/%0d, expected %0b/%0d",
+              what,
+              gate_out.ipv_valid,
+              gate_out.ipv,
+              done.want.ipv_valid,
+              done.want.ipv
+              ));
+        end
+        check(!gate_out.ecc_err, "o_gate.ecc_err set without an error");
+      end
+      ring[out_slot].valid = 1'b0;
+      check(!ecc.corr && !ecc.uncorr, "ECC event without an error");
+      if (evt_latch) latch_seen++;
+      if (evt_change) change_seen++;
+
+      // The host interface changes the bus at the edge that ends the
+      // response cycle, so the unit still samples the old command there.
+      if (cmd_release) begin
+        cmd = '0;
+        cmd_release = 1'b0;
+      end
+
+      // command response
+      if (rsp.valid) begin
+        check(cmd_busy, "response without a command");
+        if (cmd_busy) check_rsp();
+        cmd_busy = 1'b0;
+        cmd_release = 1'b1;
+      end else begin
+        check(rsp == '0, "response fields not zero while valid is low");
+        if (cmd_busy) begin
+          rsp_wait++;
+          if (rsp_wait > RSP_TIMEOUT) begin
+            fail($sformatf("no response to %s %s %0d", cmd.op.name(), cmd.tbl.name(), cmd.index));
+            last_err = CERR_OP;
+            cmd_busy = 1'b0;
+            cmd_release = 1'b1;
+          end
+        end
+      end
+
+      // local time, 10.417 ns a cycle in whole nanoseconds
+      phase_ps += PS_PER_CYCLE;
+      now_ns += phase_ps / 1000;
+      phase_ps = phase_ps % 1000;
+      ptp_step = 1'b0;
+      if (step_request) begin
+        now_ns = longint'(now_ns) + step_pending;
+        ptp_step = 1'b1;
+        step_request = 1'b0;
+        model.advance(now_ns - longint'(step_pending));
+        model.step(now_ns);
+        step_quiet = now_ns + ADMIN_SETTLE;
+      end
+      model.advance(now_ns);
+      local_in   = now_ns;
+
+      // direct command pulse
+      cmd_direct = 1'b0;
+      if (pend_cmd_valid) begin
+        cmd = pend_cmd;
+        pend_cmd_valid = 1'b0;
+        if (cmd_is_direct) cmd_direct = 1'b1;
+        cmd_issue_ns = now_ns;
+        rsp_wait = 0;
+      end
+
+      // new op into stage 16
+      s = pend;
+      pend.valid = 1'b0;
+      if (s.valid) begin
+        model_op(s);
+        last_op_cyc = cyc;
+      end else begin
+        s = empty_slot();
+      end
+      op_in = s.valid ? s.op : '0;
+      flt_in = s.valid ? s.flt : '0;
+      ring[cyc%RING] = s;
+      cyc++;
+      if (cyc > MAX_CYCLES) begin
+        fail("watchdog: test did not finish");
+        finish();
+      end
+    end
+  end
+
+  // STIMULUS HELPERS
+  task automatic next();
+    @(posedge clk);
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) next();
+  endtask
+
+  function automatic longint unsigned op_local();
+    return now_ns - DISPATCH_AGE;
+  endfunction
+
+  function automatic slot_t frame_slot(int unsigned g, longint unsigned t, int unsigned length);
+    slot_t s;
+    s = empty_slot();
+    s.valid = 1'b1;
+    s.op.valid = 1'b1;
+    s.op.kind = OP_DESC;
+    s.op.port = $urandom_range(NUM_PORTS - 1);
+    s.op.time_ns = t;
+    s.op.local_ns = op_local();
+    s.op.in_range = t + BEHIND >= s.op.local_ns && t <= s.op.local_ns + AHEAD;
+    s.op.length = length;
+    s.op.pcp = $urandom_range(7);
+    s.op.dei = $urandom_range(1);
+    s.flt.filter_valid = 1'b1;
+    s.flt.filter_id = $urandom_range(NUM_FILTERS - 1);
+    s.flt.gate_valid = 1'b1;
+    s.flt.gate_id = g;
+    s.flt.meter_valid = $urandom_range(1);
+    s.flt.meter_id = $urandom_range(NUM_METERS - 1);
+    return s;
+  endfunction
+
+  // Admin configuration writes are not ordered with descriptors, so a frame
+  // that sees the admin state and is stamped close to a write is left out,
+  // and so is a frame stamped before a PTP step or just after it.
+  function automatic bit frame_clear(int unsigned g, longint unsigned t);
+    if (t < step_quiet) return 1'b0;
+    return t >= admin_quiet[g] || model.point(g, t).entry >= 0;
+  endfunction
+
+  task automatic frame(int unsigned g, longint unsigned t, int unsigned length = 64,
+                       bit probe = 1'b0);
+    if (frame_clear(g, t)) begin
+      pend = frame_slot(g, t, length);
+      pend.probe = probe;
+    end
+    next();
+  endtask
+
+  task automatic wait_cmd();
+    while (cmd_busy || pend_cmd_valid) next();
+  endtask
+
+  task automatic direct(cmd_op_e op, table_e tbl, int unsigned index,
+                        logic [DATA_W-1:0] wdata = '0);
+    wait_cmd();
+    pend_cmd = '0;
+    pend_cmd.op = op;
+    pend_cmd.tbl = tbl;
+    pend_cmd.index = index;
+    pend_cmd.wdata = wdata;
+    cmd_is_direct = 1'b1;
+    cmd_busy = 1'b1;
+    pend_cmd_valid = 1'b1;
+    next();
+    wait_cmd();
+  endtask
+
+  // Latch clear as a pipeline op, with the bus set one cycle ahead
+  task automatic clear_latches(int unsigned g);
+    slot_t s;
+    wait_cmd();
+    pend_cmd = '0;
+    pend_cmd.op = CMD_CLEAR;
+    pend_cmd.tbl = TBL_GATE_ST;
+    pend_cmd.index = g;
+    cmd_is_direct = 1'b0;
+    cmd_busy = 1'b1;
+    pend_cmd_valid = 1'b1;
+    next();
+    s = empty_slot();
+    s.valid = 1'b1;
+    s.op.valid = 1'b1;
+    s.op.kind = OP_HOST;
+    s.op.time_ns = op_local() - (64'd1 << REFRESH_LAG_LOG2);
+    s.op.local_ns = op_local();
+    s.op.in_range = 1'b1;
+    s.op.index = g;
+    pend = s;
+    next();
+  endtask
+
+  task automatic write_entry(int unsigned g, int unsigned i, gate_entry_t e);
+    logic [DATA_W-1:0] data;
+    data = '0;
+    data[$bits(gate_entry_t)-1:0] = e;
+    direct(CMD_WRITE, TBL_GATE_ADMIN, g * LIST_LEN + i, data);
+  endtask
+
+  task automatic write_cfg(int unsigned g, gate_cfg_t c);
+    logic [DATA_W-1:0] data;
+    data = '0;
+    data[$bits(gate_cfg_t)-1:0] = c;
+    direct(CMD_WRITE, TBL_GATE_CFG, g, data);
+  endtask
+
+  task automatic read_status(int unsigned g);
+    direct(CMD_READ, TBL_GATE_ST, g);
+  endtask
+
+  task automatic read_back(int unsigned g);
+    direct(CMD_READ, TBL_GATE_CFG, g);
+    for (int unsigned i = 0; i < model.admin_config(g).list_len; i++) begin
+      direct(CMD_READ, TBL_GATE_ADMIN, g * LIST_LEN + i);
+    end
+    for (int unsigned i = 0; i < model.oper_config(g).list_len; i++) begin
+      direct(CMD_READ, TBL_GATE_OPER, g * LIST_LEN + i);
+    end
+    read_status(g);
+  endtask
+
+  // Admin list and configuration, retried while a copy-back may still run.
+  // A base time in the past or near future is taken just before the
+  // configuration write, so that the change follows within a microsecond.
+  task automatic program_gate(int unsigned g, gate_cfg_t c, gate_entry_t list[],
+                              base_e base = BASE_FIXED, longint unsigned offset = 0);
+    for (int unsigned i = 0; i < c.list_len; i++) begin
+      write_entry(g, i, list[i]);
+      while (last_err == CERR_PENDING && model.copy_may_run(
+          g, now_ns, COPY_SPAN
+      )) begin
+        idle(500);
+        write_entry(g, i, list[i]);
+      end
+    end
+    do begin
+      if (last_err == CERR_PENDING) idle(500);
+      if (base == BASE_PAST) c.base_time = base_past(c.cycle_time, offset);
+      if (base == BASE_FUTURE) c.base_time = base_future(offset);
+      write_cfg(g, c);
+    end while (last_err == CERR_PENDING && model.copy_may_run(
+        g, now_ns, COPY_SPAN
+    ));
+  endtask
+
+  task automatic change(int unsigned g);
+    direct(CMD_CHANGE, TBL_GATE_CFG, g);
+  endtask
+
+  // RANDOM SCHEDULES
+  function automatic gate_entry_t rand_entry(longint unsigned interval);
+    gate_entry_t e;
+    e.state = $urandom_range(3) != 0;
+    e.ipv_valid = $urandom_range(1);
+    e.ipv = $urandom_range(7);
+    e.interval = interval;
+    e.octet_max = $urandom_range(3) == 0 ? 64 * (1 + $urandom_range(40)) : 0;
+    return e;
+  endfunction
+
+  // Random list whose intervals sum to at most the cycle, or overrun it
+  // so that the last running entry is cut.
+  function automatic void rand_list(output gate_cfg_t c, output gate_entry_t list[],
+                                    input int unsigned len, input bit overrun);
+    longint unsigned sum;
+    list = new[LIST_LEN];
+    foreach (list[i]) list[i] = rand_entry(2_000 + $urandom_range(18_000));
+    sum = 0;
+    for (int unsigned i = 0; i < len; i++) sum += list[i].interval;
+    c = '0;
+    c.enable = 1'b1;
+    c.admin_state = $urandom_range(1);
+    c.admin_ipv_valid = $urandom_range(1);
+    c.admin_ipv = $urandom_range(7);
+    c.list_len = len;
+    c.cycle_time = sum + (overrun ? 0 : $urandom_range(10_000));
+    if (overrun && len > 1) c.cycle_time = sum - list[len-1].interval + 1;
+    if (c.cycle_time < 16_000) c.cycle_time = 16_000;
+    // an overrunning list is never extended, because which entry holds
+    // through an extension is then open
+    c.cycle_ext = overrun ? 0 : $urandom_range(20_000);
+  endfunction
+
+  // Base time in the past whose next cycle start is well clear of the
+  // window in which the gate may accept the change.
+  function automatic longint unsigned base_past(longint unsigned cycle, longint unsigned back);
+    longint unsigned ref_time;
+    longint unsigned base;
+    longint unsigned rem;
+    ref_time = now_ns + REF_ALLOW;
+    base = now_ns - back;
+    rem = (ref_time - base) % cycle;
+    if (rem == 0 || rem + ACCEPT_SPAN + 1_500 > cycle) base -= ACCEPT_SPAN + 4_000;
+    return base;
+  endfunction
+
+  function automatic longint unsigned base_future(longint unsigned ahead);
+    return now_ns + REF_ALLOW + ACCEPT_SPAN + ahead;
+  endfunction
+
+  // PROBES
+  // Each probed gate gets a frame 1 ns before and one exactly at every
+  // boundary, sent with a lag of up to PORT_LAG; filler frames go to
+  // random gates between the probes.
+  longint unsigned probe_next[];
+  longint unsigned probe_lag[];
+  bit probe_on[];
+
+  task automatic probe_start(int unsigned g, longint unsigned from);
+    probe_on[g]   = 1'b1;
+    probe_next[g] = model.next_boundary(g, from);
+    probe_lag[g]  = $urandom_range(PORT_LAG);
+  endtask
+
+  task automatic probe_stop_all();
+    foreach (probe_on[g]) probe_on[g] = 1'b0;
+  endtask
+
+  task automatic run_until(longint unsigned t_end, int unsigned filler_pct,
+                           int unsigned length_max = 200);
+    while (now_ns < t_end) begin
+      int best;
+      best = -1;
+      foreach (probe_on[g]) begin
+        // a probe that fell behind skips to boundaries within the port lag
+        if (probe_on[g] && probe_next[g] == hm_ref_gate::NEVER) continue;
+        if (probe_on[g] && probe_next[g] + PORT_LAG + 1_000 < op_local()) begin
+          probe_next[g] = model.next_boundary(g, op_local() - PORT_LAG);
+        end
+        if (probe_on[g] && probe_next[g] + probe_lag[g] + 1 <= op_local()) begin
+          if (best < 0 || probe_next[g] < probe_next[best]) best = g;
+        end
+      end
+      if (best >= 0) begin
+        longint unsigned x;
+        x = probe_next[best];
+        frame(best, x - 1, 64 + $urandom_range(length_max), 1'b1);
+        frame(best, x, 64 + $urandom_range(length_max), 1'b1);
+        probes++;
+        probe_next[best] = model.next_boundary(best, x);
+        probe_lag[best]  = $urandom_range(PORT_LAG);
+      end else if ($urandom_range(99) < filler_pct) begin
+        frame($urandom_range(GATES - 1), op_local() - $urandom_range(PORT_LAG), 64 + $urandom_range(
+              length_max));
+      end else begin
+        next();
+      end
+    end
+  endtask
+
+  task automatic run_for(longint unsigned span, int unsigned filler_pct,
+                         int unsigned length_max = 200);
+    run_until(now_ns + span, filler_pct, length_max);
+  endtask
+
+  task automatic setup_random(int unsigned g, bit overrun, bit past);
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    int unsigned len;
+    len = 1 + $urandom_range(LIST_LEN - 1);
+    rand_list(c, list, len, overrun);
+    if (past) program_gate(g, c, list, BASE_PAST, $urandom_range(50_000_000));
+    else program_gate(g, c, list, BASE_FUTURE, $urandom_range(100_000));
+    change(g);
+  endtask
+
+  // TESTS
+  task automatic test_transitions();
+    for (int unsigned g = 0; g < GATES; g++) setup_random(g, 1'b0, $urandom_range(1));
+    for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+    run_for(REF_ALLOW + 600_000, 20);
+    for (int round = 0; round < 2; round++) begin
+      for (int unsigned g = 0; g < GATES; g += 2) setup_random(g, $urandom_range(1), 1'b1);
+      run_for(REF_ALLOW + 400_000, 20);
+    end
+    probe_stop_all();
+    for (int unsigned g = 0; g < GATES; g++) read_back(g);
+  endtask
+
+  // Last running entry cut at the cycle end to 1 ns, last entry holding
+  task automatic test_cycle_cut();
+    for (int unsigned g = 0; g < GATES; g++) begin
+      gate_cfg_t   c;
+      gate_entry_t list[];
+      rand_list(c, list, 2 + $urandom_range(LIST_LEN - 2), g % 2 == 0);
+      c.cycle_ext = 0;
+      program_gate(g, c, list, BASE_FUTURE, $urandom_range(20_000));
+      change(g);
+    end
+    for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+    run_for(REF_ALLOW + 800_000, 10);
+    for (int unsigned g = 0; g < GATES; g++) read_back(g);
+  endtask
+
+  // Octet maximum crossed by back-to-back frames, with and without the latch
+  task automatic test_octets();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    list = new[LIST_LEN];
+    for (int unsigned g = 0; g < GATES; g++) begin
+      c = '0;
+      c.enable = 1'b1;
+      c.octets_en = g % 2;
+      c.list_len = 2;
+      c.cycle_time = 20_000;
+      list[0] = '{
+          state: 1'b1,
+          ipv_valid: 1'b1,
+          ipv: 3'(g),
+          interval: 10_000,
+          octet_max: 3_000
+      };
+      list[1] = '{state: 1'b1, ipv_valid: 1'b0, ipv: 3'd0, interval: 10_000, octet_max: 0};
+      program_gate(g, c, list, BASE_FUTURE, 0);
+      change(g);
+    end
+    run_until(model.change_time(GATES - 1) + 50_000, 0);
+    for (int round = 0; round < 40; round++) begin
+      for (int unsigned g = 0; g < GATES; g++) begin
+        // the third frame of round 0 fills the maximum exactly
+        for (int n = 0; n < 3; n++) begin
+          frame(g, op_local() - 3_000 + n, round % 4 == 0 ? 1_000 : 1_000 + $urandom_range(700));
+        end
+        if (round % 4 == 0) frame(g, op_local() - 3_000, 1);
+      end
+      if (round % 8 == 4) begin
+        for (int unsigned g = 0; g < GATES; g++) read_status(g);
+        for (int unsigned g = 0; g < GATES; g++) clear_latches(g);
+      end
+      run_for(7_000, 5, 1500);
+    end
+  endtask
+
+  // Both latches set and cleared while frames keep arriving
+  task automatic test_latches();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    for (int unsigned g = 0; g < GATES; g++) begin
+      rand_list(c, list, 4, 1'b0);
+      c.inv_rx_en = $urandom_range(1);
+      c.octets_en = $urandom_range(1);
+      foreach (list[i]) if (list[i].octet_max != 0) list[i].octet_max = 64 + $urandom_range(600);
+      program_gate(g, c, list, BASE_FUTURE, 0);
+      change(g);
+    end
+    run_for(REF_ALLOW + 50_000, 40, 600);
+    for (int round = 0; round < 30; round++) begin
+      run_for(20_000, 60, 600);
+      for (int unsigned g = 0; g < GATES; g++) begin
+        if ($urandom_range(1)) clear_latches(g);
+        frame($urandom_range(GATES - 1), op_local() - $urandom_range(PORT_LAG), 64);
+      end
+      if (round % 10 == 0) for (int unsigned g = 0; g < GATES; g++) read_status(g);
+    end
+  endtask
+
+  // Disabled gate and gate without an operational configuration
+  task automatic test_disabled();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    for (int unsigned g = 0; g < GATES; g++) begin
+      rand_list(c, list, 3, 1'b0);
+      c.inv_rx_en = 1'b0;
+      c.enable = g % 2;
+      if (g % 4 != 3) begin
+        program_gate(g, c, list, BASE_FUTURE, 0);
+        change(g);
+      end
+    end
+    for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+    run_for(REF_ALLOW + 200_000, 30);
+    for (int unsigned g = 0; g < GATES; g++) read_status(g);
+  endtask
+
+  // Config change inside the current cycle, inside the extension and beyond
+  task automatic test_change_timing();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    for (int unsigned g = 0; g < GATES; g++) begin
+      rand_list(c, list, 1 + $urandom_range(2), 1'b0);
+      if (c.cycle_time < 40_000) c.cycle_time = 40_000 + $urandom_range(20_000);
+      c.cycle_ext = 10_000 + $urandom_range(10_000);
+      program_gate(g, c, list, BASE_FUTURE, 0);
+      change(g);
+    end
+    run_until(now_ns + REF_ALLOW + 100_000, 10);
+    for (int round = 0; round < 3; round++) begin
+      for (int unsigned g = 0; g < GATES; g++) begin
+        gate_cfg_t oper;
+        longint unsigned cycle_start;
+        longint unsigned target;
+        oper = model.oper_config(g);
+        rand_list(c, list, 1 + $urandom_range(2), 1'b0);
+        if (c.cycle_time < 46_000) c.cycle_time += $urandom_range(46_000 - c.cycle_time);
+        c.cycle_ext = 5_000;
+        // change time at a chosen place relative to the old cycles
+        target = now_ns + REF_ALLOW + ACCEPT_SPAN + 80_000;
+        cycle_start = hm_ref_gate::grid_at_or_after(oper.base_time, oper.cycle_time, target);
+        case (g % 4)
+          0: c.base_time = cycle_start + oper.cycle_time / 2;
+          1: c.base_time = cycle_start + oper.cycle_time + oper.cycle_ext / 2;
+          2: c.base_time = cycle_start + oper.cycle_time + oper.cycle_ext + 3_000;
+          default: c.base_time = cycle_start + oper.cycle_time;
+        endcase
+        program_gate(g, c, list);
+        change(g);
+      end
+      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+      run_for(REF_ALLOW + 250_000, 10);
+      probe_stop_all();
+    end
+    for (int unsigned g = 0; g < GATES; g++) read_back(g);
+  endtask
+
+  // Admin writes refused while a change is pending, cancel, write again
+  task automatic test_pending();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    for (int unsigned g = 0; g < GATES; g++) setup_random(g, 1'b0, 1'b0);
+    run_for(REF_ALLOW + 100_000, 10);
+    for (int round = 0; round < 3; round++) begin
+      for (int unsigned g = 0; g < GATES; g++) begin
+        rand_list(c, list, 2 + $urandom_range(4), 1'b0);
+        program_gate(g, c, list, BASE_PAST, 1_000_000);
+        change(g);
+        read_status(g);
+        write_entry(g, 0, rand_entry(3_000));
+        write_cfg(g, c);
+        direct(CMD_CHANGE, TBL_GATE_CFG, g);
+        if (g % 2 == 0) begin
+          direct(CMD_CANCEL, TBL_GATE_CFG, g);
+          write_entry(g, 1, rand_entry(4_000));
+          read_status(g);
+        end
+      end
+      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+
+      // a cancel within 4 us of the change time is refused
+      run_until(model.change_time(1) - 2_500, 10);
+      direct(CMD_CANCEL, TBL_GATE_CFG, 1);
+      run_for(REF_ALLOW + 120_000, 10);
+      probe_stop_all();
+      for (int unsigned g = 0; g < GATES; g++) direct(CMD_CANCEL, TBL_GATE_CFG, g);
+      for (int unsigned g = 0; g < GATES; g++) read_back(g);
+    end
+  endtask
+
+  // Change on every gate, then a PTP step; forward steps keep the phase
+  task automatic test_change_step();
+    for (int unsigned g = 0; g < GATES; g++) setup_random(g, $urandom_range(1), 1'b1);
+    run_for(REF_ALLOW + 60_000, 10);
+    for (int round = 0; round < 4; round++) begin
+      for (int unsigned g = 0; g < GATES; g++) setup_random(g, 1'b0, $urandom_range(1));
+      if (round % 2 == 1) run_for(20_000, 10);
+      wait_cmd();
+      step_pending = round == 2 ? -longint'(100_000) : longint'(2 * SEC + $urandom_range(1000));
+      step_request = 1'b1;
+      next();
+      next();
+      idle(OUT_DELAY + 2);
+      for (int unsigned g = 0; g < GATES; g++) read_status(g);
+      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+      run_for(2 * REF_ALLOW + 100_000, 10);
+      probe_stop_all();
+      for (int unsigned g = 0; g < GATES; g++) read_status(g);
+    end
+  endtask
+
+  // Forward step while every gate has a change pending whose time is
+  // already known. Odd gates have never had an operational configuration.
+  // The recomputed change must keep the phase of the admin base time.
+  task automatic test_step_known();
+    for (int unsigned g = 0; g < GATES; g += 2) setup_random(g, 1'b0, 1'b0);
+    run_for(REF_ALLOW + 150_000, 10);
+    for (int round = 0; round < 3; round++) begin
+      for (int unsigned g = 0; g < GATES; g++) setup_random(g, $urandom_range(1), 1'b1);
+      run_for(30_000, 10);
+      for (int unsigned g = 0; g < GATES; g++) read_status(g);
+      wait_cmd();
+      step_pending = longint'(SEC + $urandom_range(SEC));
+      step_request = 1'b1;
+      next();
+      next();
+      idle(OUT_DELAY + 2);
+      for (int unsigned g = 0; g < GATES; g++) read_status(g);
+      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+      run_for(REF_ALLOW + 250_000, 10);
+      probe_stop_all();
+      for (int unsigned g = 0; g < GATES; g++) read_back(g);
+    end
+  endtask
+
+  // Step a few microseconds before the pending changes take effect. Every
+  // pending change is recomputed from the step reference time, including
+  // one that the gate has already taken into its schedule.
+  task automatic test_step_near_change();
+    for (int unsigned g = 0; g < GATES; g += 2) setup_random(g, 1'b0, 1'b0);
+    run_for(REF_ALLOW + 150_000, 10);
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned first;
+      for (int unsigned g = 0; g < GATES; g++) begin
+        gate_cfg_t   c;
+        gate_entry_t list[];
+        rand_list(c, list, 1 + $urandom_range(3), 1'b0);
+        program_gate(g, c, list, BASE_FUTURE, (GATES - g) * 1_000);
+        change(g);
+      end
+      first = model.change_time(GATES - 1);
+      run_until(first - 5_000, 10);
+      wait_cmd();
+      step_pending = longint'(SEC + $urandom_range(SEC));
+      step_request = 1'b1;
+      next();
+      next();
+      idle(OUT_DELAY + 2);
+      for (int unsigned g = 0; g < GATES; g++) read_status(g);
+      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+      run_for(REF_ALLOW + 250_000, 10);
+      probe_stop_all();
+      for (int unsigned g = 0; g < GATES; g++) read_back(g);
+    end
+  endtask
+
+  // All gates on 16 us cycles of 2 us intervals, one frame per cycle
+  task automatic test_all_gates();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    list = new[LIST_LEN];
+    for (int unsigned g = 0; g < GATES; g++) begin
+      c = '0;
+      c.enable = 1'b1;
+      c.list_len = 8;
+      c.cycle_time = 16_000;
+      for (int i = 0; i < 8; i++) begin
+        list[i] = rand_entry(2_000);
+        list[i].state = (i + g) % 2;
+        list[i].octet_max = 0;
+      end
+      program_gate(g, c, list, BASE_PAST, 1_000 * g);
+      change(g);
+    end
+    run_for(REF_ALLOW + 20_000, 0);
+    for (longint unsigned n = 0; n < 60_000; n++) begin
+      longint unsigned t;
+      case ($urandom_range(
+          7
+      ))
+        0: t = op_local() + $urandom_range(AHEAD);
+        default: t = op_local() - $urandom_range(4_400);
+      endcase
+      frame(n % GATES, t, 64);
+    end
+  endtask
+
+  // Interval tag reused after a long pause: the count starts from zero
+  task automatic test_tag_reuse();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    list = new[LIST_LEN];
+    c = '0;
+    c.enable = 1'b1;
+    c.list_len = 2;
+    c.cycle_time = 16_000;
+    c.octets_en = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      list[i] = rand_entry(8_000);
+      list[i].state = 1'b1;
+      list[i].octet_max = 1_500;
+    end
+    for (int unsigned g = 0; g < GATES; g++) begin
+      program_gate(g, c, list, BASE_PAST, 0);
+      change(g);
+    end
+    run_for(REF_ALLOW + 20_000, 0);
+    for (int round = 0; round < 12; round++) begin
+      for (int unsigned g = 0; g < GATES; g++) begin
+        frame(g, op_local() - 1_000, 1_000);
+        frame(g, op_local() - 1_000, 500);
+        frame(g, op_local() - 1_000, 1);
+      end
+      idle(2_000 + $urandom_range(20_000) * (round % 3));
+    end
+  endtask
+
+  // FINISH
+  function automatic void finish();
+    if (checks > 0 && errors == 0) begin
+      $display("TEST PASSED %s checks=%0d", test_name, checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s errors=%0d", test_name, errors == 0 ? 1 : errors);
+      $fatal(1, "test %s failed", test_name);
+    end
+  endfunction
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "transitions";
+    model = new(GATES, LIST_LEN);
+    checks = 0;
+    errors = 0;
+    cyc = 0;
+    now_ns = 64'd500 * SEC + $urandom_range(1_000_000);
+    phase_ps = 0;
+    step_request = 1'b0;
+    step_pending = 0;
+    pend = empty_slot();
+    foreach (ring[i]) ring[i] = empty_slot();
+    last_op_cyc = 0;
+    cmd_busy = 1'b0;
+    cmd_release = 1'b0;
+    pend_cmd_valid = 1'b0;
+    cmd_is_direct = 1'b0;
+    last_err = CERR_NONE;
+    latch_expected = 0;
+    latch_seen = 0;
+    change_seen = 0;
+    frames = 0;
+    passes = 0;
+    probes = 0;
+    cancel_open = 0;
+    foreach (reason_count[i]) reason_count[i] = 0;
+    foreach (admin_quiet[g]) admin_quiet[g] = 0;
+    step_quiet = 0;
+    probe_next = new[GATES];
+    probe_lag = new[GATES];
+    probe_on = new[GATES];
+    rst_n = 1'b0;
+    init_busy = 1'b0;
+    init_idx = '0;
+    init_done = 1'b0;
+    op_in = '0;
+    flt_in = '0;
+    local_in = now_ns;
+    ptp_step = 1'b0;
+    cmd = '0;
+    cmd_direct = 1'b0;
+
+    // reset and init sweep
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    init_busy = 1'b1;
+    for (int unsigned row = 0; row < INIT_ROWS; row++) begin
+      init_idx = row;
+      @(negedge clk);
+    end
+    init_busy = 1'b0;
+    init_idx  = '0;
+    init_done = 1'b1;
+    next();
+
+    case (test_name)
+      "transitions": test_transitions();
+      "cycle_cut": test_cycle_cut();
+      "octets": test_octets();
+      "latches": test_latches();
+      "disabled": test_disabled();
+      "change_timing": test_change_timing();
+      "pending": test_pending();
+      "change_step": test_change_step();
+      "step_known": test_step_known();
+      "step_near_change": test_step_near_change();
+      "all_gates": test_all_gates();
+      "tag_reuse": test_tag_reuse();
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    wait_cmd();
+    idle(OUT_DELAY + 4);
+    for (int unsigned g = 0; g < GATES; g++) read_status(g);
+    idle(4);
+    check(latch_seen == latch_expected, $sformatf(
+          "%0d gate latch events, expected %0d", latch_seen, latch_expected));
+    check(change_seen == model.changes_applied, $sformatf(
+          "%0d config change events, expected %0d", change_seen, model.changes_applied));
+    $display("frames %0d passed %0d probes %0d closed %0d octets %0d latched %0d open cancels %0d",
+             frames, passes, probes, reason_count[REASON_GATE_CLOSED], reason_count[REASON_OCTETS],
+             reason_count[REASON_GATE_LATCH], cancel_open);
+    finish();
+  end
+
+endmodule

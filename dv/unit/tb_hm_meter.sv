@@ -1,0 +1,931 @@
+module tb_hm_meter;
+  import hm_pkg::*;
+  import hm_ref_pkg::*;
+
+  parameter int unsigned METERS = 16;
+  parameter int unsigned INIT_ROWS = 2 * METERS;
+  parameter int unsigned MAX_CYCLES = 400_000;
+
+  localparam int unsigned IN_DELAY = ST_FLT_OUT;
+  localparam int unsigned GATE_DELAY = ST_GATE_OUT - ST_FLT_OUT;
+  localparam int unsigned OUT_DELAY = ST_MTR_OUT - ST_FLT_OUT;
+  localparam int unsigned RING = 32;
+  localparam int unsigned RSP_TIMEOUT = 64;
+  localparam longint unsigned LAG = 64'd1 << REFRESH_LAG_LOG2;
+  localparam longint unsigned BEHIND = 64'd1 << RANGE_BEHIND_LOG2;
+  localparam longint unsigned AHEAD = 64'd1 << RANGE_AHEAD_LOG2;
+  localparam longint unsigned SEC = 64'd1_000_000_000;
+  localparam longint unsigned REBASE = 64'd1 << REBASE_LOG2;
+  localparam longint unsigned ELAPSED_LIMIT = 64'd1 << ELAPSED_W;
+  localparam int unsigned MAX_REPORTS = 30;
+
+  // One op as driven into stage 16, with what the model expects of it
+  typedef struct {
+    bit        valid;
+    op_t       op;
+    sid_res_t  sid;
+    flt_res_t  flt;
+    gate_res_t gate;
+    bit        set_cmd;
+    cmd_t      cmd;
+    bit        colored;
+    color_e    color;
+    bit        drop;
+  } slot_t;
+
+  // CLOCK AND DUT
+  logic clk;
+  logic rst_n;
+  logic init_busy;
+  logic [INDEX_W-1:0] init_idx;
+  op_t op_in;
+  sid_res_t sid_in;
+  flt_res_t flt_in;
+  gate_res_t gate_in;
+  cmd_t cmd;
+  op_t op_out;
+  sid_res_t sid_out;
+  flt_res_t flt_out;
+  gate_res_t gate_out;
+  mtr_res_t mtr_out;
+  cmd_rsp_t rsp;
+  ecc_evt_t ecc;
+  logic evt_mark_red;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  hm_meter #(
+      .METERS(METERS)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_init_busy   (init_busy),
+      .i_init_idx    (init_idx),
+      .i_op          (op_in),
+      .i_sid         (sid_in),
+      .i_flt         (flt_in),
+      .i_gate        (gate_in),
+      .i_cmd         (cmd),
+      .o_op          (op_out),
+      .o_sid         (sid_out),
+      .o_flt         (flt_out),
+      .o_gate        (gate_out),
+      .o_mtr         (mtr_out),
+      .o_rsp         (rsp),
+      .o_ecc         (ecc),
+      .o_evt_mark_red(evt_mark_red)
+  );
+
+  // STATE
+  hm_ref_meter model;
+  string test_name;
+  int unsigned checks;
+  int unsigned errors;
+  longint unsigned cyc;
+  longint unsigned now_ns;
+
+  slot_t pend;
+  slot_t ring[RING];
+  bit cmd_busy;
+  bit cmd_release;
+  bit rsp_expected;
+  cmd_err_e rsp_err;
+  logic [DATA_W-1:0] rsp_data;
+  bit rsp_check_data;
+  int unsigned rsp_wait;
+  int unsigned mark_red_expected;
+  int unsigned mark_red_seen;
+  int unsigned colored_count;
+  int unsigned color_count[3];
+  int unsigned rebase_count;
+
+  function automatic slot_t empty_slot();
+    slot_t s;
+    s.valid = 1'b0;
+    s.op = '0;
+    s.sid = '0;
+    s.flt = '0;
+    s.gate = '0;
+    s.set_cmd = 1'b0;
+    s.cmd = '0;
+    s.colored = 1'b0;
+    s.color = COLOR_GREEN;
+    s.drop = 1'b0;
+    return s;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cyc, what);
+  endtask
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cyc, what);
+    end
+  endfunction
+
+  // COVERAGE
+  covergroup cg_frame with function sample (
+      meter_mode_e mode, bit aware, bit coupling, color_e color, bit drop
+  );
+    cp_mode: coverpoint mode;
+    cp_aware: coverpoint aware;
+    cp_coupling: coverpoint coupling;
+    cp_color: coverpoint color {
+      bins green = {COLOR_GREEN}; bins yellow = {COLOR_YELLOW}; bins red = {COLOR_RED};
+    }
+    cp_drop: coverpoint drop;
+    x_mode_color: cross cp_mode, cp_aware, cp_color;
+    x_coupling_color: cross cp_coupling, cp_color;
+  endgroup
+
+  cg_frame cov_frame = new();
+
+  // MODEL STEP AT STAGE 16
+  function automatic void model_op(ref slot_t s);
+    bit latch_set;
+    bit colorable;
+    s.colored = 1'b0;
+    s.color = COLOR_GREEN;
+    s.drop = 1'b0;
+
+    case (s.op.kind)
+      OP_DESC: begin
+        if (s.flt.filter_valid && s.flt.meter_valid) begin
+          colorable = !s.flt.sdu_fail && !s.flt.blocked && s.gate.pass;
+          model.frame(s.flt.meter_id, s.op.time_ns, s.op.in_range, colorable, s.op.length, s.op.dei,
+                      s.color, s.colored, s.drop, latch_set);
+          if (latch_set) mark_red_expected++;
+          if (s.colored) begin
+            meter_cfg_t cfg;
+            cfg = model.cfg(s.flt.meter_id);
+            colored_count++;
+            color_count[s.color]++;
+            cov_frame.sample(cfg.mode, cfg.color_aware, cfg.coupling, s.color, s.drop);
+          end
+        end
+      end
+      OP_SWEEP: model.refresh(s.op.index, s.op.time_ns);
+      OP_HOST:  model_cmd(s);
+      default:  ;
+    endcase
+  endfunction
+
+  function automatic void model_cmd(ref slot_t s);
+    meter_cfg_t cfg;
+    meter_state_t st;
+    int unsigned m;
+    bit meter_table;
+    m = cmd.index;
+    meter_table = (cmd.tbl == TBL_METER_CFG || cmd.tbl == TBL_METER_ST);
+    if (!meter_table) return;
+
+    rsp_expected = 1'b1;
+    rsp_wait = 0;
+    rsp_err = CERR_NONE;
+    rsp_data = '0;
+    rsp_check_data = 1'b0;
+    if (m >= METERS) begin
+      rsp_err = CERR_INDEX;
+      return;
+    end
+
+    case ({
+      cmd.tbl, cmd.op
+    })
+      {
+        TBL_METER_CFG, CMD_READ
+      } : begin
+        rsp_check_data = 1'b1;
+        rsp_data[$bits(meter_cfg_t)-1:0] = model.cfg(m);
+      end
+      {
+        TBL_METER_CFG, CMD_COMMIT
+      } : begin
+        cfg = cmd.wdata[$bits(meter_cfg_t)-1:0];
+        rsp_err = hm_ref_meter::commit_err(cfg);
+        if (rsp_err == CERR_NONE) model.commit(m, cfg, cmd.wdata[COMMIT_REFILL_BIT], s.op.time_ns);
+      end
+      {
+        TBL_METER_ST, CMD_READ
+      } : begin
+        st = model.state(m);
+        rsp_check_data = 1'b1;
+        rsp_data[$bits(meter_state_t)-1:0] = st;
+        rsp_data[$bits(meter_state_t)] = model.latch(m);
+      end
+      {TBL_METER_ST, CMD_CLEAR} : model.clear_latch(m);
+      default: rsp_err = CERR_OP;
+    endcase
+  endfunction
+
+  // DRIVER AND MONITOR
+  // Inputs change on the falling edge only, so the tasks below never race
+  // the design's sampling edge.
+  always @(negedge clk) begin
+    slot_t s;
+    slot_t done;
+    int unsigned gate_slot;
+    int unsigned out_slot;
+
+    if (rst_n && !init_busy) begin
+      // outputs of the op driven OUT_DELAY cycles ago
+      out_slot = (cyc + RING - OUT_DELAY) % RING;
+      done = ring[out_slot];
+      check(op_out.valid == done.valid, $sformatf(
+            "o_op.valid %0b, expected %0b", op_out.valid, done.valid));
+      if (done.valid && op_out.valid) begin
+        check(op_out == done.op, $sformatf("o_op %p, expected %p", op_out, done.op));
+        check(sid_out == done.sid, "o_sid differs from its input");
+        check(flt_out == done.flt, "o_flt differs from its input");
+        check(gate_out == done.gate, "o_gate differs from its input");
+        if (done.op.kind == OP_DESC) begin
+          check(mtr_out.metered == done.colored, $sformatf(
+                "meter %0d t=%0d: metered %0b, expected %0b",
+                done.flt.meter_id,
+                done.op.time_ns,
+                mtr_out.metered,
+                done.colored
+                ));
+          if (done.colored) begin
+            check(mtr_out.color == done.color, $sformatf(
+                  "meter %0d t=%0d len=%0d: color %s, expected %s",
+                  done.flt.meter_id,
+                  done.op.time_ns,
+                  done.op.length,
+                  mtr_out.color.name(),
+                  done.color.name()
+                  ));
+          end
+          check(mtr_out.drop == done.drop, $sformatf(
+                "meter %0d t=%0d: drop %0b, expected %0b",
+                done.flt.meter_id,
+                done.op.time_ns,
+                mtr_out.drop,
+                done.drop
+                ));
+          check(!mtr_out.ecc_err, "o_mtr.ecc_err set without an error");
+        end
+      end
+      ring[out_slot].valid = 1'b0;
+      check(!ecc.corr && !ecc.uncorr, "ECC event without an error");
+      if (evt_mark_red) mark_red_seen++;
+
+      // The host interface changes the bus at the edge that ends the
+      // response cycle, so the unit still samples the old command there.
+      if (cmd_release) begin
+        cmd = '0;
+        cmd_release = 1'b0;
+      end
+
+      // response of the command in flight
+      if (rsp.valid) begin
+        check(rsp_expected, "response without a meter command");
+        if (rsp_expected) begin
+          check(rsp.err == rsp_err, $sformatf(
+                "cmd %s %s %0d: err %s, expected %s",
+                cmd.op.name(),
+                cmd.tbl.name(),
+                cmd.index,
+                rsp.err.name(),
+                rsp_err.name()
+                ));
+          if (rsp_check_data) begin
+            check(rsp.rdata == rsp_data, $sformatf(
+                  "cmd %s %s %0d: rdata %h, expected %h",
+                  cmd.op.name(),
+                  cmd.tbl.name(),
+                  cmd.index,
+                  rsp.rdata[199:0],
+                  rsp_data[199:0]
+                  ));
+          end
+        end
+        rsp_expected = 1'b0;
+        cmd_busy = 1'b0;
+        cmd_release = 1'b1;
+      end else begin
+        check(rsp == '0, "response fields not zero while valid is low");
+        if (cmd_busy && rsp_expected) begin
+          rsp_wait++;
+          if (rsp_wait > RSP_TIMEOUT) begin
+            fail($sformatf("no response to %s %s %0d", cmd.op.name(), cmd.tbl.name(), cmd.index));
+            rsp_expected = 1'b0;
+            cmd_busy = 1'b0;
+            cmd_release = 1'b1;
+          end
+        end
+      end
+
+      // gate result of the op driven GATE_DELAY cycles ago
+      gate_slot = (cyc + RING - GATE_DELAY) % RING;
+      gate_in = ring[gate_slot].valid ? ring[gate_slot].gate : '0;
+
+      // new op into stage 16
+      s = pend;
+      pend.valid = 1'b0;
+      if (s.set_cmd) cmd = s.cmd;
+      if (s.valid) model_op(s);
+      else s = empty_slot();
+      op_in = s.valid ? s.op : '0;
+      sid_in = s.valid ? s.sid : '0;
+      flt_in = s.valid ? s.flt : '0;
+      ring[cyc%RING] = s;
+      pend.set_cmd = 1'b0;
+      cyc++;
+      if (cyc > MAX_CYCLES) begin
+        fail("watchdog: test did not finish");
+        finish();
+      end
+    end
+  end
+
+  // STIMULUS HELPERS
+  task automatic next();
+    @(posedge clk);
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) next();
+  endtask
+
+  function automatic bit in_window(longint unsigned t);
+    return t + BEHIND >= now_ns && t <= now_ns + AHEAD;
+  endfunction
+
+  task automatic issue(slot_t s);
+    pend = s;
+    next();
+  endtask
+
+  function automatic slot_t frame_slot(int unsigned m, longint unsigned t, int unsigned length,
+                                       bit dei, bit gate_pass);
+    slot_t s;
+    s = empty_slot();
+    s.valid = 1'b1;
+    s.op.valid = 1'b1;
+    s.op.kind = OP_DESC;
+    s.op.port = $urandom_range(NUM_PORTS - 1);
+    s.op.time_ns = t;
+    s.op.local_ns = now_ns;
+    s.op.in_range = in_window(t);
+    s.op.length = length;
+    s.op.pcp = $urandom_range(7);
+    s.op.dei = dei;
+    s.sid.handle_valid = 1'b1;
+    s.sid.handle = $urandom_range(NUM_HANDLES - 1);
+    s.flt.filter_valid = 1'b1;
+    s.flt.filter_id = $urandom_range(NUM_FILTERS - 1);
+    s.flt.gate_valid = 1'b1;
+    s.flt.gate_id = $urandom_range(NUM_GATES - 1);
+    s.flt.meter_valid = 1'b1;
+    s.flt.meter_id = m;
+    s.gate.pass = gate_pass;
+    s.gate.reason = gate_pass ? REASON_NONE : REASON_GATE_CLOSED;
+    s.gate.ipv_valid = $urandom_range(1);
+    s.gate.ipv = $urandom_range(7);
+    return s;
+  endfunction
+
+  task automatic frame(int unsigned m, longint unsigned t, int unsigned length, bit dei = 0,
+                       bit gate_pass = 1);
+    issue(frame_slot(m, t, length, dei, gate_pass));
+  endtask
+
+  task automatic refresh(int unsigned m);
+    slot_t s;
+    s = empty_slot();
+    s.valid = 1'b1;
+    s.op.valid = 1'b1;
+    s.op.kind = OP_SWEEP;
+    s.op.time_ns = now_ns - LAG;
+    s.op.local_ns = now_ns;
+    s.op.in_range = 1'b1;
+    s.op.index = m;
+    issue(s);
+  endtask
+
+  task automatic wait_cmd();
+    while (cmd_busy) next();
+  endtask
+
+  // Host command: the bus is set one cycle ahead of its op and held by the
+  // monitor until the response.
+  task automatic start_cmd(cmd_op_e op, table_e tbl, int unsigned index,
+                           logic [DATA_W-1:0] wdata = '0);
+    slot_t s;
+    wait_cmd();
+    s = empty_slot();
+    s.set_cmd = 1'b1;
+    s.cmd.op = op;
+    s.cmd.tbl = tbl;
+    s.cmd.index = index;
+    s.cmd.wdata = wdata;
+    cmd_busy = 1'b1;
+    issue(s);
+
+    s.set_cmd = 1'b0;
+    s.valid = 1'b1;
+    s.op.valid = 1'b1;
+    s.op.kind = OP_HOST;
+    s.op.time_ns = now_ns - LAG;
+    s.op.local_ns = now_ns;
+    s.op.in_range = 1'b1;
+    s.op.index = index;
+    issue(s);
+  endtask
+
+  task automatic host_cmd(cmd_op_e op, table_e tbl, int unsigned index,
+                          logic [DATA_W-1:0] wdata = '0);
+    start_cmd(op, tbl, index, wdata);
+    wait_cmd();
+  endtask
+
+  task automatic commit(int unsigned m, meter_cfg_t cfg, bit refill);
+    logic [DATA_W-1:0] data;
+    data = '0;
+    data[$bits(meter_cfg_t)-1:0] = cfg;
+    data[COMMIT_REFILL_BIT] = refill;
+    start_cmd(CMD_COMMIT, TBL_METER_CFG, m, data);
+  endtask
+
+  task automatic read_state(int unsigned m);
+    start_cmd(CMD_READ, TBL_METER_ST, m);
+  endtask
+
+  // RANDOM CONFIGURATION
+  function automatic longint unsigned rand_rate();
+    longint unsigned rate;
+    int unsigned decade;
+    decade = $urandom_range(7);
+    rate   = 64'd1000 + $urandom_range(8999);
+    repeat (decade) rate *= 10;
+    if (rate > RATE_MAX) rate = RATE_MAX;
+    return rate;
+  endfunction
+
+  function automatic longint unsigned rand_burst();
+    int unsigned bits;
+    longint unsigned burst;
+    bits  = $urandom_range(24);
+    burst = (64'd1 << bits) + $urandom_range((1 << bits) - 1);
+    if (burst > BURST_MAX) burst = BURST_MAX;
+    if ($urandom_range(9) == 0) burst = BURST_MAX;
+    return burst;
+  endfunction
+
+  function automatic meter_cfg_t rand_cfg();
+    meter_cfg_t cfg;
+    cfg = '0;
+    cfg.mode = meter_mode_e'($urandom_range(1));
+    cfg.cir = rand_rate();
+    cfg.eir = rand_rate();
+    cfg.cbs = rand_burst();
+    cfg.ebs = rand_burst();
+    if (cfg.mode == MODE_RFC2698 && cfg.eir < cfg.cir) cfg.eir = cfg.cir;
+    if ($urandom_range(3) == 0) cfg.cbs = 64 + $urandom_range(3000);
+    if ($urandom_range(3) == 0) cfg.ebs = 64 + $urandom_range(3000);
+    cfg.coupling = $urandom_range(1);
+    cfg.color_aware = $urandom_range(1);
+    cfg.drop_yellow = $urandom_range(3) == 0;
+    cfg.mark_red_en = $urandom_range(7) == 0;
+    cfg.overhead = $urandom_range(48) - 24;
+    if ($urandom_range(1)) cfg.overhead = 0;
+    return cfg;
+  endfunction
+
+  // Gap that roughly matches the meter's committed rate for one frame
+  function automatic longint unsigned rate_gap(int unsigned m, int unsigned length);
+    longint unsigned rate;
+    longint unsigned span;
+    rate = model.cfg(m).cir;
+    if (rate == 0) rate = 1000;
+    span = (longint'(length) * 64'd8_000_000_000) / rate;
+    if (span > (64'd1 << 28)) span = 64'd1 << 28;
+    case ($urandom_range(
+        9
+    ))
+      0: return 0;
+      1: return $urandom_range(40);
+      2: return span * 4;
+      default: return (span * longint'($urandom_range(200))) / 100;
+    endcase
+  endfunction
+
+  function automatic int unsigned rand_length();
+    case ($urandom_range(
+        5
+    ))
+      0: return 64;
+      1: return 1518;
+      2: return 1 + $urandom_range(16382);
+      default: return 64 + $urandom_range(1454);
+    endcase
+  endfunction
+
+  // RANDOM TRAFFIC
+  // Frames, refreshes, state reads and commits on a few meters. Timestamps
+  // lag the local time by up to lag_max, so they arrive out of order.
+  task automatic random_traffic(int unsigned ops, int unsigned meters_used, int unsigned lag_max,
+                                int unsigned pct_refresh, int unsigned pct_read,
+                                int unsigned pct_commit, int unsigned pct_gate_drop);
+    for (int unsigned n = 0; n < ops; n++) begin
+      int unsigned m;
+      int unsigned pick;
+      int unsigned length;
+      m = $urandom_range(meters_used - 1);
+      pick = $urandom_range(99);
+      length = rand_length();
+      now_ns += rate_gap(m, length) / meters_used;
+      if (pick < pct_refresh) begin
+        refresh(m);
+      end else if (pick < pct_refresh + pct_read && !cmd_busy) begin
+        read_state(m);
+      end else if (pick < pct_refresh + pct_read + pct_commit && !cmd_busy) begin
+        commit(m, rand_cfg(), $urandom_range(1));
+      end else begin
+        slot_t s;
+        longint unsigned lag;
+        lag = $urandom_range(lag_max);
+        s = frame_slot(m, now_ns - lag, length, $urandom_range(1),
+                       $urandom_range(99) >= pct_gate_drop);
+        if ($urandom_range(49) == 0) begin
+          s.flt.sdu_fail = 1'b1;
+          s.gate = '0;
+        end
+        if ($urandom_range(49) == 0) begin
+          s.flt.blocked = 1'b1;
+          s.gate = '0;
+        end
+        if ($urandom_range(49) == 0) s.flt.meter_valid = 1'b0;
+        issue(s);
+      end
+    end
+  endtask
+
+  task automatic commit_all(bit refill);
+    for (int unsigned m = 0; m < METERS; m++) commit(m, rand_cfg(), refill);
+    wait_cmd();
+  endtask
+
+  task automatic read_all();
+    for (int unsigned m = 0; m < METERS; m++) begin
+      read_state(m);
+      start_cmd(CMD_READ, TBL_METER_CFG, m);
+    end
+    wait_cmd();
+  endtask
+
+  // TESTS
+  task automatic test_random_modes();
+    for (int round = 0; round < 6; round++) begin
+      commit_all($urandom_range(1));
+      random_traffic(4000, METERS, 4400, 3, 3, 1, 10);
+      read_all();
+    end
+  endtask
+
+  // Every mode in turn on meter 0 alone, one op per cycle
+  task automatic test_modes_each();
+    for (int variant = 0; variant < 32; variant++) begin
+      meter_cfg_t cfg;
+      cfg = rand_cfg();
+      cfg.mode = meter_mode_e'(variant[0]);
+      cfg.coupling = variant[1];
+      cfg.color_aware = variant[2];
+      cfg.drop_yellow = variant[3];
+      cfg.mark_red_en = variant[4];
+      commit(0, cfg, $urandom_range(1));
+      random_traffic(600, 1, 2000, 2, 2, 0, 5);
+      start_cmd(CMD_CLEAR, TBL_METER_ST, 0);
+      read_state(0);
+    end
+  endtask
+
+  task automatic test_back_to_back();
+    commit_all(1'b1);
+    for (int n = 0; n < 6000; n++) begin
+      int unsigned pick;
+      now_ns += $urandom_range(12);
+      pick = $urandom_range(99);
+      if (pick < 5) begin
+        refresh(0);
+      end else if (pick < 8 && !cmd_busy) begin
+        read_state(0);
+      end else if (pick < 9 && !cmd_busy) begin
+        commit(0, rand_cfg(), $urandom_range(1));
+      end else begin
+        frame(0, now_ns - $urandom_range(300), rand_length() % 400 + 1, $urandom_range(1),
+              $urandom_range(9) != 0);
+      end
+    end
+  endtask
+
+  task automatic test_commit_in_flight();
+    for (int n = 0; n < 300; n++) begin
+      int unsigned m;
+      m = $urandom_range(METERS - 1);
+      now_ns += $urandom_range(20000);
+      frame(m, now_ns - $urandom_range(500), rand_length(), $urandom_range(1));
+      commit(m, rand_cfg(), $urandom_range(1));
+      frame(m, now_ns - $urandom_range(500), rand_length(), $urandom_range(1));
+      frame(m, now_ns, rand_length(), $urandom_range(1));
+      read_state(m);
+    end
+  endtask
+
+  // Frames that take the committed bucket exactly to zero
+  task automatic test_exact_bucket();
+    for (int n = 0; n < 200; n++) begin
+      meter_cfg_t cfg;
+      int unsigned fill;
+      longint unsigned t;
+      cfg = rand_cfg();
+      cfg.mode = meter_mode_e'($urandom_range(1));
+      cfg.cir = 64'd8_000_000_000;  // one octet per nanosecond
+      cfg.eir = cfg.mode == MODE_RFC2698 ? RATE_MAX : 0;
+      cfg.cbs = 64 + $urandom_range(8000);
+      cfg.ebs = BURST_MAX;
+      cfg.overhead = 0;
+      cfg.color_aware = 1'b0;
+      cfg.mark_red_en = 1'b0;
+      commit(0, cfg, 1'b1);
+      t = now_ns - LAG;
+      frame(0, t, cfg.cbs);
+      frame(0, t, 1);
+      fill = 1 + $urandom_range(cfg.cbs - 1);
+      frame(0, t + fill, fill);
+      frame(0, t + fill + 5, 6);
+      frame(0, t + fill + 5, 5);
+      read_state(0);
+      now_ns += 20000;
+    end
+  endtask
+
+  task automatic test_shared_ooo();
+    for (int round = 0; round < 4; round++) begin
+      meter_cfg_t cfg;
+      cfg = rand_cfg();
+      cfg.cir = 64'd100_000_000 + $urandom_range(900_000_000);
+      cfg.cbs = 1518 + $urandom_range(4000);
+      commit(0, cfg, 1'b1);
+      for (int n = 0; n < 4000; n++) begin
+        slot_t s;
+        now_ns += 50 + $urandom_range(100);
+        if (n % 2 == 0)
+          s = frame_slot(0, now_ns - $urandom_range(200), 64 + $urandom_range(200), 1'b0, 1'b1);
+        else
+          s = frame_slot(
+              0, now_ns - 3000 - $urandom_range(1000), 64 + $urandom_range(200), 1'b0, 1'b1
+          );
+        s.op.port = n % 2;
+        issue(s);
+        if (n % 500 == 0) read_state(0);
+      end
+    end
+  endtask
+
+  task automatic test_out_of_range();
+    commit_all(1'b0);
+    for (int n = 0; n < 4000; n++) begin
+      int unsigned m;
+      longint unsigned t;
+      m = $urandom_range(3);
+      now_ns += $urandom_range(3000);
+      case ($urandom_range(
+          4
+      ))
+        0: t = now_ns - BEHIND - 1 - $urandom_range(100000);
+        1: t = now_ns + AHEAD + 1 + $urandom_range(100000);
+        2: t = now_ns + 2 * SEC;
+        3: t = now_ns - 2 * SEC;
+        default: t = now_ns - $urandom_range(4000);
+      endcase
+      frame(m, t, rand_length(), $urandom_range(1));
+      if (n % 300 == 0) read_state(m);
+    end
+  endtask
+
+  // Backward and forward steps of the local time by seconds
+  task automatic test_rebase();
+    commit_all(1'b1);
+    for (int round = 0; round < 12; round++) begin
+      random_traffic(600, 4, 4000, 5, 2, 0, 5);
+      case (round % 3)
+        0: now_ns -= 2 * SEC;
+        1: now_ns -= 64'd1 << 19;
+        default: now_ns += 2 * SEC;
+      endcase
+      for (int unsigned m = 0; m < 4; m++) begin
+        frame(m, now_ns - $urandom_range(100), rand_length());
+        read_state(m);
+      end
+    end
+
+    // exactly at the rebase limit, one past it, and at the elapsed limit
+    for (int round = 0; round < 40; round++) begin
+      int unsigned m;
+      longint unsigned last;
+      m = $urandom_range(3);
+      last = model.t_last(m);
+      now_ns = last - REBASE + 500;
+      frame(m, last - REBASE + (round % 2), rand_length());
+      frame(m, last - REBASE - 1 + (round % 2), rand_length());
+      read_state(m);
+      last   = model.t_last(m);
+      now_ns = last + ELAPSED_LIMIT + 500;
+      frame(m, last + ELAPSED_LIMIT - 1 + (round % 3), rand_length());
+      read_state(m);
+    end
+  endtask
+
+  // A gate-dropped frame still refills; the next frame sees the tokens
+  task automatic test_gate_drop_chain();
+    meter_cfg_t cfg;
+    longint unsigned t0;
+    cfg = '0;
+    cfg.mode = MODE_MEF;
+    cfg.cir = 64'd1_000_000_000;
+    cfg.cbs = 100_000;
+    commit(0, cfg, 1'b0);
+    t0 = now_ns - LAG;
+    frame(0, t0 + 1_000, 125, 1'b0, 1'b0);
+    frame(0, t0 + 1_500, 125, 1'b0, 1'b1);
+    read_state(0);
+    for (int n = 0; n < 3000; n++) begin
+      int unsigned m;
+      m = $urandom_range(1);
+      now_ns += $urandom_range(400);
+      frame(m, now_ns - $urandom_range(200), rand_length() % 300 + 1, 1'b0, $urandom_range(1));
+      if (n % 200 == 0) commit(m, rand_cfg(), 1'b0);
+    end
+  endtask
+
+  // Refreshes between frames of the same meter, one op per cycle
+  task automatic test_sweep_interleave();
+    commit_all(1'b0);
+    for (int n = 0; n < 6000; n++) begin
+      int unsigned m;
+      m = $urandom_range(1);
+      now_ns += $urandom_range(30);
+      if (n % 3 == 1) refresh(m);
+      else
+        frame(m, now_ns - $urandom_range(LAG + 100), rand_length() % 200 + 1, 1'b0, $urandom_range(7
+              ) != 0);
+      if (n % 400 == 0) read_state(m);
+    end
+  endtask
+
+  task automatic test_mark_red();
+    for (int round = 0; round < 10; round++) begin
+      meter_cfg_t cfg;
+      cfg = rand_cfg();
+      cfg.cir = 64'd10_000_000;
+      cfg.eir = cfg.mode == MODE_RFC2698 ? 64'd20_000_000 : 64'd10_000_000;
+      cfg.cbs = 3000;
+      cfg.ebs = 3000;
+      cfg.mark_red_en = 1'b1;
+      commit(round % 2, cfg, 1'b1);
+      for (int n = 0; n < 400; n++) begin
+        now_ns += $urandom_range(200);
+        frame(round % 2, now_ns - $urandom_range(100), 64 + $urandom_range(1400), $urandom_range(1
+              ));
+        if (n % 50 == 10) start_cmd(CMD_CLEAR, TBL_METER_ST, round % 2);
+        if (n % 50 == 20) read_state(round % 2);
+      end
+    end
+  endtask
+
+  // Commits beyond the rate and burst ranges are refused and change nothing
+  task automatic test_commit_range();
+    for (int n = 0; n < 200; n++) begin
+      meter_cfg_t  cfg;
+      int unsigned m;
+      m   = $urandom_range(METERS - 1);
+      cfg = rand_cfg();
+      case ($urandom_range(
+          5
+      ))
+        0: cfg.cir = RATE_MAX + 1 + $urandom_range(1000);
+        1: cfg.eir = RATE_MAX + 1;
+        2: cfg.cbs = BURST_MAX + 1 + $urandom_range(1000);
+        3: cfg.ebs = BURST_MAX + 1;
+        4: begin
+          cfg.cir = RATE_MAX;
+          cfg.cbs = BURST_MAX;
+        end
+        default: ;
+      endcase
+      commit(m, cfg, $urandom_range(1));
+      start_cmd(CMD_READ, TBL_METER_CFG, m);
+      now_ns += $urandom_range(100000);
+      frame(m, now_ns, rand_length(), $urandom_range(1));
+      read_state(m);
+    end
+  endtask
+
+  task automatic test_cmd_errors();
+    for (int n = 0; n < 200; n++) begin
+      int unsigned m;
+      m = $urandom_range(METERS - 1);
+      commit(m, rand_cfg(), $urandom_range(1));
+      start_cmd(CMD_READ, TBL_METER_CFG, m);
+      start_cmd(CMD_WRITE, TBL_METER_CFG, m);
+      start_cmd(CMD_CLEAR, TBL_METER_CFG, m);
+      start_cmd(CMD_READ_CLEAR, TBL_METER_ST, m);
+      start_cmd(CMD_COMMIT, TBL_METER_ST, m);
+      start_cmd(CMD_READ, TBL_METER_ST, METERS + $urandom_range(100));
+      start_cmd(CMD_COMMIT, TBL_METER_CFG, METERS);
+      now_ns += $urandom_range(100000);
+      frame(m, now_ns, rand_length(), $urandom_range(1));
+      read_state(m);
+    end
+  endtask
+
+  // FINISH
+  function automatic void finish();
+    if (checks > 0 && errors == 0) begin
+      $display("TEST PASSED %s checks=%0d", test_name, checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s errors=%0d", test_name, errors == 0 ? 1 : errors);
+      $fatal(1, "test %s failed", test_name);
+    end
+  endfunction
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random_modes";
+    model = new(METERS);
+    checks = 0;
+    errors = 0;
+    cyc = 0;
+    now_ns = 64'd1_000 * SEC;
+    pend = empty_slot();
+    foreach (ring[i]) ring[i] = empty_slot();
+    cmd_busy = 1'b0;
+    cmd_release = 1'b0;
+    rsp_expected = 1'b0;
+    mark_red_expected = 0;
+    mark_red_seen = 0;
+    colored_count = 0;
+    color_count = '{0, 0, 0};
+    rst_n = 1'b0;
+    init_busy = 1'b0;
+    init_idx = '0;
+    op_in = '0;
+    sid_in = '0;
+    flt_in = '0;
+    gate_in = '0;
+    cmd = '0;
+
+    // reset and init sweep
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    init_busy = 1'b1;
+    for (int unsigned row = 0; row < INIT_ROWS; row++) begin
+      init_idx = row;
+      @(negedge clk);
+    end
+    init_busy = 1'b0;
+    init_idx  = '0;
+    next();
+
+    case (test_name)
+      "random_modes": test_random_modes();
+      "modes_each": test_modes_each();
+      "back_to_back": test_back_to_back();
+      "commit_in_flight": test_commit_in_flight();
+      "exact_bucket": test_exact_bucket();
+      "shared_ooo": test_shared_ooo();
+      "out_of_range": test_out_of_range();
+      "rebase": test_rebase();
+      "gate_drop_chain": test_gate_drop_chain();
+      "sweep_interleave": test_sweep_interleave();
+      "mark_red": test_mark_red();
+      "commit_range": test_commit_range();
+      "cmd_errors": test_cmd_errors();
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    // drain, then compare every meter against the model
+    wait_cmd();
+    idle(OUT_DELAY + 4);
+    read_all();
+    idle(OUT_DELAY + 4);
+    check(mark_red_seen == mark_red_expected, $sformatf(
+          "%0d mark-all-red events, expected %0d", mark_red_seen, mark_red_expected));
+    check(model.violations() == 0, $sformatf("%0d green-bytes bound violations", model.violations()
+          ));
+    $display("colored %0d (green %0d yellow %0d red %0d), green-bound checks %0d", colored_count,
+             color_count[COLOR_GREEN], color_count[COLOR_YELLOW], color_count[COLOR_RED],
+             model.green_checks());
+    finish();
+  end
+
+endmodule
