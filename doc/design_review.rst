@@ -1,0 +1,183 @@
+Design review
+=============
+
+We reviewed the architecture before design work by working concrete cases
+through it against the requirements, and later read the plan a second time.
+Only faults that could be shown with a case were kept. Every case below held
+for the plan, and its fix is now part of the specification
+(``doc/interface.rst``). The last column names the test (``testbench.test``)
+that covers it.
+
+First review, serious
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Frames A and B of one filter in consecutive cycles: B reads the
+       counter row before A writes it back, so both write N+1. A read-and-
+       clear next to an increment loses or doubles it.
+     - serious
+     - The statistics read-modify-write pipeline forwards from every older op
+       on the same row, and a clear forwards zero.
+     - ``tb_top.stats_clear``
+   * - IntervalOctetMax 3,000 and two 1,600-octet frames back to back on one
+       gate in one interval: the second reads a count of zero, so both pass
+       and no latch is set.
+     - serious
+     - The octet count is a one-cycle read-modify-write with forwarding
+       between ops on the same gate.
+     - ``tb_hm_gate.octets``, ``tb_top.gate_octets``
+   * - A gate-dropped frame moves the meter's ``t_last`` but is cancelled
+       before the bucket step, so its refill is lost and the next frame on
+       that meter is colored against too few tokens.
+     - serious
+     - Every descriptor whose filter names a meter makes the time step and
+       refill and writes back. Only a frame that passed the filter stage and
+       the gate is colored and charged.
+     - ``tb_hm_meter.gate_drop_chain``
+   * - ConfigChangeTime becomes known in the middle of a cycle (change at 400
+       us of a 1 ms cycle). With the cycle rule applied only at cycle starts,
+       frames after 400 us get the old list and the next cycle would start in
+       the past.
+     - serious
+     - The cycle rule is applied at every cycle start and when
+       ConfigChangeTime becomes known. The current cycle ends at
+       ConfigChangeTime when that lies within the cycle plus its extension.
+     - ``tb_hm_gate.change_timing``
+   * - A 16 us cycle of eight 2.2 us entries cuts the last entry to 0.6 us.
+       With one boundary ahead, a late engine gives frames at the cycle start
+       the closed entry 7, and a cut followed by a truncating change gives
+       two very short intervals in a row.
+     - serious
+     - Each gate keeps a ring of eight boundaries, at most three ahead of the
+       local time and at least five behind it.
+     - ``tb_hm_gate.cycle_cut``, ``tb_hm_gate.transitions``
+   * - Ports 0 and 1 share a meter across a PTP step of +2 s. Post-step
+       frames saturate the elapsed time, pre-step frames rebase ``t_last``
+       backwards, and every post-step frame refills the bucket again.
+     - serious
+     - A descriptor outside the range window at dispatch gets zero elapsed
+       time, keeps ``t_last`` and is resolved by its gate at the local time.
+     - ``tb_top.ptp_step``, ``tb_hm_meter.out_of_range``
+   * - ConfigChange on all 128 gates followed by a step: 128 re-
+       synchronizations queue behind the config divisions and the last
+       finishes after its first boundary has passed.
+     - serious
+     - The reference time carries an allowance of 2^18 ns, enough for 256
+       divisions and one engine round, and a step recomputes the pending
+       changes with post-step references.
+     - ``tb_hm_gate.change_step``
+   * - The window RAM has the pipeline on its read port, but the engine needs
+       the old row to shift it. The free read slots fall far short of the
+       shift rate.
+     - serious
+     - The engine keeps its own state apart from the window and writes one
+       ring slot per visit with a bit mask, so it never reads the window.
+     - ``tb_hm_gate.all_gates`` with the window assertions of ``hm_gate``
+   * - A 4-way table of 4 x 1,024 rows fills to about 97.7%, so about 95 of
+       4,096 identities cannot be placed and the 32-entry CAM overflows.
+     - serious
+     - Each way has 2,048 rows, and the guaranteed capacity is measured by a
+       placement test.
+     - ``tb_top.sid_capacity``
+   * - The engine prefetches admin entry 0 into the window before the change,
+       and the host then rewrites that entry. After the flip the list and the
+       window disagree.
+     - serious
+     - While a change is pending or the copy-back runs, admin writes of that
+       gate are refused with ``CERR_PENDING``, and a change can be cancelled.
+     - ``tb_hm_gate.pending``, ``tb_top.gate_admin``
+
+First review, minor
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A lagging frame that gets zero elapsed time is charged at the meter's
+       ``t_last``, so a green-bytes check at the frame's timestamp fails a
+       correct design.
+     - minor
+     - The check places each frame at its effective meter time.
+     - ``tb_hm_meter.shared_ooo``, green bound in every meter test
+   * - A latch clear written to a register is undone by a frame dispatched
+       before it that reaches the latch stage after it.
+     - minor
+     - Latch clears are pipeline host ops.
+     - ``tb_top.latch_clear``
+   * - The sweep and the scrubber read rows that init has not yet written and
+       log false errors.
+     - minor
+     - Both wait for init to end.
+     - ``tb_top.reset_traffic``
+   * - A deep port FIFO served at its calendar share adds microseconds
+       between timestamp and dispatch.
+     - minor
+     - The specification states the joint bound of 4.4 us, and the scoreboard
+       checks it.
+     - ``tb_top.line_rate``
+   * - Seconds of 2^34 or more wrap the 64-bit nanosecond count.
+     - minor
+     - Such descriptors are malformed.
+     - ``tb_top.malformed``
+   * - A 36-bit rate field allows 68.7 Gb/s, beyond the sized arithmetic.
+     - minor
+     - A commit above 40 Gb/s or 2^24 octets of burst is refused.
+     - ``tb_hm_meter.commit_range``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Local time 100 s, a change pending for 101 s with no division queued,
+       then a step to 105 s. The stale ConfigChangeTime lies 4 s in the past
+       and the new list starts out of phase.
+     - serious
+     - On a step every pending change not yet taken into the schedule is
+       recomputed from its base time and the post-step reference.
+     - ``tb_hm_gate.step_known``
+   * - A cancel after the engine has fetched ConfigChangeTime and the admin
+       entries behind it into the window does not stop the change, and the
+       admin bank becomes writable while the engine still reads it.
+     - serious
+     - A cancel is refused with ``CERR_TOO_LATE`` once the change is taken
+       into the schedule. The gate decides the take and the cancel in the
+       same visit.
+     - ``tb_hm_gate.pending``
+   * - The host writes the data of row N and the command, which waits for a
+       slot, and then writes data word 0 of row N+1. Row N is written with a
+       word of row N+1.
+     - serious
+     - While a command runs, accesses to ``CMD``, ``CMD_INDEX`` and ``DATA``
+       are held until it completes.
+     - ``tb_top.cmd_hold``
+   * - Halves of two different IPv6 entries, each found at its own hash,
+       match a third key that is not installed.
+     - serious
+     - Both halves of a wide entry carry the same pair tag, and a pair
+       matches only when the tags are equal.
+     - ``tb_top.sid_ipv6_halves``
+   * - A stream pauses for 65,536 intervals, so the same ring slot and
+       interval tag return and the old octet count is revived.
+     - serious
+     - Each window slot has a fresh flag set by the engine when it writes the
+       slot, and the first frame counted there starts from zero.
+     - ``tb_hm_gate.tag_reuse``
