@@ -5,39 +5,11 @@ module hm_arbiter
     parameter int unsigned REQS = NUM_REQ,
     parameter int unsigned SLOTS = CAL_SLOTS,
     parameter logic [SLOTS-1:0][7:0] CALENDAR = {
-      // slot 31 down to slot 0
-      8'd11,
-      8'd14,
-      8'd10,
-      8'd3,
-      8'd2,
-      8'd1,
-      8'd0,
-      8'd9,
-      8'd13,
-      8'd3,
-      8'd2,
-      8'd1,
-      8'd0,
-      8'd8,
-      8'd12,
-      8'd7,
-      8'd3,
-      8'd2,
-      8'd1,
-      8'd0,
-      8'd6,
-      8'd5,
-      8'd3,
-      8'd2,
-      8'd1,
-      8'd0,
-      8'd4,
-      8'd12,
-      8'd3,
-      8'd2,
-      8'd1,
-      8'd0
+      {8'd11, 8'd14, 8'd10, 8'd3, 8'd2, 8'd1, 8'd0},  // slots 31 to 25
+      {8'd9, 8'd13, 8'd3, 8'd2, 8'd1, 8'd0},  // slots 24 to 19
+      {8'd8, 8'd12, 8'd7, 8'd3, 8'd2, 8'd1, 8'd0},  // slots 18 to 12
+      {8'd6, 8'd5, 8'd3, 8'd2, 8'd1, 8'd0},  // slots 11 to 6
+      {8'd4, 8'd12, 8'd3, 8'd2, 8'd1, 8'd0}  // slots 5 to 0
     },
     localparam int unsigned REQ_W = $clog2(REQS),
     localparam int unsigned SLOT_W = $clog2(SLOTS)

@@ -19,9 +19,8 @@ module hm_linearize
   logic [TIME_W-1:0] time_r;
 
   // PARTIAL SUMS
-  // The seconds are multiplied by 10^9 as a sum of shifts, 2^30 - 2^26 - 2^23
-  // + 2^21 - 2^18 - 2^16 - 2^14 + 2^11 + 2^9, split in two halves to meet the
-  // clock.
+  // 10^9 = 2^30 - 2^26 - 2^23 + 2^21 - 2^18 - 2^16 - 2^14 + 2^11 + 2^9, so the
+  // seconds are scaled by shifts and adds, split in two sums to meet the clock.
   assign sec = TIME_W'(i_sec);
   assign part_hi = (sec << 30) - (sec << 26) - (sec << 23) + (sec << 21) - (sec << 18);
   assign part_lo = (sec << 11) + (sec << 9) - (sec << 16) - (sec << 14) + TIME_W'(i_ns)

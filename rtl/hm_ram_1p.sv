@@ -31,64 +31,22 @@ module hm_ram_1p #(
 
   localparam bit USE_MACRO = TILED && (DEPTH * WIDTH > FLOP_MAX_BITS);
 
+  // Single-port shapes with bit masks
+  // verilog_format: off
   localparam int unsigned NUM_SHAPES = 17;
   localparam int unsigned SHAPE_WORDS[NUM_SHAPES] = '{
-      64,
-      256,
-      256,
-      256,
-      256,
-      256,
-      512,
-      512,
-      512,
-      512,
-      1024,
-      1024,
-      1024,
-      1024,
-      2048,
-      4096,
-      4096
+    64, 256, 256, 256, 256, 256, 512, 512, 512, 512,
+    1024, 1024, 1024, 1024, 2048, 4096, 4096
   };
   localparam int unsigned SHAPE_BITS[NUM_SHAPES] = '{
-      64,
-      8,
-      16,
-      32,
-      48,
-      64,
-      8,
-      16,
-      32,
-      64,
-      8,
-      16,
-      32,
-      64,
-      64,
-      8,
-      16
+    64, 8, 16, 32, 48, 64, 8, 16, 32, 64,
+    8, 16, 32, 64, 64, 8, 16
   };
   localparam longint unsigned SHAPE_AREA[NUM_SHAPES] = '{  // square micrometres
-      50489,
-      17547,
-      28127,
-      49489,
-      70850,
-      93181,
-      26138,
-      45309,
-      79720,
-      150102,
-      49419,
-      79674,
-      140183,
-      263946,
-      491634,
-      146413,
-      257609
+    50489, 17547, 28127, 49489, 70850, 93181, 26138, 45309, 79720, 150102,
+    49419, 79674, 140183, 263946, 491634, 146413, 257609
   };
+  // verilog_format: on
 
   // Shape of least total macro area
   function automatic int unsigned pick_shape();

@@ -32,19 +32,19 @@ module hm_ram_2p #(
 
   localparam bit USE_MACRO = TILED && (DEPTH * WIDTH > FLOP_MAX_BITS);
 
+  // Two-port shapes with bit masks
+  // verilog_format: off
   localparam int unsigned NUM_SHAPES = 8;
-  localparam int unsigned SHAPE_WORDS[NUM_SHAPES] = '{256, 256, 256, 512, 512, 512, 1024, 1024};
-  localparam int unsigned SHAPE_BITS[NUM_SHAPES] = '{8, 16, 32, 8, 16, 32, 16, 32};
-  localparam longint unsigned SHAPE_AREA[NUM_SHAPES] = '{  // square micrometres
-      38148,
-      57521,
-      96267,
-      57397,
-      88482,
-      150650,
-      155154,
-      264167
+  localparam int unsigned SHAPE_WORDS[NUM_SHAPES] = '{
+    256, 256, 256, 512, 512, 512, 1024, 1024
   };
+  localparam int unsigned SHAPE_BITS[NUM_SHAPES] = '{
+    8, 16, 32, 8, 16, 32, 16, 32
+  };
+  localparam longint unsigned SHAPE_AREA[NUM_SHAPES] = '{  // square micrometres
+    38148, 57521, 96267, 57397, 88482, 150650, 155154, 264167
+  };
+  // verilog_format: on
 
   // Shape of least total macro area
   function automatic int unsigned pick_shape();
