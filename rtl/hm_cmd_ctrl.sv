@@ -1,0 +1,335 @@
+// Table command sequencer: static checks, issue and completion.
+module hm_cmd_ctrl
+  import hm_pkg::*;
+#(
+    parameter int unsigned SID_ROWS = SID_DEPTH,
+    parameter int unsigned HANDLES = NUM_HANDLES,
+    parameter int unsigned FILTERS = NUM_FILTERS,
+    parameter int unsigned METERS = NUM_METERS,
+    parameter int unsigned GATES = NUM_GATES,
+    parameter int unsigned GATE_LIST_LEN = LIST_LEN,
+    parameter int unsigned NUM_RSP = 6
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Command registers
+    input logic               i_start,
+    input logic [        3:0] i_op,
+    input logic [        3:0] i_tbl,
+    input logic [INDEX_W-1:0] i_index,
+    input logic [        1:0] i_inject,
+    input logic [ DATA_W-1:0] i_wdata,
+    input logic               i_init_done,
+
+    // Units
+    output cmd_t     o_cmd,
+    output logic     o_host_req,
+    input  logic     i_host_gnt,
+    output logic     o_cmd_direct,
+    input  cmd_rsp_t i_rsp       [NUM_RSP],
+
+    // Completion
+    output logic                  o_busy,
+    output logic                  o_done,
+    output cmd_err_e              o_err,
+    output logic                  o_load,
+    output logic     [DATA_W-1:0] o_rdata
+);
+
+  localparam logic [2:0] CS_IDLE = 3'd0;
+  localparam logic [2:0] CS_CHECK = 3'd1;
+  localparam logic [2:0] CS_WAIT_INIT = 3'd2;
+  localparam logic [2:0] CS_REQ = 3'd3;
+  localparam logic [2:0] CS_WAIT_RSP = 3'd4;
+
+  localparam logic [INTERVAL_W-1:0] MIN_INTERVAL_NS = INTERVAL_W'(2_000);
+  localparam logic [INTERVAL_W-1:0] MIN_CYCLE_NS = INTERVAL_W'(16_000);
+
+  // Rows per table
+  localparam int unsigned SID_WAY_ROWS = SID_WAYS * SID_ROWS;
+  localparam int unsigned FILTER_IDX_ROWS = HANDLES * NUM_PRIOS;
+  localparam int unsigned GATE_LIST_ROWS = GATES * GATE_LIST_LEN;
+  localparam int unsigned FILTER_SLOT_W = 3;
+  localparam int unsigned METER_SLOT_W = 2;
+
+  logic        [        2:0] state_r;
+  logic        [        2:0] state_nxt;
+
+  cmd_op_e                   cmd_op_r;
+  table_e                    cmd_tbl_r;
+  logic        [INDEX_W-1:0] cmd_index_r;
+  logic        [        1:0] cmd_inject_r;
+  logic                      host_req_r;
+  logic                      direct_r;
+
+  logic                      issue;
+  logic                      direct_nxt;
+  cmd_err_e                  static_err;
+  cmd_rsp_t                  rsp_any;
+  logic                      rsp_done;
+  logic                      read_op;
+
+  // STATIC CHECKS
+  logic                      tbl_known;
+  logic                      op_allowed;
+  logic                      index_ok;
+  logic                      range_bad;
+  // Only the fields with a range rule are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  filter_idx_t               data_filter_idx;
+  filter_cfg_t               data_filter;
+  meter_cfg_t                data_meter;
+  gate_entry_t               data_entry;
+  gate_cfg_t                 data_gate;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign data_filter_idx = filter_idx_t'(i_wdata[$bits(filter_idx_t)-1:0]);
+  assign data_filter = filter_cfg_t'(i_wdata[$bits(filter_cfg_t)-1:0]);
+  assign data_meter = meter_cfg_t'(i_wdata[$bits(meter_cfg_t)-1:0]);
+  assign data_entry = gate_entry_t'(i_wdata[$bits(gate_entry_t)-1:0]);
+  assign data_gate = gate_cfg_t'(i_wdata[$bits(gate_cfg_t)-1:0]);
+
+  assign tbl_known = i_tbl <= 4'(TBL_METER_CNT);
+
+  always_comb begin
+    op_allowed = 1'b0;
+    unique case (i_tbl)
+      TBL_SID_WAY: op_allowed = i_op inside {CMD_READ, CMD_WRITE, CMD_LOOKUP};
+      TBL_SID_CAM, TBL_FILTER_IDX, TBL_GATE_ADMIN: op_allowed = i_op inside {CMD_READ, CMD_WRITE};
+      TBL_FILTER: op_allowed = i_op inside {CMD_READ, CMD_WRITE, CMD_CLEAR};
+      TBL_METER_CFG: op_allowed = i_op inside {CMD_READ, CMD_COMMIT};
+      TBL_METER_ST, TBL_GATE_ST: op_allowed = i_op inside {CMD_READ, CMD_CLEAR};
+      TBL_GATE_OPER: op_allowed = i_op == CMD_READ;
+      TBL_GATE_CFG: op_allowed = i_op inside {CMD_READ, CMD_WRITE, CMD_CHANGE, CMD_CANCEL};
+      TBL_FILTER_CNT, TBL_METER_CNT: op_allowed = i_op inside {CMD_READ, CMD_READ_CLEAR};
+      default: op_allowed = 1'b0;
+    endcase
+  end
+
+  // Counter slots 6 and 7 of a filter and slot 3 of a meter hold no counter
+  // and are refused like rows beyond the table.
+  always_comb begin
+    index_ok = 1'b0;
+    unique case (i_tbl)
+      TBL_SID_WAY: index_ok = 32'(i_index) < SID_WAY_ROWS;
+      TBL_SID_CAM: index_ok = 32'(i_index) < SID_CAM_DEPTH;
+      TBL_FILTER_IDX: index_ok = 32'(i_index) < FILTER_IDX_ROWS;
+      TBL_FILTER: index_ok = 32'(i_index) < FILTERS;
+      TBL_METER_CFG, TBL_METER_ST: index_ok = 32'(i_index) < METERS;
+      TBL_GATE_ADMIN, TBL_GATE_OPER: index_ok = 32'(i_index) < GATE_LIST_ROWS;
+      TBL_GATE_CFG, TBL_GATE_ST: index_ok = 32'(i_index) < GATES;
+      TBL_FILTER_CNT:
+      index_ok = (32'(i_index) < (FILTERS << FILTER_SLOT_W))
+            && (32'(i_index[FILTER_SLOT_W-1:0]) < NUM_FILTER_CNT);
+      TBL_METER_CNT:
+      index_ok = (32'(i_index) < (METERS << METER_SLOT_W))
+            && (32'(i_index[METER_SLOT_W-1:0]) < NUM_METER_CNT);
+      default: index_ok = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    range_bad = 1'b0;
+    if (i_tbl == TBL_FILTER_IDX && i_op == CMD_WRITE) begin
+      range_bad = data_filter_idx.valid && (32'(data_filter_idx.filter_id) >= FILTERS);
+    end
+    if (i_tbl == TBL_FILTER && i_op == CMD_WRITE) begin
+      range_bad = (data_filter.gate_valid && (32'(data_filter.gate_id) >= GATES))
+          || (data_filter.meter_valid && (32'(data_filter.meter_id) >= METERS));
+    end
+    if (i_tbl == TBL_METER_CFG && i_op == CMD_COMMIT) begin
+      range_bad = (data_meter.cir > RATE_MAX) || (data_meter.eir > RATE_MAX)
+          || (data_meter.cbs > BURST_MAX) || (data_meter.ebs > BURST_MAX);
+    end
+    if (i_tbl == TBL_GATE_ADMIN && i_op == CMD_WRITE) begin
+      range_bad = data_entry.interval < MIN_INTERVAL_NS;
+    end
+    if (i_tbl == TBL_GATE_CFG && i_op == CMD_WRITE) begin
+      range_bad = (data_gate.cycle_time < MIN_CYCLE_NS) || (data_gate.list_len == '0)
+          || (32'(data_gate.list_len) > GATE_LIST_LEN);
+    end
+  end
+
+  always_comb begin
+    if (!tbl_known) begin
+      static_err = CERR_TABLE;
+    end else if (!op_allowed) begin
+      static_err = CERR_OP;
+    end else if (!index_ok && i_op != CMD_LOOKUP) begin
+      static_err = CERR_INDEX;
+    end else if (range_bad) begin
+      static_err = CERR_RANGE;
+    end else begin
+      static_err = CERR_NONE;
+    end
+  end
+
+  // Gate tables bypass the pipeline except for latch clears
+  assign direct_nxt = (i_tbl inside {TBL_GATE_ADMIN, TBL_GATE_OPER, TBL_GATE_CFG, TBL_GATE_ST})
+      && (i_op != CMD_CLEAR);
+
+  // RESPONSE
+  always_comb begin
+    rsp_any = '0;
+    for (int i = 0; i < NUM_RSP; i++) begin
+      rsp_any = rsp_any | i_rsp[i];
+    end
+  end
+
+  assign rsp_done = (state_r == CS_WAIT_RSP) && rsp_any.valid;
+  assign read_op  = cmd_op_r inside {CMD_READ, CMD_READ_CLEAR, CMD_LOOKUP};
+
+  // SEQUENCE
+  always_comb begin
+    state_nxt = state_r;
+    issue = 1'b0;
+    o_done = 1'b0;
+    o_err = CERR_NONE;
+    unique case (state_r)
+      CS_IDLE: begin
+        if (i_start) begin
+          state_nxt = CS_CHECK;
+        end
+      end
+      CS_CHECK: begin
+        if (static_err != CERR_NONE) begin
+          o_done = 1'b1;
+          o_err = static_err;
+          state_nxt = CS_IDLE;
+        end else if (i_init_done) begin
+          issue = 1'b1;
+          state_nxt = direct_nxt ? CS_WAIT_RSP : CS_REQ;
+        end else begin
+          state_nxt = CS_WAIT_INIT;
+        end
+      end
+      CS_WAIT_INIT: begin
+        if (i_init_done) begin
+          issue = 1'b1;
+          state_nxt = direct_nxt ? CS_WAIT_RSP : CS_REQ;
+        end
+      end
+      CS_REQ: begin
+        if (i_host_gnt) begin
+          state_nxt = CS_WAIT_RSP;
+        end
+      end
+      CS_WAIT_RSP: begin
+        if (rsp_any.valid) begin
+          o_done = 1'b1;
+          o_err = rsp_any.err;
+          state_nxt = CS_IDLE;
+        end
+      end
+      default: begin
+        state_nxt = CS_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= CS_IDLE;
+      cmd_op_r <= CMD_NOP;
+      cmd_tbl_r <= TBL_SID_WAY;
+      cmd_index_r <= '0;
+      cmd_inject_r <= '0;
+      host_req_r <= 1'b0;
+      direct_r <= 1'b0;
+    end else begin
+      state_r  <= state_nxt;
+      direct_r <= issue && direct_nxt;
+
+      // Injection is taken with the CMD write, like the rest of the command
+      if (i_start) begin
+        cmd_inject_r <= i_inject;
+      end
+
+      if (issue) begin
+        cmd_op_r <= cmd_op_e'(i_op);
+        cmd_tbl_r <= table_e'(i_tbl);
+        cmd_index_r <= i_index;
+      end else if (rsp_done) begin
+        cmd_op_r <= CMD_NOP;
+      end
+
+      if (issue && !direct_nxt) begin
+        host_req_r <= 1'b1;
+      end else if (i_host_gnt) begin
+        host_req_r <= 1'b0;
+      end
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    o_cmd.op = cmd_op_r;
+    o_cmd.tbl = cmd_tbl_r;
+    o_cmd.index = cmd_index_r;
+    o_cmd.inject = cmd_inject_r;
+    o_cmd.wdata = i_wdata;
+  end
+
+  assign o_host_req = host_req_r;
+  assign o_cmd_direct = direct_r;
+  assign o_busy = state_r != CS_IDLE;
+  assign o_load = rsp_done && (rsp_any.err == CERR_NONE) && read_op;
+  assign o_rdata = rsp_any.rdata;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int unsigned RSP_TIMEOUT = 1024;
+
+  logic               cmd_live;
+  logic [        1:0] open_count_r;
+  logic [       10:0] wait_count_r;
+  logic [NUM_RSP-1:0] rsp_valid;
+
+  assign cmd_live = (state_r == CS_REQ) || (state_r == CS_WAIT_RSP);
+
+  always_comb begin
+    for (int i = 0; i < NUM_RSP; i++) begin
+      rsp_valid[i] = i_rsp[i].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_count_r <= '0;
+      wait_count_r <= '0;
+    end else begin
+      open_count_r <= open_count_r + 2'(issue) - 2'(rsp_done);
+      wait_count_r <= (state_r == CS_WAIT_RSP && !rsp_any.valid) ? wait_count_r + 11'd1 : '0;
+    end
+  end
+
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == CS_IDLE);
+  a_open_at_most_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count_r <= 2'd1);
+  a_cmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_live && !rsp_any.valid |=> $stable(
+      o_cmd
+  ));
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_any.valid |-> state_r == CS_WAIT_RSP);
+  a_rsp_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsp_valid));
+  a_rsp_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_count_r < 11'(RSP_TIMEOUT));
+  a_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_host_req && !i_host_gnt |=> o_host_req);
+  a_direct_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_direct |=> !o_cmd_direct);
+  a_direct_or_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_cmd_direct && o_host_req));
+  a_issue_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_init_done);
+  a_init_stays_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_done |=> i_init_done);
+`endif
+
+endmodule
