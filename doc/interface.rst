@@ -680,10 +680,14 @@ Host interface
 --------------
 
 The AXI4-Lite slave has a 16-bit byte address and 32-bit data. Write address
-and data may arrive in any order. Byte strobes apply to writable registers.
-An access to an unmapped address returns ``SLVERR`` (reads return zero). A
-write to a read-only register is ignored and returns ``OKAY``. The slave
-answers from the first cycle after reset, including during initialization.
+and data may arrive in any order. Address bits [1:0] are ignored, and byte
+strobes apply to writable registers. An access to an unmapped address returns
+``SLVERR`` (reads return zero). A write to a read-only register is ignored and
+returns ``OKAY``. The ready outputs are low in reset and rise in the first
+cycle after it, so an access in that cycle is accepted. The slave takes at
+least one write and one read every two cycles, also during initialization.
+A write takes effect in the cycle before its ``BVALID`` rises, and a read
+samples its register in the cycle before ``RVALID`` rises.
 
 Register map
 ~~~~~~~~~~~~
@@ -784,7 +788,8 @@ Interrupt causes, by ``INT_STATUS`` bit: 0 malformed, 1 out of range,
 2 multi-hit, 3 corrected ECC error, 4 uncorrectable ECC error, 5 command done,
 6 command error, 7 stream blocked, 8 gate latch, 9 mark-all-red, 10 gate
 config change, 11 PTP step. ``o_irq`` is high while any bit of
-``INT_STATUS & INT_ENABLE`` is set. A cause raised in the cycle of a
+``INT_STATUS & INT_ENABLE`` is set, from the cycle in which the bit shows in
+``INT_STATUS``. A cause raised in the cycle of a
 write-1-to-clear of the same bit stays set.
 
 Table commands
@@ -795,13 +800,22 @@ bit 0 of the 512-bit data, and bits above it are zero on reads and ignored on
 writes. The host writes ``CMD_INDEX`` and the data, then ``CMD``. One command
 runs at a time.
 
+- A write of ``CMD`` starts a command whatever its byte strobes, and takes
+  ``ECC_INJECT`` as it is at that write.
 - While a command runs, AXI writes and reads of ``CMD``, ``CMD_INDEX`` and
   ``DATA`` are held (no response) until it completes. Other registers stay
-  accessible. The command therefore always uses the data written before it, and
-  a read after it returns its result.
+  accessible on a channel that no held access blocks, because later transfers
+  on a channel wait behind a held one as AXI ordering requires. The command
+  therefore always uses the data written before it, and a read after it returns
+  its result.
+- The static errors are checked in the order table, op, index (not for a
+  lookup), range, and such a command completes without reaching the units.
+  Counter indexes 6 and 7 of a filter and 3 of a meter are beyond the table.
 - Commands wait for initialization to end.
-- On completion ``CMD_STATUS`` holds the error, read data is in ``DATA``, and
-  ``IRQ_CMD_DONE`` (and ``IRQ_CMD_ERR`` on an error) is raised.
+- On completion ``CMD_STATUS`` holds the error, and ``IRQ_CMD_DONE`` (and
+  ``IRQ_CMD_ERR`` on an error) is raised. A read, read-and-clear or lookup
+  without error loads ``DATA`` with its result. Other commands leave ``DATA``
+  unchanged. ``CMD_STATUS`` keeps the previous error while a command runs.
 - A command on a pipeline table is ordered with descriptors: every descriptor
   dispatched after it sees its effect and none dispatched before it does.
 
