@@ -58,6 +58,7 @@ module hm_gate
 
   // ENGINE
   logic                       host_wait;
+  logic                       host_list_wait;
   logic                       host_taken;
   cmd_rsp_t                   engine_rsp;
   logic     [            1:0] eng_list_re;
@@ -91,6 +92,7 @@ module hm_gate
       .i_local_ns      (i_local_ns),
       .i_ptp_step      (i_ptp_step),
       .i_host_wait     (host_wait),
+      .i_host_list_wait(host_list_wait),
       .i_cmd           (i_cmd),
       .o_host_taken    (host_taken),
       .o_host_rsp      (engine_rsp),
@@ -131,6 +133,7 @@ module hm_gate
       .i_cmd         (i_cmd),
       .i_cmd_direct  (i_cmd_direct),
       .o_engine_wait (host_wait),
+      .o_list_wait   (host_list_wait),
       .i_engine_taken(host_taken),
       .i_engine_rsp  (engine_rsp),
       .i_engine_busy (eng_list_re | eng_list_we | {2{init_busy_r}}),
@@ -281,12 +284,13 @@ module hm_gate
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Window boundaries ahead of the local time, kept beside the RAM.
-  // Slots more than 2^20 ns ahead are left over from a backward step.
+  // Window boundaries ahead of the local time, kept beside the RAM. A step
+  // marks every slot stale, because a backward step leaves old boundaries
+  // ahead of the new local time.
   localparam int unsigned AHEAD_MAX = 3;
-  localparam int unsigned STALE_LOG2 = 20;
 
-  logic        [    TIME_W-1:0] shadow_time_r[GATES][SLOTS];
+  logic        [    TIME_W-1:0] shadow_time_r[GATES] [SLOTS];
+  logic        [     SLOTS-1:0] shadow_live_r[GATES];
   logic        [GATE_IDX_W-1:0] last_gate_r;
   int unsigned                  ahead_count;
   logic        [    TIME_W-1:0] ahead_diff;
@@ -294,14 +298,23 @@ module hm_gate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int g = 0; g < GATES; g++) begin
+        shadow_live_r[g] <= '0;
         for (int s = 0; s < SLOTS; s++) begin
           shadow_time_r[g][s] <= '0;
         end
       end
       last_gate_r <= '0;
-    end else if (push) begin
-      shadow_time_r[push_gate][push_slot] <= push_time;
-      last_gate_r <= push_gate;
+    end else begin
+      if (i_ptp_step) begin
+        for (int g = 0; g < GATES; g++) begin
+          shadow_live_r[g] <= '0;
+        end
+      end
+      if (push) begin
+        shadow_time_r[push_gate][push_slot] <= push_time;
+        shadow_live_r[push_gate][push_slot] <= 1'b1;
+        last_gate_r <= push_gate;
+      end
     end
   end
 
@@ -309,8 +322,7 @@ module hm_gate
     ahead_count = 0;
     for (int s = 0; s < SLOTS; s++) begin
       ahead_diff = shadow_time_r[last_gate_r][s] - i_local_ns;
-      if (!ahead_diff[TIME_W-1] && (ahead_diff != '0)
-          && (ahead_diff < (TIME_W'(1) << STALE_LOG2))) begin
+      if (shadow_live_r[last_gate_r][s] && !ahead_diff[TIME_W-1] && (ahead_diff != '0)) begin
         ahead_count++;
       end
     end
@@ -331,7 +343,7 @@ module hm_gate
       has_ahead[g] = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         lead_diff = shadow_time_r[g][s] - i_local_ns;
-        if (!lead_diff[TIME_W-1] && (lead_diff != '0)) begin
+        if (shadow_live_r[g][s] && !lead_diff[TIME_W-1] && (lead_diff != '0)) begin
           has_ahead[g] = 1'b1;
         end
       end

@@ -1,4 +1,4 @@
-// Shared radix-2 divider that finds the first cycle boundary at or after a reference time.
+// Shared radix-4 divider that finds the first cycle boundary at or after a reference time.
 module hm_gate_div
   import hm_pkg::*;
 #(
@@ -28,8 +28,9 @@ module hm_gate_div
     input  logic                  i_take
 );
 
-  localparam int unsigned REM_W = INTERVAL_W + 1;
-  localparam int unsigned STEP_W = $clog2(TIME_W + 1);
+  localparam int unsigned DIGITS = TIME_W / 2;
+  localparam int unsigned REM_W = INTERVAL_W + 2;  // holds 4 x remainder + 3
+  localparam int unsigned STEP_W = $clog2(DIGITS + 1);
 
   typedef enum logic [2:0] {
     DS_IDLE,
@@ -47,24 +48,42 @@ module hm_gate_div
   logic       [    TIME_W-1:0] base_r;
   logic       [    TIME_W-1:0] ref_r;
   logic       [INTERVAL_W-1:0] cycle_r;
+  logic       [     REM_W-1:0] cycle_x3_r;
   logic       [    TIME_W-1:0] diff_r;
-  logic       [     REM_W-1:0] rem_r;
+  logic       [INTERVAL_W-1:0] rem_r;
   logic       [    STEP_W-1:0] step_r;
   logic       [INTERVAL_W-1:0] gap_r;
   logic       [    TIME_W-1:0] time_r;
 
   logic       [    TIME_W-1:0] diff;
   logic       [     REM_W-1:0] rem_shift;
-  logic       [     REM_W-1:0] rem_sub;
-  logic                        rem_ge;
+  logic       [       REM_W:0] rem_sub1;
+  logic       [       REM_W:0] rem_sub2;
+  logic       [       REM_W:0] rem_sub3;
+  logic       [INTERVAL_W-1:0] rem_next;
 
   // ITERATION
-  // The remainder of (ref - base) by the cycle is all that is needed:
-  // base + N x cycle = ref + (cycle - rem) when rem is not zero.
+  // Only the remainder of (ref - base) by the cycle is needed:
+  // base + N x cycle = ref + (cycle - rem) when rem is not zero. Each
+  // iteration takes two dividend bits and subtracts the largest of one,
+  // two or three cycles that fits.
   assign diff = ref_r - base_r;
-  assign rem_shift = {rem_r[REM_W-2:0], diff_r[TIME_W-1]};
-  assign rem_sub = rem_shift - REM_W'(cycle_r);
-  assign rem_ge = !rem_sub[REM_W-1];
+  assign rem_shift = {rem_r, diff_r[TIME_W-1-:2]};
+  assign rem_sub1 = {1'b0, rem_shift} - (REM_W + 1)'(cycle_r);
+  assign rem_sub2 = {1'b0, rem_shift} - (REM_W + 1)'({cycle_r, 1'b0});
+  assign rem_sub3 = {1'b0, rem_shift} - (REM_W + 1)'(cycle_x3_r);
+
+  always_comb begin
+    if (!rem_sub3[REM_W]) begin
+      rem_next = INTERVAL_W'(rem_sub3);
+    end else if (!rem_sub2[REM_W]) begin
+      rem_next = INTERVAL_W'(rem_sub2);
+    end else if (!rem_sub1[REM_W]) begin
+      rem_next = INTERVAL_W'(rem_sub1);
+    end else begin
+      rem_next = INTERVAL_W'(rem_shift);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -81,7 +100,7 @@ module hm_gate_div
           state_r <= diff[TIME_W-1] || (diff == '0) ? DS_DONE : DS_ITER;
         end
         DS_ITER: begin
-          if (step_r == STEP_W'(TIME_W - 1)) begin
+          if (step_r == STEP_W'(DIGITS - 1)) begin
             state_r <= DS_GAP;
           end
         end
@@ -115,17 +134,18 @@ module hm_gate_div
       end
       DS_CHECK: begin
         diff_r <= diff;
-        rem_r  <= '0;
+        rem_r <= '0;
         step_r <= '0;
+        cycle_x3_r <= REM_W'(cycle_r) + REM_W'({cycle_r, 1'b0});
         time_r <= (diff[TIME_W-1] || (diff == '0)) ? base_r : ref_r;
       end
       DS_ITER: begin
-        diff_r <= {diff_r[TIME_W-2:0], 1'b0};
-        rem_r  <= rem_ge ? rem_sub : rem_shift;
+        diff_r <= {diff_r[TIME_W-3:0], 2'b00};
+        rem_r  <= rem_next;
         step_r <= step_r + 1'b1;
       end
       DS_GAP: begin
-        gap_r <= (rem_r == '0) ? '0 : cycle_r - rem_r[INTERVAL_W-1:0];
+        gap_r <= (rem_r == '0) ? '0 : cycle_r - rem_r;
       end
       DS_SUM: begin
         time_r <= ref_r + TIME_W'(gap_r);
@@ -144,23 +164,23 @@ module hm_gate_div
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [TIME_W-1:0] early;
+
+  assign early = time_r - ref_r;
+
   a_cycle_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == DS_ITER) |-> (cycle_r != '0));
   a_rem_below_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == DS_GAP) |-> (rem_r < REM_W'(cycle_r)));
-  logic [TIME_W-1:0] early;
-
-  assign early = time_r - ref_r;
-
+    (state_r == DS_ITER) |-> (rem_next < cycle_r));
   a_result_not_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !early[TIME_W-1]);
   a_take_only_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid);
   a_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == DS_CHECK) |-> ##[1:TIME_W + 4] (state_r == DS_DONE));
+    (state_r == DS_CHECK) |-> ##[1:DIGITS + 4] (state_r == DS_DONE));
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ module hm_gate_host
 
     // Engine
     output logic                 o_engine_wait,
+    output logic                 o_list_wait,     // list command waits for a bank
     input  logic                 i_engine_taken,
     input  cmd_rsp_t             i_engine_rsp,
     input  logic     [      1:0] i_engine_busy,
@@ -147,6 +148,7 @@ module hm_gate_host
   end
 
   assign o_engine_wait = state_r == HS_ENGINE;
+  assign o_list_wait   = state_r == HS_LIST;
 
   // LIST ACCESS
   logic [ENTRY_CODE_W-1:0] wr_code;

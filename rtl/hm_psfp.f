@@ -1,4 +1,5 @@
 rtl/hm_pkg.sv
+rtl/hm_gate_pkg.sv
 rtl/hm_ram_1p_tile.sv
 rtl/hm_ram_1p.sv
 rtl/hm_ram_2p_tile.sv
@@ -19,6 +20,8 @@ rtl/hm_sid_match.sv
 rtl/hm_sid.sv
 rtl/hm_filter.sv
 rtl/hm_gate_div.sv
+rtl/hm_gate_sequence.sv
+rtl/hm_gate_boundary.sv
 rtl/hm_gate_engine.sv
 rtl/hm_gate_window.sv
 rtl/hm_gate_decide.sv

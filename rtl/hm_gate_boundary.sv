@@ -1,0 +1,452 @@
+// Gate engine boundary stages: cycle arithmetic, the cycle rule, list bank access and the next boundary.
+module hm_gate_boundary
+  import hm_pkg::*;
+  import hm_gate_pkg::*;
+#(
+    parameter int unsigned GATES = NUM_GATES,
+    // The parameter keeps the package constant's name, as the top level uses it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LIST_LEN = hm_pkg::LIST_LEN,
+    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1,
+    localparam int unsigned ENTRY_IDX_W = (LIST_LEN > 1) ? $clog2(LIST_LEN) : 1,
+    localparam int unsigned LIST_ADDR_W = GATE_IDX_W + ENTRY_IDX_W,
+    localparam int unsigned ENTRY_DATA_W = $bits(gate_entry_t),
+    localparam int unsigned ENTRY_W = ENTRY_DATA_W + ecc_code_w(ENTRY_DATA_W)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Visit decoded at V_DEC
+    input work_t               i_work,
+    input logic  [ TIME_W-1:0] i_local,
+    input logic  [ TIME_W-1:0] i_horizon,
+    input logic  [EPOCH_W-1:0] i_epoch,
+
+    // Visit stages the list access needs
+    input logic                  i_act_valid,
+    input logic [GATE_IDX_W-1:0] i_act_gate,
+    input logic [GATE_IDX_W-1:0] i_fetch_gate,  // at V_LIST - 1
+    input logic                  i_list_valid,
+    input logic                  i_copy_hold,   // leave the banks to a waiting host command
+
+    // List banks, one port each
+    output logic [            1:0] o_list_re,
+    output logic [            1:0] o_list_we,
+    output logic [LIST_ADDR_W-1:0] o_list_addr [2],
+    output logic [    ENTRY_W-1:0] o_list_wdata[2],
+    input  logic [    ENTRY_W-1:0] i_list_rdata[2],
+
+    // Result at V_LIST
+    output work_t                         o_work,
+    output eng_state_t                    o_state,
+    output logic                          o_push,
+    output logic       [      TIME_W-1:0] o_push_time,
+    output logic       [SLOT_STATE_W-1:0] o_push_state,
+    output logic       [     OCTET_W-1:0] o_push_octet_max,
+    output logic                          o_flip,
+    output logic                          o_far,
+    output ecc_evt_t                      o_ecc
+);
+  /* verilator lint_on VARHIDDEN */
+
+  localparam int unsigned ENTRY_CODE_W = ENTRY_W - ENTRY_DATA_W;
+
+  // SUMS AND COMPARES, registered into V_SUM
+  work_t                        ws_r;
+  logic      [      TIME_W-1:0] end_base_r;
+  logic      [      TIME_W-1:0] chg_rel_r;  // ConfigChangeTime less CycleStart
+  logic      [      TIME_W-1:0] span_r;  // OperCycleTime plus the extension
+  logic                         mode_run_r;
+  logic                         mode_sync_r;
+  logic                         hold_change_r;
+  logic      [SLOT_STATE_W-1:0] hold_state_r;
+  logic                         w3_behind_r;
+  logic                         next_near_r;
+  logic                         chg_near_r;
+  logic                         start_near_r;
+  logic                         next_at_ref_r;
+  logic                         start_at_ref_r;
+  logic                         idx_in_list_r;
+
+  gate_cfg_t                    hold_cfg;
+
+  always_comb begin
+    hold_cfg = i_work.oper_valid ? i_work.oper : i_work.admin;
+  end
+
+  always_ff @(posedge i_clk) begin
+    ws_r <= i_work;
+    end_base_r <= i_work.st.cycle_start + TIME_W'(i_work.oper.cycle_time);
+    chg_rel_r <= i_work.st.chg_time - i_work.st.cycle_start;
+    span_r <= TIME_W'(i_work.oper.cycle_time) + TIME_W'(i_work.oper.cycle_ext);
+    mode_run_r <= i_work.oper_valid && i_work.oper.enable && (i_work.st.sync == SYNC_NONE);
+    mode_sync_r <= i_work.oper_valid && i_work.oper.enable && (i_work.st.sync != SYNC_NONE);
+    hold_state_r <= hold_of(hold_cfg);
+    hold_change_r <= i_work.st.force_hold || (i_work.st.cur != hold_of(hold_cfg));
+    w3_behind_r <= not_before(i_local, i_work.st.w3);
+    next_near_r <= !not_before(i_work.st.next_start, i_horizon);
+    chg_near_r <= !not_before(i_work.st.chg_time, i_horizon);
+    start_near_r <= !not_before(i_work.st.cycle_start, i_horizon);
+    next_at_ref_r <= not_before(i_work.st.next_start, i_work.st.chg_time);
+    start_at_ref_r <= not_before(i_work.st.cycle_start, i_work.st.chg_time);
+    idx_in_list_r <= 32'(i_work.st.idx) < 32'(i_work.oper.list_len);
+  end
+
+  // STAGE V_SUM: end of the current cycle
+  // The cycle ends at ConfigChangeTime when that is at most
+  // CycleStart + OperCycleTime + OperCycleTimeExtension, and no entry starts
+  // past CycleStart + OperCycleTime, which extends the last one.
+  work_t                    wr_r;
+  logic                     chg_in_r;
+  logic                     end_valid_r;
+  logic  [      TIME_W-1:0] end_time_r;
+  logic                     end_at_ref_r;
+  logic                     end_near_r;
+  logic                     next_near_rule_r;
+  logic                     entry_due_r;
+  logic                     entry_open_r;
+  logic                     run_r;
+  logic                     hold_r;
+  logic  [SLOT_STATE_W-1:0] hold_state_rule_r;
+
+  logic                     chg_known;
+  logic                     chg_in;
+
+  assign chg_known = ws_r.st.chg inside {CHG_KNOWN, CHG_REWOUND};
+
+  always_comb begin
+    if (mode_run_r) begin
+      chg_in = chg_known && not_before(span_r, chg_rel_r);
+    end else if (mode_sync_r) begin
+      chg_in = chg_known && (ws_r.st.sync == SYNC_KNOWN) &&
+          not_before(ws_r.st.cycle_start, ws_r.st.chg_time);
+    end else begin
+      chg_in = chg_known;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_r <= ws_r;
+    chg_in_r <= chg_in;
+    run_r <= mode_run_r;
+    hold_r <= hold_change_r;
+    hold_state_rule_r <= hold_state_r;
+    next_near_rule_r <= next_near_r;
+    if (chg_in) begin
+      end_valid_r  <= 1'b1;
+      end_time_r   <= ws_r.st.chg_time;
+      end_at_ref_r <= 1'b1;
+      end_near_r   <= chg_near_r;
+    end else if (mode_run_r) begin
+      end_valid_r  <= 1'b1;
+      end_time_r   <= end_base_r;
+      end_at_ref_r <= not_before(end_base_r, ws_r.st.chg_time);
+      end_near_r   <= !not_before(end_base_r, i_horizon);
+    end else begin
+      end_valid_r  <= mode_sync_r && (ws_r.st.sync == SYNC_KNOWN);
+      end_time_r   <= ws_r.st.cycle_start;
+      end_at_ref_r <= start_at_ref_r;
+      end_near_r   <= start_near_r;
+    end
+    entry_open_r <= mode_run_r && idx_in_list_r && !not_before(
+        ws_r.st.next_start, end_base_r
+    ) && !(chg_in && not_before(
+        ws_r.st.next_start, ws_r.st.chg_time
+    ));
+    entry_due_r <= next_near_r && w3_behind_r
+        && !((ws_r.st.chg inside {CHG_REQ, CHG_DIV}) && next_at_ref_r);
+  end
+
+  // Registers of V_SUM carried one more stage
+  logic w3_behind_rule_r;
+
+  always_ff @(posedge i_clk) begin
+    w3_behind_rule_r <= w3_behind_r;
+  end
+
+  // STAGE V_ACT: pick the boundary, access the list banks
+  // A boundary past a reference time whose ConfigChangeTime is not yet known
+  // waits, because the change may cut the cycle before it.
+  bound_e kind;
+  bound_e kind_r                                   [V_ACT+1:V_LIST];
+  logic   end_change;
+  logic   fetch;
+  logic   fetch_bank;
+  logic   copy_read;
+  logic   copy_write;
+  logic   pending_unknown;
+  logic   far;  // next boundary beyond the horizon
+  logic   far_r                                    [V_ACT+1:V_LIST];
+
+  assign pending_unknown = wr_r.st.chg inside {CHG_REQ, CHG_DIV};
+
+  always_comb begin
+    kind = B_NONE;
+    if (i_act_valid && !wr_r.host_mod && (wr_r.epoch == i_epoch)) begin
+      if (!run_r && hold_r) begin
+        kind = B_HOLD;
+      end else if (entry_open_r) begin
+        kind = entry_due_r ? B_ENTRY : B_NONE;
+      end else if (end_valid_r && end_near_r && w3_behind_rule_r
+          && !(pending_unknown && end_at_ref_r)) begin
+        kind = B_END;
+      end
+    end
+    end_change = chg_in_r;
+    far = entry_open_r ? !next_near_rule_r : !end_near_r;
+    fetch = (kind == B_ENTRY) || (kind == B_END);
+    fetch_bank = (kind == B_END && end_change) ? !wr_r.bank : wr_r.bank;
+    copy_write = i_act_valid && !wr_r.host_mod && !i_copy_hold && wr_r.st.copying
+        && wr_r.st.copy_full;
+    copy_read = i_act_valid && !wr_r.host_mod && !i_copy_hold && wr_r.st.copying && !fetch
+        && (32'(wr_r.st.copy_idx) < LIST_LEN);
+  end
+
+  // List bank ports
+  logic [ENTRY_CODE_W-1:0] copy_code;
+  logic [ ENTRY_IDX_W-1:0] copy_widx;
+
+  hm_ecc_enc #(
+      .DATA_W(ENTRY_DATA_W)
+  ) u_copy_enc (
+      .i_data(wr_r.st.copy_buf),
+      .o_code(copy_code)
+  );
+
+  assign copy_widx = ENTRY_IDX_W'(wr_r.st.copy_idx - 1'b1);
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      o_list_re[b] = 1'b0;
+      o_list_we[b] = 1'b0;
+      o_list_addr[b] = '0;
+      o_list_wdata[b] = {copy_code, wr_r.st.copy_buf};
+      if (fetch && (fetch_bank == 1'(b))) begin
+        o_list_re[b]   = 1'b1;
+        o_list_addr[b] = {i_act_gate, (kind == B_ENTRY) ? ENTRY_IDX_W'(wr_r.st.idx) : '0};
+      end
+      if (copy_read && (wr_r.bank == 1'(b))) begin
+        o_list_re[b]   = 1'b1;
+        o_list_addr[b] = {i_act_gate, ENTRY_IDX_W'(wr_r.st.copy_idx)};
+      end
+      if (copy_write && (wr_r.bank != 1'(b))) begin
+        o_list_we[b]   = 1'b1;
+        o_list_addr[b] = {i_act_gate, copy_widx};
+      end
+    end
+  end
+
+  // Carry the visit to the list data
+  work_t                    wl_r          [V_ACT+1:V_LIST];
+  logic  [      TIME_W-1:0] end_time_l_r  [V_ACT+1:V_LIST];
+  logic                     end_change_l_r[V_ACT+1:V_LIST];
+  logic                     read_bank_r   [V_ACT+1:V_LIST];
+  logic                     copy_read_l_r [V_ACT+1:V_LIST];
+  logic                     copy_write_l_r[V_ACT+1:V_LIST];
+  logic  [SLOT_STATE_W-1:0] hold_state_l_r[V_ACT+1:V_LIST];
+  logic  [ ENTRY_IDX_W-1:0] read_entry_r  [V_ACT+1:V_LIST];
+  logic  [ ENTRY_IDX_W-1:0] read_entry;
+
+  assign read_entry = (kind == B_ENTRY) ? ENTRY_IDX_W'(wr_r.st.idx)
+                    : fetch ? '0 : ENTRY_IDX_W'(wr_r.st.copy_idx);
+
+  always_ff @(posedge i_clk) begin
+    wl_r[V_ACT+1] <= wr_r;
+    kind_r[V_ACT+1] <= kind;
+    end_time_l_r[V_ACT+1] <= end_time_r;
+    end_change_l_r[V_ACT+1] <= end_change;
+    read_bank_r[V_ACT+1] <= fetch ? fetch_bank : wr_r.bank;
+    copy_read_l_r[V_ACT+1] <= copy_read;
+    copy_write_l_r[V_ACT+1] <= copy_write;
+    hold_state_l_r[V_ACT+1] <= hold_state_rule_r;
+    read_entry_r[V_ACT+1] <= read_entry;
+    far_r[V_ACT+1] <= far && (kind == B_NONE);
+    for (int s = V_ACT + 2; s <= V_LIST; s++) begin
+      wl_r[s] <= wl_r[s-1];
+      kind_r[s] <= kind_r[s-1];
+      end_time_l_r[s] <= end_time_l_r[s-1];
+      end_change_l_r[s] <= end_change_l_r[s-1];
+      read_bank_r[s] <= read_bank_r[s-1];
+      copy_read_l_r[s] <= copy_read_l_r[s-1];
+      copy_write_l_r[s] <= copy_write_l_r[s-1];
+      hold_state_l_r[s] <= hold_state_l_r[s-1];
+      read_entry_r[s] <= read_entry_r[s-1];
+      far_r[s] <= far_r[s-1];
+    end
+  end
+
+  // List data decode (stage V_LIST - 1)
+  gate_entry_t               entry_dec;
+  gate_entry_t               entry_r;
+  logic                      list_corr;
+  logic                      list_uncorr;
+  logic                      list_read_l;
+  ecc_evt_t                  list_evt_r;
+  logic        [ENTRY_W-1:0] list_word;
+
+  assign list_word   = i_list_rdata[read_bank_r[V_LIST-1]];
+  assign list_read_l = (kind_r[V_LIST-1] inside {B_ENTRY, B_END}) || copy_read_l_r[V_LIST-1];
+
+  hm_ecc_dec #(
+      .DATA_W(ENTRY_DATA_W)
+  ) u_list_dec (
+      .i_data  (list_word[ENTRY_DATA_W-1:0]),
+      .i_code  (list_word[ENTRY_DATA_W+:ENTRY_CODE_W]),
+      .o_data  (entry_dec),
+      .o_corr  (list_corr),
+      .o_uncorr(list_uncorr)
+  );
+
+  always_ff @(posedge i_clk) begin
+    entry_r <= entry_dec;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_evt_r <= '0;
+    end else begin
+      list_evt_r <= '0;
+      if (list_read_l && (list_corr || list_uncorr)) begin
+        list_evt_r.corr <= !list_uncorr;
+        list_evt_r.uncorr <= list_uncorr;
+        // A rewound gate sees its banks swapped against the host's view
+        list_evt_r.tbl <= ((read_bank_r[V_LIST-1] == wl_r[V_LIST-1].bank)
+            != (wl_r[V_LIST-1].st.chg == CHG_REWOUND)) ? TBL_GATE_OPER : TBL_GATE_ADMIN;
+        list_evt_r.index <= INDEX_W'(i_fetch_gate) * INDEX_W'(LIST_LEN)
+            + INDEX_W'(read_entry_r[V_LIST-1]);
+      end
+    end
+  end
+
+  // STAGE V_LIST: the boundary and the next engine state
+  work_t                         wv;
+  bound_e                        kv;
+  eng_state_t                    st_new;
+  logic                          push_nxt;
+  logic       [      TIME_W-1:0] push_time_nxt;
+  logic       [SLOT_STATE_W-1:0] push_state_nxt;
+  logic       [     OCTET_W-1:0] push_octet_nxt;
+  logic                          flip_nxt;
+  logic       [      TIME_W-1:0] run_start;
+  logic                          new_enabled;
+  logic       [SLOT_STATE_W-1:0] entry_state;
+  logic       [SLOT_STATE_W-1:0] admin_hold;
+
+  assign wv = wl_r[V_LIST];
+  // A visit that a step overtook makes no schedule step, because its times
+  // were worked out against the local time before the step
+  assign kv = (wv.epoch == i_epoch) ? kind_r[V_LIST] : B_NONE;
+  assign entry_state = slot_state(
+      (kv == B_END && end_change_l_r[V_LIST]) ? wv.admin : wv.oper,
+      entry_r.state,
+      entry_r.ipv_valid,
+      entry_r.ipv
+  );
+  assign admin_hold = hold_of(wv.admin);
+  assign new_enabled = wv.admin.enable;
+  assign run_start = (kv == B_ENTRY) ? wv.st.next_start : end_time_l_r[V_LIST];
+
+  always_comb begin
+    st_new = wv.st;
+    push_nxt = 1'b0;
+    push_time_nxt = run_start;
+    push_state_nxt = entry_state;
+    push_octet_nxt = entry_r.octet_max;
+    flip_nxt = 1'b0;
+    unique case (kv)
+      B_HOLD: begin
+        push_nxt = 1'b1;
+        push_time_nxt = i_local;
+        push_state_nxt = hold_state_l_r[V_LIST];
+        push_octet_nxt = '0;
+        st_new.force_hold = 1'b0;
+      end
+      B_ENTRY: begin
+        push_nxt = 1'b1;
+        st_new.next_start = run_start + TIME_W'(entry_r.interval);
+        st_new.idx = wv.st.idx + 1'b1;
+      end
+      B_END: begin
+        push_nxt = 1'b1;
+        st_new.cycle_start = run_start;
+        st_new.next_start = run_start + TIME_W'(entry_r.interval);
+        st_new.idx = 1;
+        st_new.sync = SYNC_NONE;
+        if (end_change_l_r[V_LIST]) begin
+          flip_nxt   = 1'b1;
+          st_new.chg = CHG_TAKEN;
+          if (!new_enabled) begin
+            push_state_nxt = admin_hold;
+            push_octet_nxt = '0;
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    if (push_nxt) begin
+      st_new.cur = push_state_nxt;
+      if (kv == B_HOLD) begin
+        st_new.w1 = push_time_nxt;
+        st_new.w2 = push_time_nxt;
+        st_new.w3 = push_time_nxt;
+      end else begin
+        st_new.w1 = push_time_nxt;
+        st_new.w2 = wv.st.w1;
+        st_new.w3 = wv.st.w2;
+      end
+    end
+
+    // Copy-back: one entry read and one written per visit
+    if (copy_write_l_r[V_LIST]) begin
+      st_new.copy_full = 1'b0;
+    end
+    if (copy_read_l_r[V_LIST]) begin
+      st_new.copy_buf  = entry_r;
+      st_new.copy_full = 1'b1;
+      st_new.copy_idx  = wv.st.copy_idx + 1'b1;
+    end
+    if (wv.st.copying && (32'(st_new.copy_idx) >= LIST_LEN) && !st_new.copy_full) begin
+      st_new.copying = 1'b0;
+    end
+  end
+
+  assign o_work = wv;
+  assign o_state = st_new;
+  assign o_push = push_nxt;
+  assign o_push_time = push_time_nxt;
+  assign o_push_state = push_state_nxt;
+  assign o_push_octet_max = push_octet_nxt;
+  assign o_flip = flip_nxt;
+  assign o_far = far_r[V_LIST];
+  assign o_ecc = list_evt_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_bank_one_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_list_re[0] && o_list_we[0]) && !(o_list_re[1] && o_list_we[1]));
+  a_no_copy_while_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_act_valid && wr_r.st.copying) |-> (wr_r.st.chg == CHG_NONE));
+  // Every appended boundary lies ahead of the local time, except the hold
+  // boundary, which is placed at it
+  a_push_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (push_nxt && i_list_valid && (kv != B_HOLD)) |-> not_before(
+      push_time_nxt, i_local
+  ));
+  // A running gate has its next boundary ahead of the local time at every visit
+  a_next_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_act_valid && run_r && (wr_r.st.chg == CHG_NONE) && !wr_r.host_mod
+        && (wr_r.epoch == i_epoch))
+        |-> (entry_open_r ? !not_before(
+      i_local, wr_r.st.next_start
+  ) : !not_before(
+      i_local, end_time_r
+  )));
+`endif
+
+endmodule

@@ -1,0 +1,93 @@
+// Types and helpers shared by the stages of the gate engine.
+package hm_gate_pkg;
+  import hm_pkg::*;
+
+  // VISIT STAGES
+  localparam int unsigned V_DEC = 3;  // state and configuration decoded
+  localparam int unsigned V_SUM = 4;  // sums and compares, then the cycle end
+  localparam int unsigned V_ACT = 5;  // cycle end known, boundary chosen, list read
+  localparam int unsigned V_LIST = 8;  // list entry decoded
+  localparam int unsigned V_WB = 9;  // write-back
+
+  localparam int unsigned SLOT_STATE_W = 7;  // latch enables, gate state, IPV
+  localparam int unsigned EPOCH_W = 4;
+
+  typedef enum logic [2:0] {
+    CHG_NONE,
+    CHG_REQ,  // reference time held, waiting for the divider
+    CHG_DIV,
+    CHG_KNOWN,  // ConfigChangeTime held
+    CHG_TAKEN,  // in the window, switch-over not yet reached
+    CHG_REWOUND  // taken, then put ahead again by a backward step
+  } chg_e;
+
+  typedef enum logic [1:0] {
+    SYNC_NONE,
+    SYNC_REQ,
+    SYNC_DIV,
+    SYNC_KNOWN  // restart time held in cycle_start
+  } sync_e;
+
+  typedef enum logic [1:0] {
+    B_NONE,
+    B_HOLD,
+    B_ENTRY,
+    B_END
+  } bound_e;
+
+  // Entry indexes are sized for the full list, so that one state row fits
+  // every build of the unit
+  typedef struct packed {
+    chg_e                    chg;
+    logic [TIME_W-1:0]       chg_time;
+    sync_e                   sync;
+    logic                    force_hold;
+    logic                    copying;
+    logic [TIME_W-1:0]       cycle_start;
+    logic [TIME_W-1:0]       next_start;   // start of entry idx
+    logic [LIST_IDX_W:0]     idx;
+    logic [SLOT_STATE_W-1:0] cur;          // state after the last boundary appended
+    logic [TIME_W-1:0]       w1;           // last three boundaries appended
+    logic [TIME_W-1:0]       w2;
+    logic [TIME_W-1:0]       w3;
+    logic [LIST_IDX_W:0]     copy_idx;
+    logic                    copy_full;
+    gate_entry_t             copy_buf;
+  } eng_state_t;
+
+  // Visit data once decoded
+  typedef struct packed {
+    eng_state_t         st;
+    gate_cfg_t          admin;
+    gate_cfg_t          oper;
+    logic               oper_valid;   // schedule runs on oper (completed or taken)
+    logic               bank;
+    logic               host_mod;     // command changes this gate: no schedule step
+    logic               sync_taken;
+    logic [EPOCH_W-1:0] epoch;
+    logic               flip_done;    // switch-over time reached
+    logic               admin_write;
+    gate_cfg_t          admin_new;
+    cmd_rsp_t           rsp;
+  } work_t;
+
+  function automatic logic not_before(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] diff;
+    diff = a - b;
+    return !diff[TIME_W-1];
+  endfunction
+
+  // State pushed into the window
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SLOT_STATE_W-1:0] slot_state(gate_cfg_t cfg, logic state,
+                                                         logic ipv_valid, logic [2:0] ipv);
+    // Only the latch enables of the configuration are taken
+    return {cfg.inv_rx_en, cfg.octets_en, state, ipv_valid, ipv};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [SLOT_STATE_W-1:0] hold_of(gate_cfg_t cfg);
+    return slot_state(cfg, cfg.admin_state, cfg.admin_ipv_valid, cfg.admin_ipv);
+  endfunction
+
+endpackage

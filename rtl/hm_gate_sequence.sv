@@ -1,0 +1,321 @@
+// Gate engine decode stage: host commands, step re-sync, divider jobs and change completion.
+module hm_gate_sequence
+  import hm_pkg::*;
+  import hm_gate_pkg::*;
+#(
+    parameter int unsigned GATES = NUM_GATES,
+    // The parameter keeps the package constant's name, as the top level uses it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned LIST_LEN = hm_pkg::LIST_LEN,
+    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Visit at V_DEC
+    input logic                  i_visit_valid,
+    input logic [GATE_IDX_W-1:0] i_visit_gate,
+    input logic                  i_visit_host,
+
+    // Rows and flags of the visited gate
+    input eng_state_t i_state,
+    input gate_cfg_t  i_admin,
+    input gate_cfg_t  i_oper,
+    input logic       i_oper_valid,
+    input logic       i_bank,
+    input logic       i_sync_req,
+    input logic       i_inv_rx_latched,
+    input logic       i_octets_latched,
+
+    input logic [ TIME_W-1:0] i_local,
+    input logic [ TIME_W-1:0] i_step_ref,
+    input logic [EPOCH_W-1:0] i_epoch,
+    // The index and code flips of the command are used elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmd_t               i_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output work_t o_work
+);
+  /* verilator lint_on VARHIDDEN */
+
+  localparam int unsigned CFG_DATA_W = $bits(gate_cfg_t);
+  localparam logic [INTERVAL_W-1:0] MIN_CYCLE_NS = INTERVAL_W'(16_000);
+  localparam int unsigned RESULTS = 4;
+
+  // DIVIDER
+  logic                  div_start;
+  logic                  div_busy;
+  logic                  div_valid;
+  logic [GATE_IDX_W-1:0] div_gate;
+  logic                  div_sync;
+  logic [   EPOCH_W-1:0] div_epoch;
+  logic [    TIME_W-1:0] div_time;
+  logic                  div_take;
+  logic                  job_sync;
+  logic [    TIME_W-1:0] job_base;
+  logic [INTERVAL_W-1:0] job_cycle;
+  logic [    TIME_W-1:0] job_ref;
+
+  // Results wait here for the visit of their gate, so the divider can run
+  // the next jobs meanwhile. Four entries cover the 128-cycle visit round
+  // at one result every 36 cycles.
+  typedef struct packed {
+    logic [GATE_IDX_W-1:0] gate;
+    logic                  sync;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [TIME_W-1:0]     time_ns;
+  } result_t;
+
+  logic    [RESULTS-1:0] res_valid_r;
+  result_t [RESULTS-1:0] res_r;
+  logic    [RESULTS-1:0] res_pick;
+  logic    [RESULTS-1:0] res_fill;
+
+  hm_gate_div #(
+      .GATES  (GATES),
+      .EPOCH_W(EPOCH_W)
+  ) u_div (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(div_start),
+      .i_gate (i_visit_gate),
+      .i_sync (job_sync),
+      .i_epoch(i_epoch),
+      .i_base (job_base),
+      .i_cycle(job_cycle),
+      .i_ref  (job_ref),
+      .o_busy (div_busy),
+      .o_valid(div_valid),
+      .o_gate (div_gate),
+      .o_sync (div_sync),
+      .o_epoch(div_epoch),
+      .o_time (div_time),
+      .i_take (div_take)
+  );
+
+  // Lowest free entry takes the result
+  assign res_fill = ~res_valid_r & (res_valid_r + 1'b1);
+  assign div_take = div_valid && (res_valid_r != '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_valid_r <= '0;
+    end else begin
+      res_valid_r <= (res_valid_r & ~res_pick) | (div_take ? res_fill : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < RESULTS; r++) begin
+      if (div_take && res_fill[r]) begin
+        res_r[r].gate <= div_gate;
+        res_r[r].sync <= div_sync;
+        res_r[r].epoch <= div_epoch;
+        res_r[r].time_ns <= div_time;
+      end
+    end
+  end
+
+  // CHECKS
+  logic                   cmd_cfg;
+  logic                   cmd_st;
+  logic                   admin_range_bad;
+  gate_cfg_t              cmd_row;
+  logic                   complete;
+  logic                   taken_view;
+  gate_cfg_t              sched_cfg;
+  logic                   sched_valid;
+  logic                   run_enabled;
+  logic                   reached;
+  logic      [TIME_W-1:0] reached_diff;
+
+  assign cmd_cfg = i_cmd.tbl == TBL_GATE_CFG;
+  assign cmd_st = i_cmd.tbl == TBL_GATE_ST;
+  assign cmd_row = gate_cfg_t'(i_cmd.wdata[CFG_DATA_W-1:0]);
+  assign reached_diff = i_local - i_state.chg_time;
+  assign reached = !reached_diff[TIME_W-1];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic cfg_range_bad(gate_cfg_t cfg);  // range fields only
+    return (cfg.cycle_time < MIN_CYCLE_NS) || (cfg.list_len == '0)
+        || (32'(cfg.list_len) > LIST_LEN);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign admin_range_bad = cfg_range_bad(cmd_row);
+
+  // VISIT
+  work_t        wd;
+  eng_state_t   st;
+  gate_status_t status;
+
+  always_comb begin
+    st = i_state;
+    wd = '0;
+    wd.admin = i_admin;
+    wd.epoch = i_epoch;
+    wd.host_mod = i_visit_host && !(i_cmd.op == CMD_READ);
+    div_start = 1'b0;
+    job_sync = 1'b0;
+    job_base = i_admin.base_time;
+    job_cycle = i_admin.cycle_time;
+    job_ref = i_state.chg_time;
+    res_pick = '0;
+
+    // Commands
+    if (i_visit_host) begin
+      wd.rsp.valid = 1'b1;
+      unique case (i_cmd.op)
+        CMD_READ: begin
+          if (cmd_cfg) begin
+            wd.rsp.rdata = DATA_W'(i_admin);
+          end else if (!cmd_st) begin
+            wd.rsp.err = CERR_OP;
+          end
+        end
+        CMD_WRITE: begin
+          if (!cmd_cfg) begin
+            wd.rsp.err = CERR_OP;
+          end else if ((i_state.chg != CHG_NONE) || i_state.copying) begin
+            wd.rsp.err = CERR_PENDING;
+          end else if (admin_range_bad) begin
+            wd.rsp.err = CERR_RANGE;
+          end else begin
+            wd.admin_write = 1'b1;
+            wd.admin_new = cmd_row;
+            wd.admin = cmd_row;
+          end
+        end
+        CMD_CHANGE: begin
+          if (!cmd_cfg) begin
+            wd.rsp.err = CERR_OP;
+          end else if ((i_state.chg != CHG_NONE) || i_state.copying) begin
+            wd.rsp.err = CERR_PENDING;
+          end else if (cfg_range_bad(i_admin)) begin
+            wd.rsp.err = CERR_RANGE;
+          end else begin
+            st.chg = CHG_REQ;
+            st.chg_time = i_local + (TIME_W'(1) << GATE_REF_ALLOW_LOG2);
+          end
+        end
+        CMD_CANCEL: begin
+          if (!cmd_cfg) begin
+            wd.rsp.err = CERR_OP;
+          end else if (i_state.chg inside {CHG_NONE, CHG_TAKEN, CHG_REWOUND}) begin
+            wd.rsp.err = CERR_TOO_LATE;
+          end else begin
+            st.chg = CHG_NONE;
+          end
+        end
+        default: begin
+          wd.rsp.err = CERR_OP;
+        end
+      endcase
+    end
+
+    // Switch-over time reached: the change is complete, copy the list back.
+    // After a forward step this happens in the re-sync visit.
+    complete = i_visit_valid && !wd.host_mod && (i_state.chg inside {CHG_TAKEN, CHG_REWOUND})
+        && reached;
+    if (complete) begin
+      wd.flip_done = 1'b1;
+      st.chg = CHG_NONE;
+      st.copying = 1'b1;
+      st.copy_idx = '0;
+      st.copy_full = 1'b0;
+    end
+
+    // Step: hold the admin state and recompute every change not yet taken.
+    // A taken change that a backward step put ahead again is rewound: the
+    // old schedule runs until the cycle rule takes the change once more.
+    // This also runs in a visit that serves a command, so that every gate
+    // re-syncs in its first visit, but a change that the command itself
+    // issued or cancelled is left alone.
+    if (i_visit_valid && i_sync_req) begin
+      wd.sync_taken = 1'b1;
+      st.force_hold = 1'b1;
+      if ((st.chg inside {CHG_REQ, CHG_DIV, CHG_KNOWN})
+          && (i_state.chg inside {CHG_REQ, CHG_DIV, CHG_KNOWN})) begin
+        st.chg = CHG_REQ;
+        st.chg_time = i_step_ref;
+      end else if ((st.chg == CHG_TAKEN) && !reached) begin
+        st.chg = CHG_REWOUND;
+      end
+    end
+
+    // The schedule runs on the new configuration from the take, while
+    // oper_valid and the operational row follow at the completion
+    taken_view = (st.chg == CHG_TAKEN) || wd.flip_done;
+    sched_cfg = taken_view ? i_admin : i_oper;
+    sched_valid = i_oper_valid || taken_view;
+    run_enabled = sched_valid && sched_cfg.enable;
+    wd.oper = sched_cfg;
+    wd.oper_valid = sched_valid;
+    wd.bank = (st.chg == CHG_REWOUND) ? !i_bank : i_bank;
+    if (i_visit_valid && i_sync_req) begin
+      st.sync = run_enabled ? SYNC_REQ : SYNC_NONE;
+    end
+
+    if (i_visit_valid && !wd.host_mod) begin
+      // Divider results of this gate; one from before a step is dropped.
+      // A gate has at most one re-sync and one change job in flight.
+      for (int r = 0; r < RESULTS; r++) begin
+        if (res_valid_r[r] && (res_r[r].gate == i_visit_gate)) begin
+          res_pick[r] = 1'b1;
+          if (res_r[r].epoch == i_epoch) begin
+            if (res_r[r].sync && (st.sync == SYNC_DIV)) begin
+              st.sync = SYNC_KNOWN;
+              st.cycle_start = res_r[r].time_ns;
+            end else if (!res_r[r].sync && (st.chg == CHG_DIV)) begin
+              st.chg = CHG_KNOWN;
+              st.chg_time = res_r[r].time_ns;
+            end
+          end
+        end
+      end
+
+      // Divider job, re-sync first
+      if (!div_busy) begin
+        if (st.sync == SYNC_REQ) begin
+          div_start = 1'b1;
+          job_sync  = 1'b1;
+          job_base  = sched_cfg.base_time;
+          job_cycle = sched_cfg.cycle_time;
+          job_ref   = i_step_ref;
+          st.sync   = SYNC_DIV;
+        end else if (st.chg == CHG_REQ) begin
+          div_start = 1'b1;
+          job_ref = st.chg_time;
+          st.chg = CHG_DIV;
+        end
+      end
+    end
+
+    wd.st = st;
+
+    // Status after the visit's own updates, so a read in the re-sync visit
+    // already shows the recomputed or completed change
+    status.pending = st.chg != CHG_NONE;
+    status.change_known = st.chg inside {CHG_KNOWN, CHG_TAKEN, CHG_REWOUND};
+    status.change_time = status.change_known ? st.chg_time : '0;
+    status.inv_rx_latched = i_inv_rx_latched;
+    status.octets_latched = i_octets_latched;
+    status.oper_valid = i_oper_valid || wd.flip_done;
+    status.oper = ((st.chg inside {CHG_TAKEN, CHG_REWOUND}) || wd.flip_done) ? i_admin : i_oper;
+    if (i_visit_host && (i_cmd.op == CMD_READ) && cmd_st) begin
+      wd.rsp.rdata = DATA_W'(status);
+    end
+  end
+
+  assign o_work = wd;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_div_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
+  a_pick_in_visit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (res_pick != '0) |-> i_visit_valid);
+`endif
+
+endmodule
