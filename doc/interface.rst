@@ -947,6 +947,24 @@ rewrites them. ``ECC_INJECT`` flips the given low code bits on every table
 write while it is set, so one bit gives a correctable and two bits an
 uncorrectable error.
 
+Scrubbing
+~~~~~~~~~
+
+After initialization the scrubber visits every row of every table, so that a
+single-bit error is corrected before a second one can join it. It issues one
+scrub op every ``SCRUB_PERIOD`` cycles (a top-level parameter, default 256)
+through its calendar slot, walking the row index from 0 to the depth of the
+largest pipeline table and wrapping. A scrub op reads that row in every
+pipeline table that has it (the SID ways, the filter-index and filter tables,
+the meter configuration and state, and the counters). A row with a corrected
+error is written back corrected, and every error it finds is counted, logged
+and raises its interrupt cause like an error found by a frame. The scrubber
+never changes a row's contents otherwise: a host write to the row between the
+scrub read and its write-back cancels the write-back, and a row that a later op
+updates keeps that op's value. The gate lists, window and engine state are
+scrubbed by ``hm_gate`` in cycles its engine leaves free. Every row is visited
+at least once every ``SCRUB_PERIOD x 8,192`` cycles (21.8 ms by default).
+
 Reset and initialization
 ------------------------
 
