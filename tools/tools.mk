@@ -7,8 +7,23 @@ SYNTH_TOOL ?= gatesyn
 # Test run template, filled in per test by scripts/run_tests.py
 SIM_TEMPLATE = $(SIM) sim --timescale 1ns/1ps -f {rtl_f} -f {tb_f} --top {tb} --seed {seed} --two-state=random:{seed} --two-state-module {dut} +TEST={test}
 
-# Elaboration check: no latch, loop, undriven or multiply driven net
-ELAB_CMD = $(SYNTH_TOOL) lint --top hm_psfp --rules chip --no-latches -f rtl/hm_psfp.f
+# SRAM macros of the default build, shared by the elaboration check and
+# synthesis. A macro that the RTL uses and this list lacks stops the check.
+SRAM_MACROS = \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_2048x64_c2_bm_bist \
+  RM_IHPSG13_1P_4096x16_c3_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist
+SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+
+# Elaboration check: no latch, loop, undriven or multiply driven net. The
+# macro models are trusted and stay black boxes.
+ELAB_CMD = $(SYNTH_TOOL) lint --top hm_psfp --rules chip --no-latches --portable \
+  --ours $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  --ours $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+  $(foreach macro,$(SRAM_MACROS),--ours $(SRAM_MODELS)/$(macro).v --blackbox $(macro)) \
+  -f rtl/hm_psfp.f
 
 # Synthesis of the full design at the slow corner
-SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl
+SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl $(BUILD)/synth $(SRAM_MACROS)
