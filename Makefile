@@ -24,6 +24,7 @@ test:
 	  --lists $(TEST_LISTS) --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 elab:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set: the elaboration check needs the SRAM macro models"; exit 1; }
 	$(ELAB_CMD)
 
 mutants:
