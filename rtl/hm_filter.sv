@@ -57,10 +57,12 @@ module hm_filter
   logic fvalid_r[S_IDX+1:S_SDU];  // filter known
   logic [FILTER_W-1:0] fid_r[S_IDX+1:S_SDU];  // filter, or the command's row
   logic idx_err_r[S_IDX+1:S_SDU];
+  logic scrub_r[S_IN+1:S_CFG];  // scrub op
 
   // COMMAND DECODE
   logic op_desc;
   logic op_host;
+  logic op_scrub;
   logic cmd_idx;
   logic cmd_cfg;
   cmd_err_e cmd_err;
@@ -110,6 +112,19 @@ module hm_filter
   ecc_evt_t cfg_evt_nxt;
   ecc_evt_t cfg_evt_r;
 
+  // SCRUB
+  logic idx_scrub;
+  logic idx_drain;
+  logic [IDX_ADDR_W-1:0] idx_fix_addr;
+  logic [IDX_ROW_W-1:0] idx_fix_wdata;
+  logic [IDX_ROW_W-1:0] idx_fix_wmask;
+  ecc_evt_t scrub_evt;
+  logic cfg_scrub;
+  logic cfg_drain;
+  logic cfg_fix_valid;
+  logic [CFG_ADDR_W-1:0] cfg_fix_addr;
+  logic [CFG_DATA_W-1:0] cfg_fix_data;
+
   // SDU AND BLOCK
   logic sdu_fail_r;
   logic cfg_err_r;
@@ -132,6 +147,7 @@ module hm_filter
   // directly and only the decode travels with the op.
   assign op_desc = i_op.valid && (i_op.kind == OP_DESC);
   assign op_host = i_op.valid && (i_op.kind == OP_HOST);
+  assign op_scrub = i_op.valid && (i_op.kind == OP_SCRUB);
   assign cmd_idx = op_host && (i_cmd.tbl == TBL_FILTER_IDX);
   assign cmd_cfg = op_host && (i_cmd.tbl == TBL_FILTER);
   assign cmd_idx_row = filter_idx_t'(i_cmd.wdata[IDX_DATA_W-1:0]);
@@ -172,6 +188,9 @@ module hm_filter
       for (int s = S_IN + 1; s <= S_IDX; s++) begin
         look_r[s] <= 1'b0;
       end
+      for (int s = S_IN + 1; s <= S_CFG; s++) begin
+        scrub_r[s] <= 1'b0;
+      end
       for (int s = S_IN + 1; s < S_IDX; s++) begin
         idx_read_r[s] <= 1'b0;
       end
@@ -184,8 +203,12 @@ module hm_filter
       end
     end else begin
       valid_r[S_IN+1] <= i_op.valid;
-      host_r[S_IN+1] <= cmd_idx || cmd_cfg;
-      look_r[S_IN+1] <= lookup_in;
+      host_r[S_IN+1]  <= cmd_idx || cmd_cfg;
+      look_r[S_IN+1]  <= lookup_in;
+      scrub_r[S_IN+1] <= op_scrub;
+      for (int s = S_IN + 2; s <= S_CFG; s++) begin
+        scrub_r[s] <= scrub_r[s-1];
+      end
       idx_read_r[S_IN+1] <= idx_re && !i_init_busy;
       for (int s = S_IN + 2; s <= S_OUT; s++) begin
         valid_r[s] <= valid_r[s-1];
@@ -236,14 +259,17 @@ module hm_filter
   // a masked write of one entry and never reads the row.
   assign lookup_in = op_desc && !i_op.malformed && i_sid.handle_valid
       && (32'(i_sid.handle) < HANDLES);
-  assign idx_re = !i_init_busy && (lookup_in || (cmd_idx && (cmd_err == CERR_NONE) && cmd_read));
+  assign idx_re = !i_init_busy && (lookup_in || idx_scrub
+      || (cmd_idx && (cmd_err == CERR_NONE) && cmd_read));
   assign idx_we = i_init_busy ? (32'(i_init_idx) < HANDLES)
-      : (cmd_idx && (cmd_err == CERR_NONE) && cmd_write);
+      : ((cmd_idx && (cmd_err == CERR_NONE) && cmd_write) || idx_drain);
   assign idx_wsel = i_cmd.index[2:0];
 
   always_comb begin
     if (i_init_busy) begin
       idx_addr = IDX_ADDR_W'(i_init_idx);
+    end else if (op_scrub) begin
+      idx_addr = idx_fix_addr;
     end else if (op_host) begin
       idx_addr = IDX_ADDR_W'(i_cmd.index >> 3);
     end else begin
@@ -269,6 +295,9 @@ module hm_filter
     idx_wmask = '0;
     if (i_init_busy) begin
       idx_wmask = '1;
+    end else if (idx_drain) begin
+      idx_wdata = idx_fix_wdata;
+      idx_wmask = idx_fix_wmask;
     end else begin
       idx_wmask[idx_wsel*IDX_ENTRY_W+:IDX_ENTRY_W] = '1;
     end
@@ -302,9 +331,30 @@ module hm_filter
       .o_uncorr(idx_dec_uncorr)
   );
 
+  // SCRUB OF THE INDEX ROW
+  hm_filter_scrub #(
+      .HANDLES(HANDLES)
+  ) u_idx_scrub (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_scrub     (op_scrub && !i_init_busy),
+      .i_index     (i_op.index),
+      .i_host_write(idx_we && !i_init_busy && !op_scrub),
+      .i_host_addr (idx_addr),
+      .o_read      (idx_scrub),
+      .o_write     (idx_drain),
+      .o_addr      (idx_fix_addr),
+      .o_wdata     (idx_fix_wdata),
+      .o_wmask     (idx_fix_wmask),
+      .i_rdata     (idx_rdata),
+      .o_evt       (scrub_evt)
+  );
+
   always_comb begin
     idx_evt_nxt = '0;
-    if (idx_read_r[S_IDX-1]) begin
+    if (scrub_r[S_IDX-1]) begin
+      idx_evt_nxt = scrub_evt;
+    end else if (idx_read_r[S_IDX-1]) begin
       idx_evt_nxt.corr = idx_dec_corr;
       idx_evt_nxt.uncorr = idx_dec_uncorr;
       idx_evt_nxt.tbl = TBL_FILTER_IDX;
@@ -332,13 +382,19 @@ module hm_filter
   // FILTER TABLE ACCESS
   assign idx_hit = look_r[S_IDX] && !idx_uncorr_r && idx_entry_r.valid
       && (32'(idx_entry_r.filter_id) < FILTERS);
-  assign cfg_row = host_r[S_IDX] ? FILTER_W'(i_cmd.index) : idx_entry_r.filter_id;
-  assign cfg_re = !i_init_busy && (idx_hit
+  // A scrub op reads its row here, or writes back the row that an earlier
+  // scrub corrected.
+  assign cfg_drain = scrub_r[S_IDX] && cfg_fix_valid;
+  assign cfg_scrub = scrub_r[S_IDX] && !cfg_fix_valid && (32'(op_r[S_IDX].index) < FILTERS);
+  assign cfg_row = host_r[S_IDX] ? FILTER_W'(i_cmd.index)
+      : scrub_r[S_IDX] ? FILTER_W'(op_r[S_IDX].index) : idx_entry_r.filter_id;
+  assign cfg_re = !i_init_busy && (idx_hit || cfg_scrub
       || (host_cfg_r[S_IDX] && (host_err_r[S_IDX] == CERR_NONE) && cmd_read));
   assign cfg_we = i_init_busy ? (32'(i_init_idx) < FILTERS)
-      : (host_cfg_r[S_IDX] && (host_err_r[S_IDX] == CERR_NONE) && cmd_write);
-  assign cfg_addr = i_init_busy ? CFG_ADDR_W'(i_init_idx) : CFG_ADDR_W'(cfg_row);
-  assign cfg_enc_data = i_init_busy ? '0 : CFG_DATA_W'(cmd_cfg_row);
+      : ((host_cfg_r[S_IDX] && (host_err_r[S_IDX] == CERR_NONE) && cmd_write) || cfg_drain);
+  assign cfg_addr = i_init_busy ? CFG_ADDR_W'(i_init_idx)
+      : cfg_drain ? cfg_fix_addr : CFG_ADDR_W'(cfg_row);
+  assign cfg_enc_data = i_init_busy ? '0 : cfg_drain ? cfg_fix_data : CFG_DATA_W'(cmd_cfg_row);
 
   hm_ecc_enc #(
       .DATA_W(CFG_DATA_W)
@@ -349,7 +405,7 @@ module hm_filter
 
   always_comb begin
     cfg_wdata = {cfg_enc_code, cfg_enc_data};
-    if (!i_init_busy) begin
+    if (!i_init_busy && !cfg_drain) begin
       cfg_wdata[CFG_DATA_W+:2] = cfg_enc_code[1:0] ^ i_cmd.inject;
     end
   end
@@ -402,6 +458,24 @@ module hm_filter
     cfg_uncorr_r <= cfg_dec_uncorr;
     cfg_r[S_SDU] <= cfg_r[S_CFG];
   end
+
+  hm_scrub_hold #(
+      .ADDR_W(CFG_ADDR_W),
+      .DATA_W(CFG_DATA_W),
+      .LAG   (S_CFG - S_IDX)
+  ) u_cfg_fix (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_capture     (scrub_r[S_CFG] && cfg_evt_r.corr),
+      .i_capture_addr(CFG_ADDR_W'(fid_r[S_CFG])),
+      .i_capture_data(CFG_DATA_W'(cfg_r[S_CFG])),
+      .i_write       (cfg_we && !i_init_busy && !cfg_drain),
+      .i_write_addr  (cfg_addr),
+      .i_drain       (cfg_drain),
+      .o_valid       (cfg_fix_valid),
+      .o_addr        (cfg_fix_addr),
+      .o_data        (cfg_fix_data)
+  );
 
   // SDU CHECK
   always_ff @(posedge i_clk) begin

@@ -148,8 +148,52 @@ module hm_gate
       .o_ecc         (host_ecc)
   );
 
+  // LIST SCRUB
+  logic     [            1:0] bank_busy;
+  logic     [            1:0] bank_write;
+  logic     [LIST_ADDR_W-1:0] bank_write_addr[2];
+  logic     [            1:0] scrub_re;
+  logic     [            1:0] scrub_we;
+  logic     [LIST_ADDR_W-1:0] scrub_addr;
+  logic     [    ENTRY_W-1:0] scrub_wdata;
+  ecc_evt_t                   scrub_ecc;
+  ecc_evt_t                   host_side_ecc;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_busy[b] = init_busy_r || eng_list_re[b] || eng_list_we[b] || host_list_re[b]
+          || host_list_we[b];
+      bank_write[b] = eng_list_we[b] || host_list_we[b];
+      bank_write_addr[b] = eng_list_we[b] ? eng_list_addr[b] : host_list_addr;
+    end
+  end
+
+  hm_gate_scrub #(
+      .GATES   (GATES),
+      .LIST_LEN(LIST_LEN)
+  ) u_scrub (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_init_done (init_done_r),
+      .i_busy      (bank_busy),
+      .i_write     (bank_write),
+      .i_write_addr(bank_write_addr),
+      .i_oper_bank (oper_bank),
+      .i_evt_busy  (host_ecc.corr || host_ecc.uncorr),
+      .o_re        (scrub_re),
+      .o_we        (scrub_we),
+      .o_addr      (scrub_addr),
+      .o_wdata     (scrub_wdata),
+      .i_rdata     (list_rdata),
+      .o_ecc       (scrub_ecc)
+  );
+
+  // The scrubber holds its event while the host reports one
+  assign host_side_ecc = host_ecc | scrub_ecc;
+
   // LIST BANKS
   // Which bank is operational is a per-gate flag; a switch-over flips it.
+  // The scrubber takes a bank only in a cycle nobody else uses it.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic                   re;
     logic                   we;
@@ -168,11 +212,16 @@ module hm_gate
         we = eng_list_we[b];
         addr = eng_list_addr[b];
         wdata = eng_list_wdata[b];
-      end else begin
+      end else if (host_list_re[b] || host_list_we[b]) begin
         re = host_list_re[b];
         we = host_list_we[b];
         addr = host_list_addr;
         wdata = host_list_wdata;
+      end else begin
+        re = scrub_re[b];
+        we = scrub_we[b];
+        addr = scrub_addr;
+        wdata = scrub_wdata;
       end
     end
 
@@ -270,7 +319,7 @@ module hm_gate
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_evt_a(engine_ecc),
-      .i_evt_b(host_ecc),
+      .i_evt_b(host_side_ecc),
       .o_evt  (side_ecc)
   );
 

@@ -355,6 +355,7 @@ module hm_gate_engine
   logic       [ ST_CODE_W-1:0] st_code;
   logic       [CFG_CODE_W-1:0] admin_code;
   logic       [CFG_CODE_W-1:0] oper_code;
+  logic                        cfg_fix;
   logic                        sched_valid_wb;
   logic                        far_wb_r;
 
@@ -387,17 +388,26 @@ module hm_gate_engine
       .o_code(st_code)
   );
 
+  // CONFIGURATION REPAIR
+  // A configuration half read with a corrected error is written back from
+  // the decode stage, so the next round reads it clean. Visits of one gate
+  // never overlap, so no other write to the row lies between. When the visit
+  // in the write-back stage writes its own row, it keeps the port and the
+  // next round repairs the row.
+  assign cfg_fix = vd.valid && (dec_corr_r[2:1] != '0)
+      && !(vw.valid && (ww_r.admin_write || ww_r.flip_done));
+
   hm_ecc_enc #(
       .DATA_W(CFG_DATA_W)
   ) u_admin_enc (
-      .i_data(ww_r.admin_new),
+      .i_data(cfg_fix ? admin_d_r : ww_r.admin_new),
       .o_code(admin_code)
   );
 
   hm_ecc_enc #(
       .DATA_W(CFG_DATA_W)
   ) u_oper_enc (
-      .i_data(ww_r.admin),
+      .i_data(cfg_fix ? oper_d_r : ww_r.admin),
       .o_code(oper_code)
   );
 
@@ -422,6 +432,12 @@ module hm_gate_engine
       end else begin
         cfg_wdata = {CFG_HALF_W'(0), oper_code, ww_r.admin};
         cfg_wmask = {{CFG_HALF_W{1'b0}}, {CFG_HALF_W{1'b1}}};
+      end
+      if (cfg_fix) begin
+        cfg_we = 1'b1;
+        cfg_waddr = vd.gate;
+        cfg_wdata = {admin_code, admin_d_r, oper_code, oper_d_r};
+        cfg_wmask = {{CFG_HALF_W{dec_corr_r[2]}}, {CFG_HALF_W{dec_corr_r[1]}}};
       end
     end
   end

@@ -52,6 +52,7 @@ module hm_meter
   // OP CLASSES AT THE READ STAGE
   logic                    desc_use;
   logic                    sweep_use;
+  logic                    scrub_use;
   logic                    host_mine;
   logic                    host_op_ok;
   logic                    host_idx_ok;
@@ -74,6 +75,7 @@ module hm_meter
   assign desc_use = i_op.valid && (i_op.kind == OP_DESC) && !i_op.malformed && i_flt.meter_valid
       && (32'(i_flt.meter_id) < METERS);
   assign sweep_use = i_op.valid && (i_op.kind == OP_SWEEP) && (32'(i_op.index) < METERS);
+  assign scrub_use = i_op.valid && (i_op.kind == OP_SCRUB) && (32'(i_op.index) < METERS);
   assign host_mine = i_op.valid && (i_op.kind == OP_HOST)
       && ((i_cmd.tbl == TBL_METER_CFG) || (i_cmd.tbl == TBL_METER_ST));
 
@@ -101,8 +103,9 @@ module hm_meter
 
   // Every op that uses the state also reads the configuration and writes the
   // state back, a host read included, so the write-back is the single place
-  // where a meter's state changes.
-  assign rd_st_op = desc_use || sweep_use || rd_commit || rd_st_read || rd_clear;
+  // where a meter's state changes. A scrub is such an op without a time
+  // step, and it holds the buckets, so its write-back only renews the code.
+  assign rd_st_op = desc_use || sweep_use || scrub_use || rd_commit || rd_st_read || rd_clear;
   assign rd_cfg_op = rd_st_op || rd_cfg_read;
   assign rd_step = (desc_use && i_op.in_range) || sweep_use || rd_commit;
   assign rd_colorable = desc_use && !i_sid.ecc_err && !i_flt.ecc_err && !i_flt.sdu_fail
@@ -111,7 +114,7 @@ module hm_meter
   always_comb begin
     if (i_op.kind == OP_DESC) begin
       rd_meter = ADDR_W'(i_flt.meter_id);
-    end else if (i_op.kind == OP_SWEEP) begin
+    end else if ((i_op.kind == OP_SWEEP) || (i_op.kind == OP_SCRUB)) begin
       rd_meter = ADDR_W'(i_op.index);
     end else begin
       rd_meter = ADDR_W'(i_cmd.index);
@@ -129,6 +132,7 @@ module hm_meter
   logic              rd_cfg_r  [  S_RD+1:S_WB];
   logic              rd_st_r   [  S_RD+1:S_WB];
   logic              desc_r    [  S_RD+1:S_WB];
+  logic              scrub_r   [S_RD+1:S_TIME];
   logic              inj_r     [  S_RD+1:S_WB];  // writes the state row with flipped code bits
   logic [ADDR_W-1:0] meter_r   [  S_RD+1:S_WB];
 
@@ -145,7 +149,8 @@ module hm_meter
         inj_r[s] <= 1'b0;
       end
       for (int s = S_RD + 1; s <= S_TIME; s++) begin
-        step_r[s] <= 1'b0;
+        step_r[s]  <= 1'b0;
+        scrub_r[s] <= 1'b0;
       end
       for (int s = S_RD + 1; s <= S_PRE; s++) begin
         color_ok_r[s] <= 1'b0;
@@ -162,6 +167,7 @@ module hm_meter
       rd_cfg_r[S_RD+1] <= rd_cfg_read;
       rd_st_r[S_RD+1] <= rd_st_read;
       desc_r[S_RD+1] <= desc_use;
+      scrub_r[S_RD+1] <= scrub_use;
       inj_r[S_RD+1] <= (rd_commit || rd_clear) && (i_cmd.inject != 2'b00);
       for (int s = S_RD + 2; s <= S_WB; s++) begin
         st_op_r[s] <= st_op_r[s-1];
@@ -174,7 +180,8 @@ module hm_meter
         inj_r[s] <= inj_r[s-1];
       end
       for (int s = S_RD + 2; s <= S_TIME; s++) begin
-        step_r[s] <= step_r[s-1];
+        step_r[s]  <= step_r[s-1];
+        scrub_r[s] <= scrub_r[s-1];
       end
       for (int s = S_RD + 2; s <= S_PRE; s++) begin
         color_ok_r[s] <= color_ok_r[s-1];
@@ -511,7 +518,7 @@ module hm_meter
       end
     end else begin
       reinit_r[S_MUL] <= reinit;
-      hold_r[S_MUL]   <= cfg_bad_r;
+      hold_r[S_MUL]   <= cfg_bad_r || scrub_r[S_TIME];
       for (int s = S_MUL + 1; s <= S_WB; s++) begin
         reinit_r[s] <= reinit_r[s-1];
         hold_r[s]   <= hold_r[s-1];
@@ -662,11 +669,17 @@ module hm_meter
   end
 
   // WRITE-BACK
+  // A scrub writes a corrected configuration row in its time stage, where
+  // it already holds the row as its older commits left it. A commit writing
+  // back in the same cycle takes the port, and the next pass finds the row.
+  logic cfg_fix;
+
   assign init_wr = i_init_busy && (32'(i_init_idx) < METERS);
+  assign cfg_fix = scrub_r[S_TIME] && cfg_evt_r.corr && !wb_commit && !init_wr;
   assign st_we = init_wr || wb_st;
   assign st_waddr = init_wr ? ADDR_W'(i_init_idx) : wb_meter;
-  assign cfg_we = init_wr || wb_commit;
-  assign cfg_waddr = st_waddr;
+  assign cfg_we = init_wr || wb_commit || cfg_fix;
+  assign cfg_waddr = cfg_fix ? meter_r[S_TIME] : st_waddr;
 
   always_comb begin
     st_wdata = '0;
@@ -677,10 +690,10 @@ module hm_meter
       st_wdata.c_bucket = wb_c;
       st_wdata.e_bucket = wb_e;
       st_wdata.t_last = wb_t;
-      cfg_wdata = cmt_cfg_r;
+      cfg_wdata = cfg_fix ? cfg_r : cmt_cfg_r;
       if (host_r[S_WB] && !rd_st_r[S_WB]) begin
         st_wcode_flip  = ST_CODE_W'(inject_r);
-        cfg_wcode_flip = CFG_CODE_W'(inject_r);
+        cfg_wcode_flip = cfg_fix ? '0 : CFG_CODE_W'(inject_r);
       end
     end
   end

@@ -17,7 +17,9 @@ rtl/hm_sid_key.sv
 rtl/hm_sid_hash.sv
 rtl/hm_sid_cam.sv
 rtl/hm_sid_match.sv
+rtl/hm_scrub_hold.sv
 rtl/hm_sid.sv
+rtl/hm_filter_scrub.sv
 rtl/hm_filter.sv
 rtl/hm_gate_div.sv
 rtl/hm_gate_sequence.sv
@@ -26,6 +28,7 @@ rtl/hm_gate_engine.sv
 rtl/hm_gate_window.sv
 rtl/hm_gate_decide.sv
 rtl/hm_gate_host.sv
+rtl/hm_gate_scrub.sv
 rtl/hm_gate.sv
 rtl/hm_meter_time.sv
 rtl/hm_meter_mul.sv
@@ -33,6 +36,7 @@ rtl/hm_meter_bucket.sv
 rtl/hm_meter_fwd.sv
 rtl/hm_meter.sv
 rtl/hm_sweep.sv
+rtl/hm_scrub.sv
 rtl/hm_action.sv
 rtl/hm_stats_rmw.sv
 rtl/hm_stats.sv

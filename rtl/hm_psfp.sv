@@ -9,7 +9,8 @@ module hm_psfp
   parameter int unsigned GATES = NUM_GATES,
   parameter int unsigned GATE_LIST_LEN = LIST_LEN,
   parameter int unsigned FIFO_DEPTH = 4,
-  parameter int unsigned SWEEP_PERIOD = 1024
+  parameter int unsigned SWEEP_PERIOD = 1024,
+  parameter int unsigned SCRUB_PERIOD = 256
 ) (
   input  logic                 i_clk,
   input  logic                 i_rst_n,
@@ -64,6 +65,11 @@ module hm_psfp
 
   localparam int unsigned NUM_RSP = 6;
   localparam int unsigned NUM_ECC_SRC = 6;
+  // Deepest pipeline table, which the scrubber walks
+  localparam int unsigned SCRUB_ROWS_SF = (SID_ROWS > FILTERS) ? SID_ROWS : FILTERS;
+  localparam int unsigned SCRUB_ROWS_HM = (NUM_STREAMS > METERS) ? NUM_STREAMS : METERS;
+  localparam int unsigned SCRUB_ROWS = (SCRUB_ROWS_SF > SCRUB_ROWS_HM) ? SCRUB_ROWS_SF
+      : SCRUB_ROWS_HM;
 
   // INIT
   logic               init_busy;
@@ -77,10 +83,7 @@ module hm_psfp
   logic               sweep_gnt;
   logic [INDEX_W-1:0] sweep_index;
   logic               scrub_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The scrubber's calendar slot has no requester yet
   logic               scrub_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [INDEX_W-1:0] scrub_index;
   op_kind_e           key_kind;
   desc_t              key_desc;
@@ -289,9 +292,20 @@ module hm_psfp
     .o_ecc      (ecc_evt[4])
   );
 
-  // Scrubber not built: its requester slot stays idle
-  assign scrub_req = 1'b0;
-  assign scrub_index = '0;
+  hm_scrub #(
+    .ROWS  (SCRUB_ROWS),
+    .PERIOD(SCRUB_PERIOD)
+  ) u_scrub (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_init_done(init_done),
+    .i_gnt      (scrub_gnt),
+    .o_req      (scrub_req),
+    .o_index    (scrub_index)
+  );
+
+  // The scrubber reports through the units it visits, so its source and
+  // response stay idle
   assign ecc_evt[5] = '0;
   assign rsp[5] = '0;
 

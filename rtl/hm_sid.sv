@@ -73,6 +73,8 @@ module hm_sid
   // OP DECODE
   logic op_desc;
   logic op_host;
+  logic op_scrub;
+  logic scrub_read;
   logic cmd_way;
   logic cmd_cam;
   logic way_read;
@@ -94,6 +96,7 @@ module hm_sid
   logic host_look_r[S_READ+1:S_SEL];
   logic cam_read_r[S_READ+1:S_SEL];
   cmd_err_e host_err_r[S_READ+1:S_SEL];
+  logic scrub_r[S_READ+1:S_ECC];
   logic [WAY_W-1:0] cmd_way_r;  // way of a host row read
   logic [CAM_W-1:0] cmd_entry_r;  // CAM entry of a host read
 
@@ -116,6 +119,16 @@ module hm_sid
   logic [SID_WAYS-1:0] corr_r;
   logic [SID_WAYS-1:0] uncorr_r;
   sid_way_row_t host_row_r;
+
+  // SCRUB WRITE-BACK
+  logic drain;
+  logic [SID_WAYS-1:0] drain_way;
+  logic [SID_WAYS-1:0][ROW_W-1:0] read_addr;
+  logic fix_capture;
+  logic [WAY_W-1:0] fix_way;
+  logic fix_valid;
+  logic [WAY_W+ROW_W-1:0] fix_addr;
+  logic [ROW_BITS-1:0] fix_row;
 
   // CAM
   logic [CAM_W-1:0] cam_waddr;
@@ -223,6 +236,8 @@ module hm_sid
   // directly and only the decode travels with the op.
   assign op_desc = i_op.valid && (i_op.kind == OP_DESC) && !i_op.malformed;
   assign op_host = i_op.valid && (i_op.kind == OP_HOST) && (cmd_way || cmd_cam);
+  assign op_scrub = i_op.valid && (i_op.kind == OP_SCRUB);
+  assign scrub_read = op_scrub && (32'(i_op.index) < ROWS);
   assign cmd_way = (i_cmd.tbl == TBL_SID_WAY);
   assign cmd_cam = (i_cmd.tbl == TBL_SID_CAM);
   assign way_read = op_host && cmd_way && (i_cmd.op == CMD_READ);
@@ -239,7 +254,7 @@ module hm_sid
   // Every op owns the RAMs in its read stage, so a host write never meets a
   // lookup. Initialization runs before the first op.
   assign init_write = i_init_busy && (32'(i_init_idx) < ROWS);
-  assign write_row = sid_way_row_t'(i_cmd.wdata[ROW_BITS-1:0]);
+  assign write_row = drain ? sid_way_row_t'(fix_row) : sid_way_row_t'(i_cmd.wdata[ROW_BITS-1:0]);
 
   hm_ecc_enc #(
       .DATA_W(ROW_BITS)
@@ -257,14 +272,22 @@ module hm_sid
 
   // The init select comes last, after the encoder, to keep it off the XOR trees
   assign ram_wdata = init_write ? {empty_code, ROW_BITS'(0)}
-    : {write_code ^ CODE_W'(i_cmd.inject), write_row};
+    : {write_code ^ CODE_W'(drain ? 2'b00 : i_cmd.inject), write_row};
   assign ram_wmask = '1;
+
+  // A scrub op reads its row in every way, except in the way where it writes
+  // back the row corrected by an earlier scrub.
+  assign drain = op_scrub && fix_valid;
 
   always_comb begin
     for (int w = 0; w < SID_WAYS; w++) begin
-      ram_we[w]   = init_write || (way_write && (cmd_way_sel == WAY_W'(w)));
-      ram_re[w]   = !init_write && (lookup || (way_read && (cmd_way_sel == WAY_W'(w))));
-      ram_addr[w] = init_write ? i_init_idx[ROW_W-1:0] : addr_r[S_READ][w];
+      drain_way[w] = drain && (fix_addr[ROW_W+:WAY_W] == WAY_W'(w));
+      read_addr[w] = op_scrub ? i_op.index[ROW_W-1:0] : addr_r[S_READ][w];
+      ram_we[w] = init_write || (way_write && (cmd_way_sel == WAY_W'(w))) || drain_way[w];
+      ram_re[w] = !init_write && (lookup || (way_read && (cmd_way_sel == WAY_W'(w)))
+          || (scrub_read && !drain_way[w]));
+      ram_addr[w] = init_write ? i_init_idx[ROW_W-1:0]
+          : drain_way[w] ? fix_addr[ROW_W-1:0] : read_addr[w];
     end
   end
 
@@ -333,8 +356,9 @@ module hm_sid
         cam_read_r[s] <= 1'b0;
       end
       for (int s = S_READ + 1; s <= S_ECC; s++) begin
-        look_r[s] <= 1'b0;
-        read_r[s] <= '0;
+        look_r[s]  <= 1'b0;
+        read_r[s]  <= '0;
+        scrub_r[s] <= 1'b0;
       end
     end else begin
       op_valid_r[S_READ+1] <= i_op.valid;
@@ -353,11 +377,13 @@ module hm_sid
         host_look_r[s] <= host_look_r[s-1];
         cam_read_r[s] <= cam_read_r[s-1];
       end
-      look_r[S_READ+1] <= lookup;
-      read_r[S_READ+1] <= ram_re;
+      look_r[S_READ+1]  <= lookup;
+      read_r[S_READ+1]  <= ram_re;
+      scrub_r[S_READ+1] <= scrub_read;
       for (int s = S_READ + 2; s <= S_ECC; s++) begin
-        look_r[s] <= look_r[s-1];
-        read_r[s] <= read_r[s-1];
+        look_r[s]  <= look_r[s-1];
+        read_r[s]  <= read_r[s-1];
+        scrub_r[s] <= scrub_r[s-1];
       end
     end
   end
@@ -386,8 +412,9 @@ module hm_sid
       key_r[s]  <= key_r[s-1];
       port_r[s] <= port_r[s-1];
     end
-    addr_r[S_READ] <= addr_nxt;
-    for (int s = S_READ + 1; s <= S_MATCH; s++) begin
+    addr_r[S_READ]   <= addr_nxt;
+    addr_r[S_READ+1] <= read_addr;
+    for (int s = S_READ + 2; s <= S_MATCH; s++) begin
       addr_r[s] <= addr_r[s-1];
     end
     for (int s = S_KEY + 1; s <= S_SEL; s++) begin
@@ -492,6 +519,37 @@ module hm_sid
       o_ecc <= ecc_nxt;
     end
   end
+
+  // SCRUB CORRECTION
+  // The row of the reported event is kept for the next scrub op.
+  assign fix_capture = scrub_r[S_ECC] && ecc_nxt.corr;
+
+  always_comb begin
+    fix_way = '0;
+    for (int w = SID_WAYS - 1; w >= 0; w--) begin
+      if (corr_r[w]) begin
+        fix_way = WAY_W'(w);
+      end
+    end
+  end
+
+  hm_scrub_hold #(
+      .ADDR_W(WAY_W + ROW_W),
+      .DATA_W(ROW_BITS),
+      .LAG   (S_ECC - S_READ)
+  ) u_fix (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_capture     (fix_capture),
+      .i_capture_addr({fix_way, addr_r[S_ECC][fix_way]}),
+      .i_capture_data(row_r[fix_way]),
+      .i_write       (way_write),
+      .i_write_addr  ({cmd_way_sel, i_cmd.index[ROW_W-1:0]}),
+      .i_drain       (drain),
+      .o_valid       (fix_valid),
+      .o_addr        (fix_addr),
+      .o_data        (fix_row)
+  );
 
   // STAGE 6: SELECT
   // Candidate order: pair 0/1, way 0, way 1, pair 2/3, way 2, way 3, CAM.
@@ -652,7 +710,7 @@ module hm_sid
       i_cmd
   ));
   a_one_op_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({op_desc, op_host}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({op_desc, op_host, op_scrub}));
   a_no_op_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_op.valid);
   a_way_port :

@@ -26,6 +26,7 @@ module hm_stats
 
   // COMMAND DECODE
   logic                          op_host;
+  logic                          op_scrub;
   logic                          cmd_filter;
   logic                          cmd_meter;
   logic                          cmd_clear;
@@ -75,6 +76,7 @@ module hm_stats
 
   // COMMAND DECODE
   assign op_host = i_op.valid && (i_op.kind == OP_HOST);
+  assign op_scrub = i_op.valid && (i_op.kind == OP_SCRUB);
   assign cmd_filter = op_host && (i_cmd.tbl == TBL_FILTER_CNT);
   assign cmd_meter = op_host && (i_cmd.tbl == TBL_METER_CNT);
   assign cmd_clear = (i_cmd.op == CMD_READ_CLEAR);
@@ -99,7 +101,8 @@ module hm_stats
   assign cmd_ok = (cmd_filter || cmd_meter) && (cmd_err == CERR_NONE);
 
   // FILTER COUNTERS
-  // A command op never carries an update, so each pipeline takes either.
+  // A command or scrub op never carries an update, so each pipeline takes
+  // one of them. A scrub adds nothing and rewrites the row with a fresh code.
   always_comb begin
     f_valid = i_upd.valid && i_upd.filter_valid;
     f_row = F_ROW_W'(i_upd.filter_id);
@@ -107,6 +110,11 @@ module hm_stats
     f_clear = '0;
     f_sel = '0;
     f_inject = '0;
+    if (op_scrub) begin
+      f_valid = 32'(i_op.index) < FILTERS;
+      f_row   = F_ROW_W'(i_op.index);
+      f_inc   = '0;
+    end
     if (cmd_filter) begin
       f_valid = cmd_ok;
       f_sel   = f_index_sel;
@@ -148,6 +156,11 @@ module hm_stats
     m_clear = '0;
     m_sel = '0;
     m_inject = '0;
+    if (op_scrub) begin
+      m_valid = 32'(i_op.index) < METERS;
+      m_row   = M_ROW_W'(i_op.index);
+      m_inc   = '0;
+    end
     if (cmd_meter) begin
       m_valid = cmd_ok;
       m_sel   = m_index_sel;

@@ -1,0 +1,107 @@
+// Corrected row held by a one-port table until the next scrub op writes it back.
+module hm_scrub_hold #(
+    parameter int unsigned ADDR_W = 11,
+    parameter int unsigned DATA_W = 32,
+    parameter int unsigned LAG    = 3  // cycles from the scrub read to the capture
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_capture,
+    input  logic [ADDR_W-1:0] i_capture_addr,
+    input  logic [DATA_W-1:0] i_capture_data,
+    input  logic              i_write,         // host write in the RAM stage
+    input  logic [ADDR_W-1:0] i_write_addr,
+    input  logic              i_drain,         // the held row is written this cycle
+    output logic              o_valid,
+    output logic [ADDR_W-1:0] o_addr,
+    output logic [DATA_W-1:0] o_data
+);
+
+  // HOST WRITES SINCE THE READ
+  // A capture comes LAG cycles after its read. Host writes in the cycles
+  // after the read already changed the row, so the capture is refused.
+  logic              seen_write_r[1:LAG-1];
+  logic [ADDR_W-1:0] seen_addr_r [1:LAG-1];
+  logic              stale;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 1; s < LAG; s++) begin
+        seen_write_r[s] <= 1'b0;
+      end
+    end else begin
+      seen_write_r[1] <= i_write;
+      for (int s = 2; s < LAG; s++) begin
+        seen_write_r[s] <= seen_write_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    seen_addr_r[1] <= i_write_addr;
+    for (int s = 2; s < LAG; s++) begin
+      seen_addr_r[s] <= seen_addr_r[s-1];
+    end
+  end
+
+  always_comb begin
+    stale = i_write && (i_write_addr == i_capture_addr);
+    for (int s = 1; s < LAG; s++) begin
+      stale |= seen_write_r[s] && (seen_addr_r[s] == i_capture_addr);
+    end
+  end
+
+  // BUFFER
+  // A capture that finds the buffer full is dropped, and the next pass finds
+  // the row again.
+  logic              valid_r;
+  logic              valid_nxt;
+  logic [ADDR_W-1:0] addr_r;
+  logic [DATA_W-1:0] data_r;
+  logic              take;
+
+  assign take = i_capture && !stale && (!valid_r || i_drain);
+
+  always_comb begin
+    valid_nxt = valid_r;
+    if (i_drain || (i_write && (i_write_addr == addr_r))) begin
+      valid_nxt = 1'b0;
+    end
+    if (take) begin
+      valid_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      addr_r <= i_capture_addr;
+      data_r <= i_capture_data;
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_addr  = addr_r;
+  assign o_data  = data_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (LAG >= 2)
+    else $error("hm_scrub_hold: LAG must be at least two");
+  end
+
+  a_drain_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain |-> o_valid);
+  a_no_write_with_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_drain && i_write));
+`endif
+
+endmodule
