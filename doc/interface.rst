@@ -961,9 +961,14 @@ error is written back corrected, and every error it finds is counted, logged
 and raises its interrupt cause like an error found by a frame. The scrubber
 never changes a row's contents otherwise: a host write to the row between the
 scrub read and its write-back cancels the write-back, and a row that a later op
-updates keeps that op's value. The gate lists, window and engine state are
-scrubbed by ``hm_gate`` in cycles its engine leaves free. Every row is visited
-at least once every ``SCRUB_PERIOD x 8,192`` cycles (21.8 ms by default).
+updates keeps that op's value. The gate list banks are scrubbed by ``hm_gate``
+in cycles its engine and the host leave free, and the gate configuration when
+the engine visits the gate. The gate window, octet count and engine state RAMs
+are rewritten by normal operation and are not scrubbed, and the CAM and the
+latches are flops without a code. A pipeline table holds one corrected row at
+a time, so a second correctable row found while it is held is reported and
+corrected on a later pass. Every pipeline table row is visited at least once
+every ``SCRUB_PERIOD x 8,192`` cycles (21.8 ms by default).
 
 Reset and initialization
 ------------------------
