@@ -49,24 +49,28 @@ def unit_of(path):
 def candidates(rtl_files):
     rows = []
     for path in rtl_files:
-        in_asserts = False
+        if re.search(r"hm_ram_\w+_tile", path):
+            continue  # macro instances only, never simulated
+        skip = False
         in_ports = False
         for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
             stripped = text.strip()
-            if "ASSERTIONS" in stripped or stripped.startswith("`ifndef SYNTHESIS"):
-                in_asserts = True
-            if stripped.startswith("`endif"):
-                in_asserts = False
+            # Conditional regions hold assertions or synthesis-only logic
+            if stripped.startswith(("`ifdef", "`ifndef")) or ": g_macro" in stripped:
+                skip = True
+            if stripped.startswith("`endif") or ": g_array" in stripped:
+                skip = False
+                continue
             if stripped.startswith("module "):
                 in_ports = True
             if stripped.startswith(");"):
                 in_ports = False
             code = stripped.split("//", 1)[0]
-            if in_asserts or in_ports or not code:
+            if skip or in_ports or not code:
                 continue
             if re.match(r"^(localparam|parameter|logic|input|output|typedef|import|`)", code):
                 continue
-            if not any(old in code for old, _ in OPERATORS):
+            if mutate(text) is None:
                 continue
             kind = "control" if CONTROL_WORDS.search(code) else "data"
             rows.append((path, number, kind, text))
@@ -74,9 +78,18 @@ def candidates(rtl_files):
 
 
 def mutate(text):
+    code = text.split("//", 1)[0]
     for old, new in OPERATORS:
-        if old in text:
-            return text.replace(old, new, 1)
+        start = 0
+        while True:
+            place = code.find(old, start)
+            if place < 0:
+                break
+            start = place + 1
+            # A nonblocking assignment is not a compare
+            if old in ("<=", " <= ") and re.match(r"^\s*[\w.\[\]:+\-' ]*$", code[:place]):
+                continue
+            return text[:place] + new + text[place + len(old):]
     return None
 
 
@@ -134,7 +147,11 @@ def run_row(row, template, rtl_f, out, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone", ""
+        # The line may have moved since the draw; take it only where it is unique
+        found = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(found) != 1:
+            return row, "line gone", ""
+        index = found[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     mutated_f = work / "hm_psfp.f"
