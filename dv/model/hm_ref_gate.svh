@@ -29,6 +29,21 @@ class hm_ref_gate_sched;
   hm_ref_gate_epoch change_removed[$];  // epochs the pending change replaced
 endclass
 
+// A gate as it stood just before a PTP step
+class hm_ref_gate_snap;
+  bit oper_valid;
+  gate_cfg_t oper_cfg;
+  gate_entry_t oper_list[];
+  gate_entry_t admin_list[];
+  bit pending;
+  longint unsigned change_time;
+  longint unsigned accept;
+  longint unsigned applied_time;
+  gate_cfg_t change_cfg;
+  gate_entry_t change_list[];
+  bit completed;  // the step completed a taken change
+endclass
+
 // What a gate does at one instant
 typedef struct {
   bit              open;
@@ -43,8 +58,16 @@ typedef struct {
 class hm_ref_gate;
 
   localparam longint unsigned REF_ALLOW = 64'd1 << GATE_REF_ALLOW_LOG2;
-  localparam longint unsigned CANCEL_GUARD = 64'd4_000;
+  localparam longint unsigned TAKE_LEAD = 64'd1 << 17;
+  localparam longint unsigned TAKE_EDGE = 64'd50;
+  localparam longint unsigned PS_PER_CYCLE = 64'd10_417;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  typedef enum {
+    TAKE_NO,
+    TAKE_YES,
+    TAKE_OPEN
+  } take_e;
 
   int unsigned num_gates;
   int unsigned list_len;
@@ -56,11 +79,21 @@ class hm_ref_gate;
   gate_entry_t oper_list_q[][];
   bit pending_q[];
   longint unsigned change_time_q[];
+  longint unsigned accept_q[];  // time the change time was last computed
+  longint unsigned take_q[];  // earliest take, NEVER until computed
   longint unsigned applied_time_q[];
   bit inv_latch_q[];
   bit oct_latch_q[];
   hm_ref_gate_sched sched[];
   int unsigned changes_applied;
+  longint unsigned round_ns;  // one engine round, GATES + 16 cycles
+  longint unsigned t_now_q;  // local time of the last advance
+
+  // PTP step outcome, open where the take falls within a round of the step
+  hm_ref_gate_snap snap[];
+  bit step_open_q[];
+  longint unsigned step_after_q;
+  bit step_forward_q;
 
   function new(int unsigned gates, int unsigned list_len);
     gate_entry_t empty_list[];
@@ -73,11 +106,19 @@ class hm_ref_gate;
     oper_list_q = new[gates];
     pending_q = new[gates];
     change_time_q = new[gates];
+    accept_q = new[gates];
+    take_q = new[gates];
+    snap = new[gates];
+    step_open_q = new[gates];
     applied_time_q = new[gates];
     inv_latch_q = new[gates];
     oct_latch_q = new[gates];
     sched = new[gates];
     changes_applied = 0;
+    round_ns = ((gates + 16) * PS_PER_CYCLE + 999) / 1000;
+    t_now_q = 0;
+    step_after_q = 0;
+    step_forward_q = 1'b1;
     empty_list = new[list_len];
     foreach (empty_list[i]) empty_list[i] = '0;
     for (int unsigned g = 0; g < gates; g++) begin
@@ -89,6 +130,10 @@ class hm_ref_gate;
       oper_list_q[g] = empty_list;
       pending_q[g] = 1'b0;
       change_time_q[g] = 0;
+      accept_q[g] = 0;
+      take_q[g] = NEVER;
+      snap[g] = new();
+      step_open_q[g] = 1'b0;
       applied_time_q[g] = NEVER;
       inv_latch_q[g] = 1'b0;
       oct_latch_q[g] = 1'b0;
@@ -300,59 +345,95 @@ class hm_ref_gate;
     end_epoch(prev, change_time, t_known);
     sched[g].epochs.push_back(next);
     sched[g].change_epoch = next;
-    sched[g].change_prev  = prev;
+    sched[g].change_prev = prev;
+    take_q[g] = NEVER;
   endfunction
 
   function cmd_err_e change(int unsigned g, longint unsigned t_accept);
     advance(t_accept);
     if (pending_q[g]) return CERR_PENDING;
+    if (cfg_err(admin_cfg_q[g]) != CERR_NONE) return CERR_RANGE;
     pending_q[g] = 1'b1;
     change_time_q[g] = change_time_for(admin_cfg_q[g], t_accept + REF_ALLOW);
+    accept_q[g] = t_accept;
     install_change(g, t_accept);
     return CERR_NONE;
   endfunction
 
-  // Outcome of a cancel at t_now is fixed when the change is at most 4 us
-  // away, or when at least four boundaries still lie between the engine's
-  // reach and the change, since it fetches at most three ahead.
-  function bit cancel_fixed(int unsigned g, longint unsigned t_now, longint unsigned reach);
+  // TAKING THE CHANGE
+  // The engine takes the change at its first visit with the change less
+  // than 2^17 ns ahead and at most two other boundaries before it. The
+  // earliest such time follows from the schedule, and the visit comes
+  // within one engine round after it.
+  function longint unsigned take_time(int unsigned g);
+    longint unsigned change_time;
+    longint unsigned first;
     longint unsigned x;
-    int unsigned count;
-    if (!pending_q[g]) return 1'b1;
-    if (t_now + CANCEL_GUARD >= change_time_q[g]) return 1'b1;
-    x = t_now + reach;
-    count = 0;
-    while (count < 4) begin
+    longint unsigned last[$];
+    if (!pending_q[g]) return NEVER;
+    if (take_q[g] != NEVER) return take_q[g];
+
+    change_time = change_time_q[g];
+    first = change_time > TAKE_LEAD ? change_time - TAKE_LEAD + 1 : 0;
+    if (first < accept_q[g]) first = accept_q[g];
+    x = first;
+    forever begin
       x = next_boundary(g, x);
-      if (x >= change_time_q[g]) break;
-      count++;
+      if (x >= change_time) break;
+      last.push_back(x);
+      if (last.size() > 3) void'(last.pop_front());
     end
-    return count >= 4;
+    take_q[g] = (last.size() == 3 && last[0] > first) ? last[0] : first;
+    return take_q[g];
   endfunction
 
+  // Whether the change is taken at t. Within one round after the earliest
+  // take (span, 0 for one engine round) either outcome is allowed.
+  function take_e take_state(int unsigned g, longint unsigned t, longint unsigned span = 0);
+    longint unsigned earliest;
+    if (!pending_q[g]) return TAKE_NO;
+    if (span == 0) span = round_ns;
+    earliest = take_time(g);
+    if (t + TAKE_EDGE < earliest) return TAKE_NO;
+    if (t > earliest + span + TAKE_EDGE) return TAKE_YES;
+    return TAKE_OPEN;
+  endfunction
+
+  // Outcome of a cancel at t_now is fixed outside the take window
+  function bit cancel_fixed(int unsigned g, longint unsigned t_now, longint unsigned reach);
+    return take_state(g, t_now, reach) != TAKE_OPEN;
+  endfunction
+
+  // A cancel inside the take window succeeds here. The caller decides
+  // from the unit's answer whether to call it at all.
   function cmd_err_e cancel(int unsigned g, longint unsigned t_now);
     if (!pending_q[g]) return CERR_TOO_LATE;
-    if (t_now + CANCEL_GUARD >= change_time_q[g]) return CERR_TOO_LATE;
+    if (take_state(g, t_now) == TAKE_YES) return CERR_TOO_LATE;
     void'(sched[g].epochs.pop_back());
     sched[g].change_prev.has_end = 1'b0;
     foreach (sched[g].change_removed[i]) sched[g].epochs.push_back(sched[g].change_removed[i]);
     sched[g].change_removed.delete();
     pending_q[g] = 1'b0;
+    take_q[g] = NEVER;
     return CERR_NONE;
+  endfunction
+
+  protected function void complete(int unsigned g, longint unsigned t_done);
+    pending_q[g] = 1'b0;
+    oper_valid_q[g] = 1'b1;
+    oper_cfg_q[g] = sched[g].change_epoch.cfg;
+    oper_list_q[g] = sched[g].change_epoch.list;
+    admin_list_q[g] = sched[g].change_epoch.list;
+    applied_time_q[g] = t_done;
+    take_q[g] = NEVER;
+    changes_applied++;
   endfunction
 
   // Changes whose time has come become operational
   function void advance(longint unsigned t_now);
+    if (t_now > t_now_q) t_now_q = t_now;
     for (int unsigned g = 0; g < num_gates; g++) begin
-      if (pending_q[g] && t_now >= change_time_q[g]) begin
-        pending_q[g] = 1'b0;
-        oper_valid_q[g] = 1'b1;
-        oper_cfg_q[g] = sched[g].change_epoch.cfg;
-        oper_list_q[g] = sched[g].change_epoch.list;
-        admin_list_q[g] = sched[g].change_epoch.list;
-        applied_time_q[g] = change_time_q[g];
-        changes_applied++;
-      end
+      if (pending_q[g] && t_now >= change_time_q[g]) complete(g, change_time_q[g]);
       while (sched[g].epochs.size() > 2 && sched[g].epochs[1].start + 64'd2_000_000 < t_now) begin
         void'(sched[g].epochs.pop_front());
       end
@@ -361,30 +442,117 @@ class hm_ref_gate;
 
   // PTP step: hold the admin state up to the first boundary of the
   // operational schedule at or after the reference, then rerun the list.
+  // A change not yet taken is recomputed from the step reference. A taken
+  // change keeps its time, so after a forward step it completes at once.
   function void step(longint unsigned t_local_after);
+    longint unsigned t_before;
+    t_before = t_now_q;
+    step_after_q = t_local_after;
+    step_forward_q = t_local_after >= t_before;
+    for (int unsigned g = 0; g < num_gates; g++) begin
+      take_e state;
+      bit taken;
+      state = take_state(g, t_before);
+      taken = state == TAKE_YES || (state == TAKE_OPEN && t_before >= take_time(g));
+      step_open_q[g] = state == TAKE_OPEN;
+      save_snap(g);
+      step_gate(g, t_local_after, taken);
+    end
+    t_now_q = t_local_after;
+  endfunction
+
+  protected function void save_snap(int unsigned g);
+    snap[g].oper_valid = oper_valid_q[g];
+    snap[g].oper_cfg = oper_cfg_q[g];
+    snap[g].oper_list = oper_list_q[g];
+    snap[g].admin_list = admin_list_q[g];
+    snap[g].pending = pending_q[g];
+    snap[g].change_time = change_time_q[g];
+    snap[g].accept = accept_q[g];
+    snap[g].applied_time = applied_time_q[g];
+    snap[g].completed = 1'b0;
+    if (pending_q[g]) begin
+      snap[g].change_cfg  = sched[g].change_epoch.cfg;
+      snap[g].change_list = sched[g].change_epoch.list;
+    end
+  endfunction
+
+  protected function void step_gate(int unsigned g, longint unsigned t_after, bit taken);
     longint unsigned ref_time;
     gate_entry_t empty_list[];
-    ref_time   = t_local_after + REF_ALLOW;
+    hm_ref_gate_epoch hold;
+    ref_time   = t_after + REF_ALLOW;
     empty_list = new[list_len];
     foreach (empty_list[i]) empty_list[i] = '0;
-    for (int unsigned g = 0; g < num_gates; g++) begin
-      hm_ref_gate_epoch hold;
-      sched[g].epochs.delete();
-      hold = new(0, 1'b0, oper_cfg_q[g], empty_list);
-      hold.live_admin = !oper_valid_q[g];
-      sched[g].epochs.push_back(hold);
-      if (oper_valid_q[g]) begin
-        hm_ref_gate_epoch resume;
-        longint unsigned  first;
-        first  = grid_at_or_after(oper_cfg_q[g].base_time, oper_cfg_q[g].cycle_time, ref_time);
-        resume = new(first, 1'b1, oper_cfg_q[g], oper_list_q[g]);
-        sched[g].epochs.push_back(resume);
-      end
-      if (pending_q[g]) begin
-        change_time_q[g] = change_time_for(admin_cfg_q[g], ref_time);
-        install_change(g, 0);
-      end
+
+    if (pending_q[g] && taken && t_after >= change_time_q[g]) begin
+      complete(g, t_after);
+      snap[g].completed = 1'b1;
     end
+
+    sched[g].epochs.delete();
+    hold = new(0, 1'b0, oper_cfg_q[g], empty_list);
+    hold.live_admin = !oper_valid_q[g];
+    sched[g].epochs.push_back(hold);
+    if (oper_valid_q[g]) begin
+      hm_ref_gate_epoch resume;
+      longint unsigned  first;
+      first  = grid_at_or_after(oper_cfg_q[g].base_time, oper_cfg_q[g].cycle_time, ref_time);
+      resume = new(first, 1'b1, oper_cfg_q[g], oper_list_q[g]);
+      sched[g].epochs.push_back(resume);
+    end
+    if (pending_q[g]) begin
+      if (!taken) begin
+        change_time_q[g] = change_time_for(admin_cfg_q[g], ref_time);
+        accept_q[g] = t_after;
+      end
+      install_change(g, 0);
+    end
+  endfunction
+
+  // The unit showed whether an open gate had taken its change at the step
+  function void resolve_step(int unsigned g, bit taken);
+    hm_ref_gate_epoch pending_epoch;
+    if (!step_open_q[g]) return;
+    if (snap[g].completed) changes_applied--;
+    oper_valid_q[g] = snap[g].oper_valid;
+    oper_cfg_q[g] = snap[g].oper_cfg;
+    oper_list_q[g] = snap[g].oper_list;
+    admin_list_q[g] = snap[g].admin_list;
+    pending_q[g] = snap[g].pending;
+    change_time_q[g] = snap[g].change_time;
+    accept_q[g] = snap[g].accept;
+    applied_time_q[g] = snap[g].applied_time;
+    if (pending_q[g]) begin
+      pending_epoch = new(change_time_q[g], 1'b1, snap[g].change_cfg, snap[g].change_list);
+      sched[g].change_epoch = pending_epoch;
+    end
+    step_gate(g, step_after_q, taken);
+    step_open_q[g] = 1'b0;
+    advance(t_now_q);
+  endfunction
+
+  function bit step_open(int unsigned g);
+    return step_open_q[g];
+  endfunction
+
+  function bit step_forward();
+    return step_forward_q;
+  endfunction
+
+  function longint unsigned step_old_change(int unsigned g);
+    return snap[g].change_time;
+  endfunction
+
+  // Operational reads switch to the new configuration once it is taken,
+  // and status may lag a completion by one round.
+  function bit oper_read_open(int unsigned g);
+    if (take_state(g, t_now_q) == TAKE_OPEN) return 1'b1;
+    return completion_open(g);
+  endfunction
+
+  function bit completion_open(int unsigned g);
+    return applied_time_q[g] != NEVER && t_now_q <= applied_time_q[g] + round_ns + TAKE_EDGE;
   endfunction
 
   // DECISION
@@ -445,6 +613,12 @@ class hm_ref_gate;
   endfunction
 
   function gate_entry_t oper_entry(int unsigned g, int unsigned i);
+    if (take_state(g, t_now_q) == TAKE_YES) return sched[g].change_epoch.list[i];
+    return oper_list_q[g][i];
+  endfunction
+
+  // Operational entry before the change was taken
+  function gate_entry_t prior_oper_entry(int unsigned g, int unsigned i);
     return oper_list_q[g][i];
   endfunction
 
@@ -453,7 +627,20 @@ class hm_ref_gate;
   endfunction
 
   function gate_cfg_t oper_config(int unsigned g);
+    if (take_state(g, t_now_q) == TAKE_YES) return sched[g].change_epoch.cfg;
     return oper_cfg_q[g];
+  endfunction
+
+  function gate_cfg_t prior_oper_config(int unsigned g);
+    return oper_cfg_q[g];
+  endfunction
+
+  function gate_cfg_t taken_config(int unsigned g);
+    return pending_q[g] ? sched[g].change_epoch.cfg : oper_cfg_q[g];
+  endfunction
+
+  function gate_entry_t taken_entry(int unsigned g, int unsigned i);
+    return pending_q[g] ? sched[g].change_epoch.list[i] : oper_list_q[g][i];
   endfunction
 
   function gate_status_t status(int unsigned g);
@@ -465,7 +652,7 @@ class hm_ref_gate;
     s.inv_rx_latched = inv_latch_q[g];
     s.octets_latched = oct_latch_q[g];
     s.oper_valid = oper_valid_q[g];
-    s.oper = oper_cfg_q[g];
+    s.oper = oper_config(g);
     return s;
   endfunction
 

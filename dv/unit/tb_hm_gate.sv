@@ -4,12 +4,12 @@ module tb_hm_gate;
 
   parameter int unsigned GATES = 16;
   parameter int unsigned LIST_LEN = 16;
+  parameter int unsigned FULL_GATES = NUM_GATES;
+  parameter int unsigned FULL_LIST_LEN = hm_pkg::LIST_LEN;
   parameter int unsigned MAX_CYCLES = 3_000_000;
 
-  localparam int unsigned INIT_ROWS = GATES * LIST_LEN;
   localparam int unsigned OUT_DELAY = ST_GATE_OUT - ST_FLT_OUT;
   localparam int unsigned RING = 16;
-  localparam int unsigned RSP_TIMEOUT = 2 * GATES + 64;
   localparam longint unsigned PS_PER_CYCLE = 64'd10_417;
   localparam longint unsigned DISPATCH_AGE = ST_FLT_OUT * PS_PER_CYCLE / 1000;
   localparam longint unsigned BEHIND = 64'd1 << RANGE_BEHIND_LOG2;
@@ -18,9 +18,7 @@ module tb_hm_gate;
   localparam longint unsigned PORT_LAG = 64'd4_000;
   localparam longint unsigned COPY_SPAN = 64'd300_000;
   localparam longint unsigned SEC = 64'd1_000_000_000;
-  localparam longint unsigned ACCEPT_SPAN = RSP_TIMEOUT * PS_PER_CYCLE / 1000 + 100;
   localparam longint unsigned ADMIN_SETTLE = 64'd6_000;
-  localparam longint unsigned ENGINE_REACH = 64'd3_000;
   localparam int unsigned MAX_REPORTS = 30;
 
   typedef enum {
@@ -59,12 +57,41 @@ module tb_hm_gate;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Two sizes of the unit. The one a test does not use is reset and then
+  // left without a clock, so it costs no simulation time.
+  bit full_size;
+  bit spare_clock_on;
+  logic clk_small;
+  logic clk_full;
+  logic rst_small_n;
+  logic rst_full_n;
+  gate_res_t gate_small;
+  gate_res_t gate_full;
+  cmd_rsp_t rsp_small;
+  cmd_rsp_t rsp_full;
+  ecc_evt_t ecc_small;
+  ecc_evt_t ecc_full;
+  logic evt_latch_small;
+  logic evt_latch_full;
+  logic evt_change_small;
+  logic evt_change_full;
+
+  assign clk_small = clk & (!full_size || spare_clock_on);
+  assign clk_full = clk & (full_size || spare_clock_on);
+  assign rst_small_n = rst_n && !full_size;
+  assign rst_full_n = rst_n && full_size;
+  assign gate_out = full_size ? gate_full : gate_small;
+  assign rsp = full_size ? rsp_full : rsp_small;
+  assign ecc = full_size ? ecc_full : ecc_small;
+  assign evt_latch = full_size ? evt_latch_full : evt_latch_small;
+  assign evt_change = full_size ? evt_change_full : evt_change_small;
+
   hm_gate #(
       .GATES   (GATES),
       .LIST_LEN(LIST_LEN)
   ) dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
+      .i_clk       (clk_small),
+      .i_rst_n     (rst_small_n),
       .i_init_busy (init_busy),
       .i_init_idx  (init_idx),
       .i_init_done (init_done),
@@ -74,16 +101,43 @@ module tb_hm_gate;
       .i_ptp_step  (ptp_step),
       .i_cmd       (cmd),
       .i_cmd_direct(cmd_direct),
-      .o_gate      (gate_out),
-      .o_rsp       (rsp),
-      .o_ecc       (ecc),
-      .o_evt_latch (evt_latch),
-      .o_evt_change(evt_change)
+      .o_gate      (gate_small),
+      .o_rsp       (rsp_small),
+      .o_ecc       (ecc_small),
+      .o_evt_latch (evt_latch_small),
+      .o_evt_change(evt_change_small)
+  );
+
+  hm_gate #(
+      .GATES   (FULL_GATES),
+      .LIST_LEN(FULL_LIST_LEN)
+  ) dut_full (
+      .i_clk       (clk_full),
+      .i_rst_n     (rst_full_n),
+      .i_init_busy (init_busy),
+      .i_init_idx  (init_idx),
+      .i_init_done (init_done),
+      .i_op        (op_in),
+      .i_flt       (flt_in),
+      .i_local_ns  (local_in),
+      .i_ptp_step  (ptp_step),
+      .i_cmd       (cmd),
+      .i_cmd_direct(cmd_direct),
+      .o_gate      (gate_full),
+      .o_rsp       (rsp_full),
+      .o_ecc       (ecc_full),
+      .o_evt_latch (evt_latch_full),
+      .o_evt_change(evt_change_full)
   );
 
   // STATE
   hm_ref_gate model;
   string test_name;
+  int unsigned gates;
+  int unsigned list_len;
+  int unsigned init_rows;
+  int unsigned rsp_timeout;
+  longint unsigned accept_span;
   int unsigned checks;
   int unsigned errors;
   longint unsigned cyc;
@@ -95,7 +149,7 @@ module tb_hm_gate;
   slot_t pend;
   slot_t ring[RING];
   longint unsigned last_op_cyc;
-  longint unsigned admin_quiet[GATES];
+  longint unsigned admin_quiet[];
   longint unsigned step_quiet;  // no frame stamped before a step and shortly after
 
   bit cmd_busy;
@@ -116,6 +170,15 @@ module tb_hm_gate;
   int unsigned reason_count[16];
   int unsigned probes;
   int unsigned cancel_open;
+  int unsigned step_resolved;
+  bit status_retry;
+  gate_status_t last_status;
+  logic [1:0] inject_bits;  // code bits flipped on host writes
+  int unsigned reset_left;
+  bit init_start;
+  int trace_gate;  // commands of this gate are printed
+  int unsigned stale_pct;  // filler stamped on the timeline before a step
+  longint signed stale_offset;
 
   function automatic slot_t empty_slot();
     slot_t s;
@@ -128,10 +191,10 @@ module tb_hm_gate;
     return s;
   endfunction
 
-  task automatic fail(string what);
+  function automatic void fail(string what);
     errors++;
     if (errors <= MAX_REPORTS) $display("ERROR cycle %0d local %0d: %s", cyc, now_ns, what);
-  endtask
+  endfunction
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -172,7 +235,21 @@ module tb_hm_gate;
   endgroup
 
   cg_decision cov_decision = new();
-  cg_command  cov_command = new();
+  cg_command cov_command = new();
+
+  // The same points as plain counts, printed at the end of the run
+  int unsigned cover_hits[string];
+
+  function automatic void cover_hit(string name);
+    if (!cover_hits.exists(name)) cover_hits[name] = 0;
+    cover_hits[name]++;
+  endfunction
+
+  function automatic void cover_command(cmd_op_e op, cmd_err_e err);
+    if (!(op inside {CMD_READ, CMD_WRITE, CMD_CHANGE, CMD_CANCEL, CMD_CLEAR})) return;
+    if (!(err inside {CERR_NONE, CERR_PENDING, CERR_TOO_LATE, CERR_RANGE})) return;
+    cover_hit($sformatf("cg_command %s x %s", op.name(), err.name()));
+  endfunction
 
   // MODEL AT STAGE 16
   function automatic void model_op(ref slot_t s);
@@ -182,7 +259,7 @@ module tb_hm_gate;
     s.want = '0;
     if (s.op.kind == OP_HOST) begin
       s.host = 1'b1;
-      if (cmd.op == CMD_CLEAR && cmd.tbl == TBL_GATE_ST && cmd.index < GATES) begin
+      if (cmd.op == CMD_CLEAR && cmd.tbl == TBL_GATE_ST && cmd.index < gates) begin
         model.clear_latches(cmd.index);
       end
       return;
@@ -191,6 +268,7 @@ module tb_hm_gate;
     if (s.flt.sdu_fail || s.flt.blocked) return;
 
     t = s.op.in_range ? s.op.time_ns : s.op.local_ns;
+    if (!s.op.in_range) cover_hit("frame out of range");
     model.decide(s.flt.gate_id, t, s.op.length, s.want.pass, s.want.reason, s.want.ipv_valid,
                  s.want.ipv, latch_set);
     if (latch_set) latch_expected++;
@@ -198,6 +276,61 @@ module tb_hm_gate;
     if (s.want.pass) passes++;
     reason_count[s.want.reason]++;
     cov_decision.sample(s.want.reason, s.probe, model.point(s.flt.gate_id, t).limited);
+    if (s.want.reason inside {REASON_NONE, REASON_GATE_LATCH, REASON_GATE_CLOSED, REASON_OCTETS}) begin
+      cover_hit($sformatf("cg_decision %s x probe %0b", s.want.reason.name(), s.probe));
+    end
+    if (model.point(s.flt.gate_id, t).limited) cover_hit("cg_decision limited");
+  endfunction
+
+  // ECC EVENTS
+  // Rows written with injected code bits. List rows are keyed by index
+  // alone, because the bank flip of a change turns an admin row into an
+  // operational one.
+  int unsigned inject_kind[string];  // 1 correctable, 2 uncorrectable
+  int unsigned ecc_seen[string];
+  bit poisoned[string];  // holds an uncorrectable row now
+
+  function automatic string row_key(table_e tbl, int unsigned index);
+    if (tbl == TBL_GATE_OPER) tbl = TBL_GATE_ADMIN;
+    return $sformatf("%s %0d", tbl.name(), index);
+  endfunction
+
+  function automatic void ecc_event();
+    string key;
+    key = row_key(ecc.tbl, ecc.index);
+    if (!inject_kind.exists(key)) begin
+      fail($sformatf("ECC event %0b/%0b on %s, no error injected there", ecc.corr, ecc.uncorr, key
+           ));
+      return;
+    end
+    check(ecc.corr != ecc.uncorr, $sformatf("ECC event on %s sets both kinds", key));
+    if (inject_kind[key] == 1) begin
+      check(ecc.corr, $sformatf("uncorrectable ECC event on %s, one bit injected", key));
+    end else begin
+      check(ecc.uncorr, $sformatf("correctable ECC event on %s, two bits injected", key));
+    end
+    if (!ecc_seen.exists(key)) ecc_seen[key] = 0;
+    ecc_seen[key]++;
+  endfunction
+
+  function automatic void note_inject(table_e tbl, int unsigned index);
+    string key;
+    key = row_key(tbl, index);
+    if (cmd.inject == 2'b00) begin
+      if (poisoned.exists(key)) poisoned.delete(key);
+      return;
+    end
+    inject_kind[key] = (cmd.inject == 2'b11) ? 2 : 1;
+    if (cmd.inject == 2'b11) poisoned[key] = 1'b1;
+    else if (poisoned.exists(key)) poisoned.delete(key);
+  endfunction
+
+  // From the take of a change to the end of its copy-back the admin bank
+  // holds the old operational list, entry by entry, so reads are not
+  // compared there.
+  function automatic bit admin_list_moving(int unsigned g);
+    if (model.pending(g) && model.take_state(g, now_ns) != hm_ref_gate::TAKE_NO) return 1'b1;
+    return model.copy_may_run(g, now_ns, COPY_SPAN);
   endfunction
 
   // RESPONSE OF A DIRECT OR PIPELINE COMMAND
@@ -206,7 +339,9 @@ module tb_hm_gate;
     int unsigned i;
     cmd_err_e err;
     logic [DATA_W-1:0] data;
+    logic [DATA_W-1:0] data_other;
     bit check_data;
+    bit other_ok;
     gate_entry_t entry;
     gate_cfg_t gcfg;
     string what;
@@ -214,14 +349,16 @@ module tb_hm_gate;
     what = $sformatf("%s %s %0d", cmd.op.name(), cmd.tbl.name(), cmd.index);
     err = CERR_NONE;
     data = '0;
+    data_other = '0;
     check_data = 1'b0;
-    g = (cmd.tbl == TBL_GATE_ADMIN || cmd.tbl == TBL_GATE_OPER) ? cmd.index / LIST_LEN : cmd.index;
-    i = cmd.index % LIST_LEN;
+    other_ok = 1'b0;
+    g = (cmd.tbl == TBL_GATE_ADMIN || cmd.tbl == TBL_GATE_OPER) ? cmd.index / list_len : cmd.index;
+    i = cmd.index % list_len;
     entry = cmd.wdata[$bits(gate_entry_t)-1:0];
     gcfg = cmd.wdata[$bits(gate_cfg_t)-1:0];
     model.advance(now_ns);
 
-    if (g >= GATES) begin
+    if (g >= gates) begin
       err = CERR_INDEX;
     end else begin
       case ({
@@ -230,7 +367,7 @@ module tb_hm_gate;
         {
           TBL_GATE_ADMIN, CMD_READ
         } : begin
-          check_data = 1'b1;
+          check_data = !poisoned.exists(row_key(cmd.tbl, cmd.index)) && !admin_list_moving(g);
           data[$bits(gate_entry_t)-1:0] = model.admin_entry(g, i);
         end
         {
@@ -242,18 +379,26 @@ module tb_hm_gate;
                   g, now_ns, COPY_SPAN
               ))
             err = CERR_PENDING;
-          if (err == CERR_NONE) model.write_admin_entry(g, i, entry);
+          if (err == CERR_NONE) begin
+            model.write_admin_entry(g, i, entry);
+            note_inject(cmd.tbl, cmd.index);
+          end
         end
         {
           TBL_GATE_OPER, CMD_READ
         } : begin
           check_data = 1'b1;
           data[$bits(gate_entry_t)-1:0] = model.oper_entry(g, i);
+          if (model.oper_read_open(g)) begin
+            other_ok = 1'b1;
+            data_other[$bits(gate_entry_t)-1:0] = model.prior_oper_entry(g, i);
+            data[$bits(gate_entry_t)-1:0] = model.taken_entry(g, i);
+          end
         end
         {
           TBL_GATE_CFG, CMD_READ
         } : begin
-          check_data = 1'b1;
+          check_data = !poisoned.exists(row_key(cmd.tbl, cmd.index));
           data[$bits(gate_cfg_t)-1:0] = model.admin_config(g);
         end
         {
@@ -267,18 +412,25 @@ module tb_hm_gate;
             err = CERR_PENDING;
           if (err == CERR_NONE) begin
             model.write_admin_cfg(g, gcfg);
+            note_inject(cmd.tbl, cmd.index);
             admin_quiet[g] = now_ns + ADMIN_SETTLE;
           end
         end
         {
           TBL_GATE_CFG, CMD_CHANGE
         } : begin
-          err = model.change(g, cmd_issue_ns);
+          if (rsp.err == CERR_PENDING && !model.pending(
+                  g
+              ) && model.copy_may_run(
+                  g, now_ns, COPY_SPAN
+              ))
+            err = CERR_PENDING;
+          else err = model.change(g, cmd_issue_ns);
         end
         {
           TBL_GATE_CFG, CMD_CANCEL
         } : begin
-          if (!model.cancel_fixed(g, now_ns, ENGINE_REACH)) begin
+          if (!model.cancel_fixed(g, now_ns, 0)) begin
             cancel_open++;
             if (rsp.err == CERR_NONE) err = model.cancel(g, now_ns);
             else err = CERR_TOO_LATE;
@@ -292,13 +444,26 @@ module tb_hm_gate;
       endcase
     end
 
+    if (trace_gate == int'(g)) begin
+      $display("TRACE cycle %0d local %0d %s err %s/%s rdata %h pending %0b change %0d", cyc,
+               now_ns, what, rsp.err.name(), err.name(), rsp.rdata[68:0], model.pending(g),
+               model.change_time(g));
+      if (cmd.tbl == TBL_GATE_ST) begin
+        gate_status_t st;
+        st = rsp.rdata[$bits(gate_status_t)-1:0];
+        $display("TRACE   status pending %0b known %0b time %0d oper_valid %0b base %0d",
+                 st.pending, st.change_known, st.change_time, st.oper_valid, st.oper.base_time);
+      end
+    end
     check(rsp.err == err, $sformatf("%s: err %s, expected %s", what, rsp.err.name(), err.name()));
     if (check_data) begin
-      check(rsp.rdata == data, $sformatf(
+      check(rsp.rdata == data || (other_ok && rsp.rdata == data_other), $sformatf(
             "%s: rdata %h, expected %h", what, rsp.rdata[191:0], data[191:0]));
     end
     last_err = rsp.err;
+    last_status = rsp.rdata[$bits(gate_status_t)-1:0];
     cov_command.sample(cmd.op, cmd.tbl, rsp.err);
+    cover_command(cmd.op, rsp.err);
   endfunction
 
   // Latches are compared only with no frame in flight, because a direct
@@ -306,19 +471,41 @@ module tb_hm_gate;
   function automatic void check_status(int unsigned g);
     gate_status_t seen;
     gate_status_t want;
+    gate_cfg_t other;
+    bit lag;
     seen = rsp.rdata[$bits(gate_status_t)-1:0];
+
+    // whether the unit took an open change before the step shows here
+    if (model.step_open(g)) begin
+      if (model.step_forward()) begin
+        model.resolve_step(g, !seen.pending);
+      end else if (seen.change_known) begin
+        model.resolve_step(g, !seen.pending || seen.change_time == model.step_old_change(g));
+      end else begin
+        status_retry = 1'b1;
+        return;
+      end
+      step_resolved++;
+    end
+
     want = model.status(g);
+    lag  = model.completion_open(g);
     check(rsp.rdata[DATA_W-1:$bits(gate_status_t)] == '0, "status bits above the row not zero");
-    check(seen.pending == want.pending, $sformatf(
+    check(seen.pending == want.pending || lag, $sformatf(
           "gate %0d pending %0b, expected %0b", g, seen.pending, want.pending));
-    if (want.pending && seen.change_known) begin
+    if (want.pending && seen.pending && seen.change_known) begin
       check(seen.change_time == want.change_time, $sformatf(
             "gate %0d ConfigChangeTime %0d, expected %0d", g, seen.change_time, want.change_time));
     end
-    check(seen.oper_valid == want.oper_valid, $sformatf(
+    check(seen.oper_valid == want.oper_valid || lag, $sformatf(
           "gate %0d oper_valid %0b, expected %0b", g, seen.oper_valid, want.oper_valid));
-    if (want.oper_valid) begin
-      check(seen.oper == want.oper, $sformatf(
+    if (want.oper_valid && seen.oper_valid) begin
+      other = want.oper;
+      if (model.oper_read_open(g)) begin
+        want.oper = model.taken_config(g);
+        other = model.prior_oper_config(g);
+      end
+      check(seen.oper == want.oper || seen.oper == other, $sformatf(
             "gate %0d oper config %p, expected %p", g, seen.oper, want.oper));
     end
     if (cyc > last_op_cyc + OUT_DELAY + 2) begin
@@ -332,13 +519,50 @@ module tb_hm_gate;
     end
   endfunction
 
+  // RESET AND INIT SWEEP
+  // Reset and the init sweep run here, so the op and the command queued
+  // by a test reach the unit in the first cycle after init.
+  task automatic reset_step();
+    if (reset_left > 0) begin
+      rst_n = 1'b0;
+      init_busy = 1'b0;
+      init_idx = '0;
+      init_done = 1'b0;
+      op_in = '0;
+      flt_in = '0;
+      cmd = '0;
+      cmd_direct = 1'b0;
+      ptp_step = 1'b0;
+      local_in = now_ns;
+      reset_left--;
+      if (reset_left == 0) begin
+        rst_n = 1'b1;
+        init_start = 1'b1;
+      end
+    end else if (init_start) begin
+      init_start = 1'b0;
+      init_busy = 1'b1;
+      init_idx = '0;
+      spare_clock_on = 1'b0;
+    end else if (init_busy) begin
+      if (init_idx + 1 < init_rows) begin
+        init_idx = init_idx + 1;
+      end else begin
+        init_busy = 1'b0;
+        init_idx  = '0;
+        init_done = 1'b1;
+      end
+    end
+  endtask
+
   // DRIVER AND MONITOR
   always @(negedge clk) begin
     slot_t s;
     slot_t done;
     int unsigned out_slot;
 
-    if (rst_n && !init_busy) begin
+    reset_step();
+    if (rst_n && !init_busy && init_done) begin
       // gate result of the op driven OUT_DELAY cycles ago
       out_slot = (cyc + RING - OUT_DELAY) % RING;
       done = ring[out_slot];
@@ -351,6 +575,11 @@ module tb_hm_gate;
             done.op.in_range ? done.op.time_ns : done.op.local_ns,
             done.op.length
         );
+        if (trace_gate == int'(done.flt.gate_id)) begin
+          $display("TRACE cycle %0d %s: pass %0b %s ipv %0b/%0d, expected %0b %s ipv %0b/%0d", cyc,
+                   what, gate_out.pass, gate_out.reason.name(), gate_out.ipv_valid, gate_out.ipv,
+                   done.want.pass, done.want.reason.name(), done.want.ipv_valid, done.want.ipv);
+        end
         check(gate_out.pass == done.want.pass && gate_out.reason == done.want.reason, $sformatf(
               "%s: pass %0b %s, expected %0b %s",
               what,
@@ -378,7 +607,7 @@ module tb_hm_gate;
         check(!gate_out.ecc_err, "o_gate.ecc_err set without an error");
       end
       ring[out_slot].valid = 1'b0;
-      check(!ecc.corr && !ecc.uncorr, "ECC event without an error");
+      if (ecc.corr || ecc.uncorr) ecc_event();
       if (evt_latch) latch_seen++;
       if (evt_change) change_seen++;
 
@@ -399,7 +628,7 @@ module tb_hm_gate;
         check(rsp == '0, "response fields not zero while valid is low");
         if (cmd_busy) begin
           rsp_wait++;
-          if (rsp_wait > RSP_TIMEOUT) begin
+          if (rsp_wait > rsp_timeout) begin
             fail($sformatf("no response to %s %s %0d", cmd.op.name(), cmd.tbl.name(), cmd.index));
             last_err = CERR_OP;
             cmd_busy = 1'b0;
@@ -499,11 +728,36 @@ module tb_hm_gate;
 
   task automatic frame(int unsigned g, longint unsigned t, int unsigned length = 64,
                        bit probe = 1'b0);
-    if (frame_clear(g, t)) begin
-      pend = frame_slot(g, t, length);
-      pend.probe = probe;
-    end
+    slot_t s;
+    s = frame_slot(g, t, length);
+    s.probe = probe;
+    if (frame_clear(g, s.op.in_range ? t : s.op.local_ns)) pend = s;
     next();
+  endtask
+
+  // Step of the local time, then one round for every gate to resync and
+  // complete a taken change, then the status of every gate.
+  task automatic ptp_step_now(longint signed delta);
+    int unsigned count[3];
+    wait_cmd();
+    count = '{0, 0, 0};
+    for (int unsigned g = 0; g < gates; g++) begin
+      if (!model.pending(g)) continue;
+      count[model.take_state(g, now_ns)]++;
+      if (model.take_state(g, now_ns) != hm_ref_gate::TAKE_NO) begin
+        $display("step: gate %0d change %0d taken by %0d", g, model.change_time(g),
+                 model.take_time(g));
+      end
+    end
+    $display("step by %0d ns: changes not taken %0d, taken %0d, open %0d", delta,
+             count[hm_ref_gate::TAKE_NO], count[hm_ref_gate::TAKE_YES],
+             count[hm_ref_gate::TAKE_OPEN]);
+    step_pending = delta;
+    step_request = 1'b1;
+    next();
+    next();
+    idle(2 * (gates + 16) + OUT_DELAY + 2);
+    for (int unsigned g = 0; g < gates; g++) read_status(g);
   endtask
 
   task automatic wait_cmd();
@@ -518,6 +772,7 @@ module tb_hm_gate;
     pend_cmd.tbl = tbl;
     pend_cmd.index = index;
     pend_cmd.wdata = wdata;
+    pend_cmd.inject = inject_bits;
     cmd_is_direct = 1'b1;
     cmd_busy = 1'b1;
     pend_cmd_valid = 1'b1;
@@ -553,7 +808,7 @@ module tb_hm_gate;
     logic [DATA_W-1:0] data;
     data = '0;
     data[$bits(gate_entry_t)-1:0] = e;
-    direct(CMD_WRITE, TBL_GATE_ADMIN, g * LIST_LEN + i, data);
+    direct(CMD_WRITE, TBL_GATE_ADMIN, g * list_len + i, data);
   endtask
 
   task automatic write_cfg(int unsigned g, gate_cfg_t c);
@@ -563,17 +818,27 @@ module tb_hm_gate;
     direct(CMD_WRITE, TBL_GATE_CFG, g, data);
   endtask
 
+  // Repeated while a change recomputed by a step is not yet known, since
+  // only its time shows whether the unit had taken it before the step.
   task automatic read_status(int unsigned g);
-    direct(CMD_READ, TBL_GATE_ST, g);
+    int unsigned tries;
+    tries = 0;
+    do begin
+      status_retry = 1'b0;
+      direct(CMD_READ, TBL_GATE_ST, g);
+      if (status_retry) idle(100);
+      tries++;
+    end while (status_retry && tries < 100);
+    check(!status_retry, $sformatf("gate %0d: change time still unknown after a step", g));
   endtask
 
   task automatic read_back(int unsigned g);
     direct(CMD_READ, TBL_GATE_CFG, g);
     for (int unsigned i = 0; i < model.admin_config(g).list_len; i++) begin
-      direct(CMD_READ, TBL_GATE_ADMIN, g * LIST_LEN + i);
+      direct(CMD_READ, TBL_GATE_ADMIN, g * list_len + i);
     end
     for (int unsigned i = 0; i < model.oper_config(g).list_len; i++) begin
-      direct(CMD_READ, TBL_GATE_OPER, g * LIST_LEN + i);
+      direct(CMD_READ, TBL_GATE_OPER, g * list_len + i);
     end
     read_status(g);
   endtask
@@ -622,7 +887,7 @@ module tb_hm_gate;
   function automatic void rand_list(output gate_cfg_t c, output gate_entry_t list[],
                                     input int unsigned len, input bit overrun);
     longint unsigned sum;
-    list = new[LIST_LEN];
+    list = new[list_len];
     foreach (list[i]) list[i] = rand_entry(2_000 + $urandom_range(18_000));
     sum = 0;
     for (int unsigned i = 0; i < len; i++) sum += list[i].interval;
@@ -649,12 +914,12 @@ module tb_hm_gate;
     ref_time = now_ns + REF_ALLOW;
     base = now_ns - back;
     rem = (ref_time - base) % cycle;
-    if (rem == 0 || rem + ACCEPT_SPAN + 1_500 > cycle) base -= ACCEPT_SPAN + 4_000;
+    if (rem == 0 || rem + accept_span + 1_500 > cycle) base -= accept_span + 4_000;
     return base;
   endfunction
 
   function automatic longint unsigned base_future(longint unsigned ahead);
-    return now_ns + REF_ALLOW + ACCEPT_SPAN + ahead;
+    return now_ns + REF_ALLOW + accept_span + ahead;
   endfunction
 
   // PROBES
@@ -699,8 +964,10 @@ module tb_hm_gate;
         probe_next[best] = model.next_boundary(best, x);
         probe_lag[best]  = $urandom_range(PORT_LAG);
       end else if ($urandom_range(99) < filler_pct) begin
-        frame($urandom_range(GATES - 1), op_local() - $urandom_range(PORT_LAG), 64 + $urandom_range(
-              length_max));
+        longint unsigned t;
+        t = op_local() - $urandom_range(PORT_LAG);
+        if ($urandom_range(99) < stale_pct) t = longint'(t) + stale_offset;
+        frame($urandom_range(gates - 1), t, 64 + $urandom_range(length_max));
       end else begin
         next();
       end
@@ -716,7 +983,7 @@ module tb_hm_gate;
     gate_cfg_t   c;
     gate_entry_t list[];
     int unsigned len;
-    len = 1 + $urandom_range(LIST_LEN - 1);
+    len = 1 + $urandom_range(list_len - 1);
     rand_list(c, list, len, overrun);
     if (past) program_gate(g, c, list, BASE_PAST, $urandom_range(50_000_000));
     else program_gate(g, c, list, BASE_FUTURE, $urandom_range(100_000));
@@ -725,38 +992,38 @@ module tb_hm_gate;
 
   // TESTS
   task automatic test_transitions();
-    for (int unsigned g = 0; g < GATES; g++) setup_random(g, 1'b0, $urandom_range(1));
-    for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+    for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, $urandom_range(1));
+    for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
     run_for(REF_ALLOW + 600_000, 20);
     for (int round = 0; round < 2; round++) begin
-      for (int unsigned g = 0; g < GATES; g += 2) setup_random(g, $urandom_range(1), 1'b1);
+      for (int unsigned g = 0; g < gates; g += 2) setup_random(g, $urandom_range(1), 1'b1);
       run_for(REF_ALLOW + 400_000, 20);
     end
     probe_stop_all();
-    for (int unsigned g = 0; g < GATES; g++) read_back(g);
+    for (int unsigned g = 0; g < gates; g++) read_back(g);
   endtask
 
   // Last running entry cut at the cycle end to 1 ns, last entry holding
   task automatic test_cycle_cut();
-    for (int unsigned g = 0; g < GATES; g++) begin
+    for (int unsigned g = 0; g < gates; g++) begin
       gate_cfg_t   c;
       gate_entry_t list[];
-      rand_list(c, list, 2 + $urandom_range(LIST_LEN - 2), g % 2 == 0);
+      rand_list(c, list, 2 + $urandom_range(list_len - 2), g % 2 == 0);
       c.cycle_ext = 0;
       program_gate(g, c, list, BASE_FUTURE, $urandom_range(20_000));
       change(g);
     end
-    for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+    for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
     run_for(REF_ALLOW + 800_000, 10);
-    for (int unsigned g = 0; g < GATES; g++) read_back(g);
+    for (int unsigned g = 0; g < gates; g++) read_back(g);
   endtask
 
   // Octet maximum crossed by back-to-back frames, with and without the latch
   task automatic test_octets();
     gate_cfg_t   c;
     gate_entry_t list[];
-    list = new[LIST_LEN];
-    for (int unsigned g = 0; g < GATES; g++) begin
+    list = new[list_len];
+    for (int unsigned g = 0; g < gates; g++) begin
       c = '0;
       c.enable = 1'b1;
       c.octets_en = g % 2;
@@ -773,9 +1040,9 @@ module tb_hm_gate;
       program_gate(g, c, list, BASE_FUTURE, 0);
       change(g);
     end
-    run_until(model.change_time(GATES - 1) + 50_000, 0);
+    run_until(model.change_time(gates - 1) + 50_000, 0);
     for (int round = 0; round < 40; round++) begin
-      for (int unsigned g = 0; g < GATES; g++) begin
+      for (int unsigned g = 0; g < gates; g++) begin
         // the third frame of round 0 fills the maximum exactly
         for (int n = 0; n < 3; n++) begin
           frame(g, op_local() - 3_000 + n, round % 4 == 0 ? 1_000 : 1_000 + $urandom_range(700));
@@ -783,8 +1050,8 @@ module tb_hm_gate;
         if (round % 4 == 0) frame(g, op_local() - 3_000, 1);
       end
       if (round % 8 == 4) begin
-        for (int unsigned g = 0; g < GATES; g++) read_status(g);
-        for (int unsigned g = 0; g < GATES; g++) clear_latches(g);
+        for (int unsigned g = 0; g < gates; g++) read_status(g);
+        for (int unsigned g = 0; g < gates; g++) clear_latches(g);
       end
       run_for(7_000, 5, 1500);
     end
@@ -794,7 +1061,7 @@ module tb_hm_gate;
   task automatic test_latches();
     gate_cfg_t   c;
     gate_entry_t list[];
-    for (int unsigned g = 0; g < GATES; g++) begin
+    for (int unsigned g = 0; g < gates; g++) begin
       rand_list(c, list, 4, 1'b0);
       c.inv_rx_en = $urandom_range(1);
       c.octets_en = $urandom_range(1);
@@ -802,14 +1069,15 @@ module tb_hm_gate;
       program_gate(g, c, list, BASE_FUTURE, 0);
       change(g);
     end
+    for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
     run_for(REF_ALLOW + 50_000, 40, 600);
     for (int round = 0; round < 30; round++) begin
       run_for(20_000, 60, 600);
-      for (int unsigned g = 0; g < GATES; g++) begin
+      for (int unsigned g = 0; g < gates; g++) begin
         if ($urandom_range(1)) clear_latches(g);
-        frame($urandom_range(GATES - 1), op_local() - $urandom_range(PORT_LAG), 64);
+        frame($urandom_range(gates - 1), op_local() - $urandom_range(PORT_LAG), 64);
       end
-      if (round % 10 == 0) for (int unsigned g = 0; g < GATES; g++) read_status(g);
+      if (round % 10 == 0) for (int unsigned g = 0; g < gates; g++) read_status(g);
     end
   endtask
 
@@ -817,7 +1085,7 @@ module tb_hm_gate;
   task automatic test_disabled();
     gate_cfg_t   c;
     gate_entry_t list[];
-    for (int unsigned g = 0; g < GATES; g++) begin
+    for (int unsigned g = 0; g < gates; g++) begin
       rand_list(c, list, 3, 1'b0);
       c.inv_rx_en = 1'b0;
       c.enable = g % 2;
@@ -826,16 +1094,16 @@ module tb_hm_gate;
         change(g);
       end
     end
-    for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+    for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
     run_for(REF_ALLOW + 200_000, 30);
-    for (int unsigned g = 0; g < GATES; g++) read_status(g);
+    for (int unsigned g = 0; g < gates; g++) read_status(g);
   endtask
 
   // Config change inside the current cycle, inside the extension and beyond
   task automatic test_change_timing();
     gate_cfg_t   c;
     gate_entry_t list[];
-    for (int unsigned g = 0; g < GATES; g++) begin
+    for (int unsigned g = 0; g < gates; g++) begin
       rand_list(c, list, 1 + $urandom_range(2), 1'b0);
       if (c.cycle_time < 40_000) c.cycle_time = 40_000 + $urandom_range(20_000);
       c.cycle_ext = 10_000 + $urandom_range(10_000);
@@ -844,7 +1112,7 @@ module tb_hm_gate;
     end
     run_until(now_ns + REF_ALLOW + 100_000, 10);
     for (int round = 0; round < 3; round++) begin
-      for (int unsigned g = 0; g < GATES; g++) begin
+      for (int unsigned g = 0; g < gates; g++) begin
         gate_cfg_t oper;
         longint unsigned cycle_start;
         longint unsigned target;
@@ -853,7 +1121,7 @@ module tb_hm_gate;
         if (c.cycle_time < 46_000) c.cycle_time += $urandom_range(46_000 - c.cycle_time);
         c.cycle_ext = 5_000;
         // change time at a chosen place relative to the old cycles
-        target = now_ns + REF_ALLOW + ACCEPT_SPAN + 80_000;
+        target = now_ns + REF_ALLOW + accept_span + 80_000;
         cycle_start = hm_ref_gate::grid_at_or_after(oper.base_time, oper.cycle_time, target);
         case (g % 4)
           0: c.base_time = cycle_start + oper.cycle_time / 2;
@@ -864,21 +1132,21 @@ module tb_hm_gate;
         program_gate(g, c, list);
         change(g);
       end
-      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
       run_for(REF_ALLOW + 250_000, 10);
       probe_stop_all();
     end
-    for (int unsigned g = 0; g < GATES; g++) read_back(g);
+    for (int unsigned g = 0; g < gates; g++) read_back(g);
   endtask
 
   // Admin writes refused while a change is pending, cancel, write again
   task automatic test_pending();
     gate_cfg_t   c;
     gate_entry_t list[];
-    for (int unsigned g = 0; g < GATES; g++) setup_random(g, 1'b0, 1'b0);
+    for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, 1'b0);
     run_for(REF_ALLOW + 100_000, 10);
     for (int round = 0; round < 3; round++) begin
-      for (int unsigned g = 0; g < GATES; g++) begin
+      for (int unsigned g = 0; g < gates; g++) begin
         rand_list(c, list, 2 + $urandom_range(4), 1'b0);
         program_gate(g, c, list, BASE_PAST, 1_000_000);
         change(g);
@@ -892,36 +1160,30 @@ module tb_hm_gate;
           read_status(g);
         end
       end
-      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
 
-      // a cancel within 4 us of the change time is refused
+      // a cancel 2.5 us before the change time, after its take, is refused
       run_until(model.change_time(1) - 2_500, 10);
       direct(CMD_CANCEL, TBL_GATE_CFG, 1);
       run_for(REF_ALLOW + 120_000, 10);
       probe_stop_all();
-      for (int unsigned g = 0; g < GATES; g++) direct(CMD_CANCEL, TBL_GATE_CFG, g);
-      for (int unsigned g = 0; g < GATES; g++) read_back(g);
+      for (int unsigned g = 0; g < gates; g++) direct(CMD_CANCEL, TBL_GATE_CFG, g);
+      for (int unsigned g = 0; g < gates; g++) read_back(g);
     end
   endtask
 
   // Change on every gate, then a PTP step; forward steps keep the phase
   task automatic test_change_step();
-    for (int unsigned g = 0; g < GATES; g++) setup_random(g, $urandom_range(1), 1'b1);
+    for (int unsigned g = 0; g < gates; g++) setup_random(g, $urandom_range(1), 1'b1);
     run_for(REF_ALLOW + 60_000, 10);
     for (int round = 0; round < 4; round++) begin
-      for (int unsigned g = 0; g < GATES; g++) setup_random(g, 1'b0, $urandom_range(1));
+      for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, $urandom_range(1));
       if (round % 2 == 1) run_for(20_000, 10);
-      wait_cmd();
-      step_pending = round == 2 ? -longint'(100_000) : longint'(2 * SEC + $urandom_range(1000));
-      step_request = 1'b1;
-      next();
-      next();
-      idle(OUT_DELAY + 2);
-      for (int unsigned g = 0; g < GATES; g++) read_status(g);
-      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+      ptp_step_now(round == 2 ? -longint'(100_000) : longint'(2 * SEC + $urandom_range(1000)));
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
       run_for(2 * REF_ALLOW + 100_000, 10);
       probe_stop_all();
-      for (int unsigned g = 0; g < GATES; g++) read_status(g);
+      for (int unsigned g = 0; g < gates; g++) read_status(g);
     end
   endtask
 
@@ -929,54 +1191,42 @@ module tb_hm_gate;
   // already known. Odd gates have never had an operational configuration.
   // The recomputed change must keep the phase of the admin base time.
   task automatic test_step_known();
-    for (int unsigned g = 0; g < GATES; g += 2) setup_random(g, 1'b0, 1'b0);
+    for (int unsigned g = 0; g < gates; g += 2) setup_random(g, 1'b0, 1'b0);
     run_for(REF_ALLOW + 150_000, 10);
     for (int round = 0; round < 3; round++) begin
-      for (int unsigned g = 0; g < GATES; g++) setup_random(g, $urandom_range(1), 1'b1);
+      for (int unsigned g = 0; g < gates; g++) setup_random(g, $urandom_range(1), 1'b1);
       run_for(30_000, 10);
-      for (int unsigned g = 0; g < GATES; g++) read_status(g);
-      wait_cmd();
-      step_pending = longint'(SEC + $urandom_range(SEC));
-      step_request = 1'b1;
-      next();
-      next();
-      idle(OUT_DELAY + 2);
-      for (int unsigned g = 0; g < GATES; g++) read_status(g);
-      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+      for (int unsigned g = 0; g < gates; g++) read_status(g);
+      ptp_step_now(longint'(SEC + $urandom_range(SEC)));
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
       run_for(REF_ALLOW + 250_000, 10);
       probe_stop_all();
-      for (int unsigned g = 0; g < GATES; g++) read_back(g);
+      for (int unsigned g = 0; g < gates; g++) read_back(g);
     end
   endtask
 
-  // Step a few microseconds before the pending changes take effect. Every
-  // pending change is recomputed from the step reference time, including
-  // one that the gate has already taken into its schedule.
+  // Step a few microseconds before the pending changes take effect. A
+  // change already taken keeps its time and completes at the step, one
+  // not yet taken is recomputed from the step reference time.
   task automatic test_step_near_change();
-    for (int unsigned g = 0; g < GATES; g += 2) setup_random(g, 1'b0, 1'b0);
+    for (int unsigned g = 0; g < gates; g += 2) setup_random(g, 1'b0, 1'b0);
     run_for(REF_ALLOW + 150_000, 10);
     for (int round = 0; round < 2; round++) begin
       longint unsigned first;
-      for (int unsigned g = 0; g < GATES; g++) begin
+      for (int unsigned g = 0; g < gates; g++) begin
         gate_cfg_t   c;
         gate_entry_t list[];
         rand_list(c, list, 1 + $urandom_range(3), 1'b0);
-        program_gate(g, c, list, BASE_FUTURE, (GATES - g) * 1_000);
+        program_gate(g, c, list, BASE_FUTURE, (gates - g) * 1_000);
         change(g);
       end
-      first = model.change_time(GATES - 1);
+      first = model.change_time(gates - 1);
       run_until(first - 5_000, 10);
-      wait_cmd();
-      step_pending = longint'(SEC + $urandom_range(SEC));
-      step_request = 1'b1;
-      next();
-      next();
-      idle(OUT_DELAY + 2);
-      for (int unsigned g = 0; g < GATES; g++) read_status(g);
-      for (int unsigned g = 0; g < GATES; g++) probe_start(g, now_ns);
+      ptp_step_now(longint'(SEC + $urandom_range(SEC)));
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
       run_for(REF_ALLOW + 250_000, 10);
       probe_stop_all();
-      for (int unsigned g = 0; g < GATES; g++) read_back(g);
+      for (int unsigned g = 0; g < gates; g++) read_back(g);
     end
   endtask
 
@@ -984,8 +1234,8 @@ module tb_hm_gate;
   task automatic test_all_gates();
     gate_cfg_t   c;
     gate_entry_t list[];
-    list = new[LIST_LEN];
-    for (int unsigned g = 0; g < GATES; g++) begin
+    list = new[list_len];
+    for (int unsigned g = 0; g < gates; g++) begin
       c = '0;
       c.enable = 1'b1;
       c.list_len = 8;
@@ -1007,7 +1257,7 @@ module tb_hm_gate;
         0: t = op_local() + $urandom_range(AHEAD);
         default: t = op_local() - $urandom_range(4_400);
       endcase
-      frame(n % GATES, t, 64);
+      frame(n % gates, t, 64);
     end
   endtask
 
@@ -1015,7 +1265,7 @@ module tb_hm_gate;
   task automatic test_tag_reuse();
     gate_cfg_t   c;
     gate_entry_t list[];
-    list = new[LIST_LEN];
+    list = new[list_len];
     c = '0;
     c.enable = 1'b1;
     c.list_len = 2;
@@ -1026,18 +1276,327 @@ module tb_hm_gate;
       list[i].state = 1'b1;
       list[i].octet_max = 1_500;
     end
-    for (int unsigned g = 0; g < GATES; g++) begin
+    for (int unsigned g = 0; g < gates; g++) begin
       program_gate(g, c, list, BASE_PAST, 0);
       change(g);
     end
     run_for(REF_ALLOW + 20_000, 0);
     for (int round = 0; round < 12; round++) begin
-      for (int unsigned g = 0; g < GATES; g++) begin
+      for (int unsigned g = 0; g < gates; g++) begin
         frame(g, op_local() - 1_000, 1_000);
         frame(g, op_local() - 1_000, 500);
         frame(g, op_local() - 1_000, 1);
       end
       idle(2_000 + $urandom_range(20_000) * (round % 3));
+    end
+  endtask
+
+  // Injected code bits on admin list and configuration writes. One bit is
+  // corrected on every read and changes nothing, two bits are reported on
+  // a host read and healed by a clean rewrite.
+  task automatic test_ecc_inject();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    string       key;
+    for (int unsigned g = 0; g < gates / 2; g++) begin
+      rand_list(c, list, 2 + $urandom_range(4), 1'b0);
+      inject_bits = g % 2 == 0 ? 2'b01 : 2'b10;
+      program_gate(g, c, list, BASE_FUTURE, $urandom_range(20_000));
+      inject_bits = 2'b00;
+      change(g);
+    end
+    for (int unsigned g = 0; g < gates / 2; g++) probe_start(g, now_ns);
+    run_for(REF_ALLOW + 200_000, 20);
+    probe_stop_all();
+    for (int unsigned g = 0; g < gates / 2; g++) read_back(g);
+
+    for (int unsigned g = gates / 2; g < gates; g++) begin
+      rand_list(c, list, 4, 1'b0);
+      inject_bits = 2'b11;
+      for (int unsigned i = 0; i < 4; i++) write_entry(g, i, list[i]);
+      write_cfg(g, c);
+      inject_bits = 2'b00;
+      for (int unsigned i = 0; i < 4; i++) direct(CMD_READ, TBL_GATE_ADMIN, g * list_len + i);
+      direct(CMD_READ, TBL_GATE_CFG, g);
+      idle(8);
+      for (int unsigned i = 0; i < 4; i++) begin
+        key = row_key(TBL_GATE_ADMIN, g * list_len + i);
+        check(ecc_seen.exists(key), {"no uncorrectable ECC event on ", key});
+        write_entry(g, i, list[i]);
+      end
+      key = row_key(TBL_GATE_CFG, g);
+      check(ecc_seen.exists(key), {"no uncorrectable ECC event on ", key});
+      write_cfg(g, c);
+      read_back(g);
+    end
+
+    idle(8);
+    foreach (inject_kind[k]) begin
+      check(ecc_seen.exists(k), {"no ECC event on ", k});
+    end
+    $display("rows injected %0d, with events %0d", inject_kind.num(), ecc_seen.num());
+  endtask
+
+  // Reset with frames and a command in flight. A status read reaches the
+  // unit in the first cycle after init, and a frame in the first cycle
+  // that a descriptor dispatched after init can reach this stage.
+  task automatic reset_mid_traffic(int unsigned g_first);
+    reset_left = 5;
+    wait (!rst_n);
+    @(posedge clk);
+    pend = empty_slot();
+    foreach (ring[i]) ring[i] = empty_slot();
+    cmd_busy = 1'b0;
+    cmd_release = 1'b0;
+    pend_cmd_valid = 1'b0;
+    step_request = 1'b0;
+    model = new(gates, list_len);
+    foreach (admin_quiet[g]) admin_quiet[g] = 0;
+    step_quiet = 0;
+    probe_stop_all();
+    latch_expected = latch_seen;
+    change_seen = 0;
+
+    pend_cmd = '0;
+    pend_cmd.op = CMD_READ;
+    pend_cmd.tbl = TBL_GATE_ST;
+    pend_cmd.index = g_first;
+    cmd_is_direct = 1'b1;
+    cmd_busy = 1'b1;
+    pend_cmd_valid = 1'b1;
+    wait (init_done);
+    idle(ST_FLT_OUT - ST_OP - 1);
+    frame(g_first, op_local() - $urandom_range(PORT_LAG), 64);
+    wait_cmd();
+  endtask
+
+  task automatic test_reset_traffic();
+    for (int round = 0; round < 3; round++) begin
+      for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, $urandom_range(1));
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+      run_for(REF_ALLOW + 60_000 + $urandom_range(40_000), 60);
+
+      // status read still waiting for its answer when the reset comes
+      wait_cmd();
+      pend_cmd = '0;
+      pend_cmd.op = CMD_READ;
+      pend_cmd.tbl = TBL_GATE_ST;
+      pend_cmd.index = $urandom_range(gates - 1);
+      cmd_is_direct = 1'b1;
+      cmd_busy = 1'b1;
+      pend_cmd_valid = 1'b1;
+      for (int n = 0; n < 3; n++) frame($urandom_range(gates - 1), op_local() - 100, 64);
+      reset_mid_traffic($urandom_range(gates - 1));
+      run_for(20_000, 30);
+      for (int unsigned g = 0; g < gates; g++) read_back(g);
+    end
+    for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, 1'b1);
+    for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+    run_for(REF_ALLOW + 100_000, 30);
+  endtask
+
+  // Backward and forward steps with frames still stamped on the old
+  // timeline. Those are out of range and resolved at the local time.
+  task automatic test_step_back();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    for (int unsigned g = 0; g < gates; g++) begin
+      rand_list(c, list, 1 + $urandom_range(7), $urandom_range(1));
+      program_gate(g, c, list, BASE_PAST, 5 * SEC + $urandom_range(SEC));
+      change(g);
+    end
+    run_for(REF_ALLOW + 60_000, 20);
+    for (int round = 0; round < 3; round++) begin
+      longint signed delta;
+      case (round)
+        0: delta = -longint'(2 * SEC);
+        1: delta = -longint'(100_000);
+        default: delta = longint'(SEC + $urandom_range(1000));
+      endcase
+      ptp_step_now(delta);
+      stale_pct = 50;
+      stale_offset = -delta;
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+      run_for(REF_ALLOW + 80_000, 40);
+      probe_stop_all();
+      stale_pct = 0;
+      for (int unsigned g = 0; g < gates; g++) read_status(g);
+    end
+  endtask
+
+  // Host list and configuration traffic back to back while every gate
+  // fetches a 2 us entry and frames come every cycle
+  task automatic test_host_traffic();
+    gate_cfg_t   c;
+    gate_entry_t list        [];
+    bit          frames_done;
+    int unsigned commands;
+    list = new[list_len];
+    for (int unsigned g = 0; g < gates; g++) begin
+      c = '0;
+      c.enable = 1'b1;
+      c.list_len = 8;
+      c.cycle_time = 16_000;
+      for (int i = 0; i < 8; i++) begin
+        list[i] = rand_entry(2_000);
+        list[i].state = (i + g) % 2;
+      end
+      program_gate(g, c, list, BASE_PAST, 1_000 * g);
+      change(g);
+    end
+    run_for(REF_ALLOW + 20_000, 0);
+
+    frames_done = 1'b0;
+    commands = 0;
+    fork
+      begin
+        for (int n = 0; n < 40_000; n++) begin
+          frame(n % gates, op_local() - $urandom_range(4_400), 64 + $urandom_range(200));
+        end
+        frames_done = 1'b1;
+      end
+      begin
+        while (!frames_done) begin
+          int unsigned g;
+          int unsigned i;
+          g = $urandom_range(gates - 1);
+          i = $urandom_range(list_len - 1);
+          case ($urandom_range(
+              9
+          ))
+            0, 1, 2: write_entry(g, i, rand_entry(2_000 + $urandom_range(3_000)));
+            3, 4: direct(CMD_READ, TBL_GATE_ADMIN, g * list_len + i);
+            5, 6: direct(CMD_READ, TBL_GATE_OPER, g * list_len + $urandom_range(7));
+            7: direct(CMD_READ, TBL_GATE_CFG, g);
+            8: read_status(g);
+            default: begin
+              if ($urandom_range(19) == 0 && !model.pending(g)) begin
+                c = model.admin_config(g);
+                c.list_len = 1 + $urandom_range(list_len - 1);
+                c.base_time = base_past(c.cycle_time, 1_000 * g);
+                write_cfg(g, c);
+                if (last_err == CERR_NONE) change(g);
+              end else begin
+                direct(CMD_READ, TBL_GATE_ADMIN, g * list_len + i);
+              end
+            end
+          endcase
+          commands++;
+        end
+      end
+    join
+    $display("host commands under traffic %0d", commands);
+  endtask
+
+  // Full size: the last gates run their whole 64-entry list
+  task automatic test_full_size();
+    gate_cfg_t   c;
+    gate_entry_t list  [];
+    int unsigned chosen[$ ];
+    chosen = '{0, 1, gates / 2 - 1, gates / 2, gates - 2, gates - 1};
+    foreach (chosen[k]) begin
+      int unsigned g;
+      g = chosen[k];
+      rand_list(c, list, g >= gates - 2 ? list_len : 1 + $urandom_range(7), 1'b0);
+      foreach (list[i]) list[i].interval = 2_000 + $urandom_range(1_000);
+      c.cycle_time = 0;
+      for (int unsigned i = 0; i < c.list_len; i++) c.cycle_time += list[i].interval;
+      if (c.cycle_time < 16_000) c.cycle_time = 16_000;
+      program_gate(g, c, list, BASE_FUTURE, $urandom_range(10_000));
+      change(g);
+    end
+    foreach (chosen[k]) probe_start(chosen[k], now_ns);
+    run_for(REF_ALLOW + 260_000, 20);
+    probe_stop_all();
+    read_back(gates - 1);
+  endtask
+
+  // ConfigChange on every gate of the full size followed at once by a
+  // step, then every gate's first boundaries probed
+  task automatic test_change_all_step();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    for (int round = 0; round < 2; round++) begin
+      for (int unsigned g = 0; g < gates; g++) begin
+        rand_list(c, list, 1 + $urandom_range(2), 1'b0);
+        if (round == 0 || g % 2 == 0)
+          program_gate(g, c, list, BASE_PAST, $urandom_range(50_000_000));
+        else program_gate(g, c, list, BASE_FUTURE, 100_000 + $urandom_range(100_000));
+      end
+      for (int unsigned g = 0; g < gates; g++) change(g);
+      if (round == 0) begin
+        longint unsigned last;
+        last = 0;
+        for (int unsigned g = 0; g < gates; g++) begin
+          if (model.change_time(g) > last) last = model.change_time(g);
+        end
+        run_until(last + 20_000, 5);
+      end else begin
+        ptp_step_now(longint'(2 * SEC + $urandom_range(1000)));
+        for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+        run_for(2 * REF_ALLOW + 40_000, 5);
+        probe_stop_all();
+      end
+    end
+  endtask
+
+  // Refused commands: ranges, ops the table has not, indexes beyond it,
+  // a change of a configuration never written and a cancel with nothing
+  // pending. None of them changes anything.
+  task automatic test_cmd_errors();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    gate_entry_t e;
+    change(0);
+    for (int n = 0; n < 60; n++) begin
+      int unsigned g;
+      g = $urandom_range(gates - 1);
+      e = rand_entry($urandom_range(1_999));
+      write_entry(g, $urandom_range(list_len - 1), e);
+      rand_list(c, list, 1 + $urandom_range(3), 1'b0);
+      case (n % 3)
+        0: c.cycle_time = $urandom_range(15_999);
+        1: c.list_len = 0;
+        default: c.list_len = list_len + 1 + $urandom_range(2 ** LIST_IDX_W - list_len - 1);
+      endcase
+      write_cfg(g, c);
+      direct(CMD_WRITE, TBL_GATE_OPER, g * list_len);
+      direct(CMD_COMMIT, TBL_GATE_CFG, g);
+      direct(CMD_CHANGE, TBL_GATE_ADMIN, g * list_len);
+      direct(CMD_READ, TBL_GATE_CFG, gates + $urandom_range(100));
+      direct(CMD_READ, TBL_GATE_ADMIN, gates * list_len + $urandom_range(100));
+      direct(CMD_CANCEL, TBL_GATE_CFG, g);
+    end
+    for (int unsigned g = 0; g < gates; g++) read_back(g);
+    for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, 1'b1);
+    for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+    run_for(REF_ALLOW + 60_000, 20);
+    for (int unsigned g = 0; g < gates; g++) read_back(g);
+  endtask
+
+  // Forward steps inside the round in which one gate may take its change.
+  // The status after the step shows which way the unit went.
+  task automatic test_step_take_window();
+    for (int unsigned g = 0; g < gates; g += 2) setup_random(g, 1'b0, 1'b0);
+    run_for(REF_ALLOW + 150_000, 10);
+    for (int round = 0; round < 4; round++) begin
+      gate_cfg_t c;
+      gate_entry_t list[];
+      int unsigned chosen;
+      longint unsigned take;
+      for (int unsigned g = 0; g < gates; g++) begin
+        rand_list(c, list, 1 + $urandom_range(3), 1'b0);
+        program_gate(g, c, list, BASE_FUTURE, (gates - g) * 3_000);
+        change(g);
+      end
+      chosen = $urandom_range(gates - 1);
+      take   = model.take_time(chosen);
+      run_until(take + $urandom_range(model.round_ns), 10);
+      ptp_step_now(longint'(SEC + $urandom_range(SEC)));
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+      run_for(REF_ALLOW + 100_000, 10);
+      probe_stop_all();
+      for (int unsigned g = 0; g < gates; g++) read_back(g);
     end
   endtask
 
@@ -1055,7 +1614,13 @@ module tb_hm_gate;
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "transitions";
-    model = new(GATES, LIST_LEN);
+    full_size = test_name inside {"full_size", "change_all_step"};
+    gates = full_size ? FULL_GATES : GATES;
+    list_len = full_size ? FULL_LIST_LEN : LIST_LEN;
+    init_rows = gates * list_len;
+    rsp_timeout = 2 * gates + 64;
+    accept_span = rsp_timeout * PS_PER_CYCLE / 1000 + 100;
+    model = new(gates, list_len);
     checks = 0;
     errors = 0;
     cyc = 0;
@@ -1078,12 +1643,22 @@ module tb_hm_gate;
     passes = 0;
     probes = 0;
     cancel_open = 0;
+    step_resolved = 0;
+    status_retry = 1'b0;
+    inject_bits = 2'b00;
+    stale_pct = 0;
+    stale_offset = 0;
+    if (!$value$plusargs("TRACE_GATE=%d", trace_gate)) trace_gate = -1;
     foreach (reason_count[i]) reason_count[i] = 0;
+    admin_quiet = new[gates];
     foreach (admin_quiet[g]) admin_quiet[g] = 0;
     step_quiet = 0;
-    probe_next = new[GATES];
-    probe_lag = new[GATES];
-    probe_on = new[GATES];
+    probe_next = new[gates];
+    probe_lag = new[gates];
+    probe_on = new[gates];
+    spare_clock_on = 1'b1;
+    init_start = 1'b0;
+    reset_left = 5;
     rst_n = 1'b0;
     init_busy = 1'b0;
     init_idx = '0;
@@ -1095,18 +1670,8 @@ module tb_hm_gate;
     cmd = '0;
     cmd_direct = 1'b0;
 
-    // reset and init sweep
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-    init_busy = 1'b1;
-    for (int unsigned row = 0; row < INIT_ROWS; row++) begin
-      init_idx = row;
-      @(negedge clk);
-    end
-    init_busy = 1'b0;
-    init_idx  = '0;
-    init_done = 1'b1;
+    // reset and init sweep, run by the driver
+    wait (init_done);
     next();
 
     case (test_name)
@@ -1122,12 +1687,20 @@ module tb_hm_gate;
       "step_near_change": test_step_near_change();
       "all_gates": test_all_gates();
       "tag_reuse": test_tag_reuse();
+      "ecc_inject": test_ecc_inject();
+      "reset_traffic": test_reset_traffic();
+      "step_back": test_step_back();
+      "host_traffic": test_host_traffic();
+      "full_size": test_full_size();
+      "change_all_step": test_change_all_step();
+      "cmd_errors": test_cmd_errors();
+      "step_take_window": test_step_take_window();
       default: fail({"unknown test ", test_name});
     endcase
 
     wait_cmd();
     idle(OUT_DELAY + 4);
-    for (int unsigned g = 0; g < GATES; g++) read_status(g);
+    for (int unsigned g = 0; g < gates; g++) read_status(g);
     idle(4);
     check(latch_seen == latch_expected, $sformatf(
           "%0d gate latch events, expected %0d", latch_seen, latch_expected));
@@ -1136,6 +1709,8 @@ module tb_hm_gate;
     $display("frames %0d passed %0d probes %0d closed %0d octets %0d latched %0d open cancels %0d",
              frames, passes, probes, reason_count[REASON_GATE_CLOSED], reason_count[REASON_OCTETS],
              reason_count[REASON_GATE_LATCH], cancel_open);
+    $display("steps resolved from status %0d", step_resolved);
+    foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
     finish();
   end
 

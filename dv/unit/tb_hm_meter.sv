@@ -3,7 +3,7 @@ module tb_hm_meter;
   import hm_ref_pkg::*;
 
   parameter int unsigned METERS = 16;
-  parameter int unsigned INIT_ROWS = 2 * METERS;
+  parameter int unsigned FULL_METERS = NUM_METERS;
   parameter int unsigned MAX_CYCLES = 400_000;
 
   localparam int unsigned IN_DELAY = ST_FLT_OUT;
@@ -31,6 +31,7 @@ module tb_hm_meter;
     bit        colored;
     color_e    color;
     bit        drop;
+    bit        ecc_err;
   } slot_t;
 
   // CLOCK AND DUT
@@ -55,11 +56,49 @@ module tb_hm_meter;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Two sizes of the unit. The one a test does not use is reset and then
+  // left without a clock, so it costs no simulation time.
+  bit full_size;
+  bit spare_clock_on;
+  logic clk_small;
+  logic clk_full;
+  logic rst_small_n;
+  logic rst_full_n;
+  op_t op_small;
+  op_t op_full;
+  sid_res_t sid_small;
+  sid_res_t sid_full;
+  flt_res_t flt_small;
+  flt_res_t flt_full;
+  gate_res_t gate_small;
+  gate_res_t gate_full;
+  mtr_res_t mtr_small;
+  mtr_res_t mtr_full;
+  cmd_rsp_t rsp_small;
+  cmd_rsp_t rsp_full;
+  ecc_evt_t ecc_small;
+  ecc_evt_t ecc_full;
+  logic mark_red_small;
+  logic mark_red_full;
+
+  assign clk_small = clk & (!full_size || spare_clock_on);
+  assign clk_full = clk & (full_size || spare_clock_on);
+  assign rst_small_n = rst_n && !full_size;
+  assign rst_full_n = rst_n && full_size;
+  assign op_out = full_size ? op_full : op_small;
+  assign sid_out = full_size ? sid_full : sid_small;
+  assign flt_out = full_size ? flt_full : flt_small;
+  assign gate_out = full_size ? gate_full : gate_small;
+  assign mtr_out = full_size ? mtr_full : mtr_small;
+  assign rsp = full_size ? rsp_full : rsp_small;
+  assign ecc = full_size ? ecc_full : ecc_small;
+  assign evt_mark_red = full_size ? mark_red_full : mark_red_small;
+
   hm_meter #(
       .METERS(METERS)
   ) dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
+      .i_clk         (clk_small),
+      .i_rst_n       (rst_small_n),
       .i_init_busy   (init_busy),
       .i_init_idx    (init_idx),
       .i_op          (op_in),
@@ -67,19 +106,45 @@ module tb_hm_meter;
       .i_flt         (flt_in),
       .i_gate        (gate_in),
       .i_cmd         (cmd),
-      .o_op          (op_out),
-      .o_sid         (sid_out),
-      .o_flt         (flt_out),
-      .o_gate        (gate_out),
-      .o_mtr         (mtr_out),
-      .o_rsp         (rsp),
-      .o_ecc         (ecc),
-      .o_evt_mark_red(evt_mark_red)
+      .o_op          (op_small),
+      .o_sid         (sid_small),
+      .o_flt         (flt_small),
+      .o_gate        (gate_small),
+      .o_mtr         (mtr_small),
+      .o_rsp         (rsp_small),
+      .o_ecc         (ecc_small),
+      .o_evt_mark_red(mark_red_small)
+  );
+
+  hm_meter #(
+      .METERS(FULL_METERS)
+  ) dut_full (
+      .i_clk         (clk_full),
+      .i_rst_n       (rst_full_n),
+      .i_init_busy   (init_busy),
+      .i_init_idx    (init_idx),
+      .i_op          (op_in),
+      .i_sid         (sid_in),
+      .i_flt         (flt_in),
+      .i_gate        (gate_in),
+      .i_cmd         (cmd),
+      .o_op          (op_full),
+      .o_sid         (sid_full),
+      .o_flt         (flt_full),
+      .o_gate        (gate_full),
+      .o_mtr         (mtr_full),
+      .o_rsp         (rsp_full),
+      .o_ecc         (ecc_full),
+      .o_evt_mark_red(mark_red_full)
   );
 
   // STATE
   hm_ref_meter model;
   string test_name;
+  int unsigned meters;
+  int unsigned init_rows;
+  int unsigned reset_left;
+  logic [1:0] inject_bits;  // code bits flipped on host writes
   int unsigned checks;
   int unsigned errors;
   longint unsigned cyc;
@@ -112,13 +177,14 @@ module tb_hm_meter;
     s.colored = 1'b0;
     s.color = COLOR_GREEN;
     s.drop = 1'b0;
+    s.ecc_err = 1'b0;
     return s;
   endfunction
 
-  task automatic fail(string what);
+  function automatic void fail(string what);
     errors++;
     if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cyc, what);
-  endtask
+  endfunction
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -145,6 +211,51 @@ module tb_hm_meter;
 
   cg_frame cov_frame = new();
 
+  // ECC EVENTS
+  // Rows written with injected code bits, by table and meter
+  int unsigned inject_kind[string];  // 1 correctable, 2 uncorrectable
+  int unsigned ecc_seen[string];
+  bit cfg_poisoned[];
+  bit state_poisoned[];
+
+  function automatic string row_key(table_e tbl, int unsigned index);
+    return $sformatf("%s %0d", tbl.name(), index);
+  endfunction
+
+  function automatic void note_inject(table_e tbl, int unsigned m);
+    bit double;
+    double = cmd.inject == 2'b11;
+    if (cmd.inject != 2'b00) inject_kind[row_key(tbl, m)] = double ? 2 : 1;
+    if (tbl == TBL_METER_CFG) cfg_poisoned[m] = double;
+    else state_poisoned[m] = double;
+  endfunction
+
+  function automatic void ecc_event();
+    string key;
+    key = row_key(ecc.tbl, ecc.index);
+    if (!inject_kind.exists(key)) begin
+      fail($sformatf("ECC event %0b/%0b on %s, no error injected there", ecc.corr, ecc.uncorr, key
+           ));
+      return;
+    end
+    check(ecc.corr != ecc.uncorr, $sformatf("ECC event on %s sets both kinds", key));
+    if (inject_kind[key] == 1) begin
+      check(ecc.corr, $sformatf("uncorrectable ECC event on %s, one bit injected", key));
+    end else begin
+      check(ecc.uncorr, $sformatf("correctable ECC event on %s, two bits injected", key));
+    end
+    if (!ecc_seen.exists(key)) ecc_seen[key] = 0;
+    ecc_seen[key]++;
+  endfunction
+
+  // Plain hit counts of the cover points, printed at the end of the run
+  int unsigned cover_hits[string];
+
+  function automatic void cover_hit(string name);
+    if (!cover_hits.exists(name)) cover_hits[name] = 0;
+    cover_hits[name]++;
+  endfunction
+
   // MODEL STEP AT STAGE 16
   function automatic void model_op(ref slot_t s);
     bit latch_set;
@@ -152,10 +263,21 @@ module tb_hm_meter;
     s.colored = 1'b0;
     s.color = COLOR_GREEN;
     s.drop = 1'b0;
+    s.ecc_err = 1'b0;
 
     case (s.op.kind)
       OP_DESC: begin
-        if (s.flt.filter_valid && s.flt.meter_valid) begin
+        if (s.flt.filter_valid && s.flt.meter_valid && (cfg_poisoned[s.flt.meter_id]
+            || state_poisoned[s.flt.meter_id])) begin
+          // An uncorrectable row drops the frame, and a bad state row
+          // restarts the meter empty at the frame's time.
+          s.ecc_err = 1'b1;
+          if (state_poisoned[s.flt.meter_id]) begin
+            model.ecc_reinit(s.flt.meter_id, s.op.time_ns);
+            state_poisoned[s.flt.meter_id] = 1'b0;
+          end
+          cover_hit("ecc frame dropped");
+        end else if (s.flt.filter_valid && s.flt.meter_valid) begin
           colorable = !s.flt.sdu_fail && !s.flt.blocked && s.gate.pass;
           model.frame(s.flt.meter_id, s.op.time_ns, s.op.in_range, colorable, s.op.length, s.op.dei,
                       s.color, s.colored, s.drop, latch_set);
@@ -166,12 +288,24 @@ module tb_hm_meter;
             colored_count++;
             color_count[s.color]++;
             cov_frame.sample(cfg.mode, cfg.color_aware, cfg.coupling, s.color, s.drop);
+            cover_hit($sformatf(
+                      "cg_frame %s aware %0b x %s", cfg.mode.name(), cfg.color_aware, s.color.name()
+                      ));
+            cover_hit($sformatf("cg_frame coupling %0b x %s", cfg.coupling, s.color.name()));
+            cover_hit($sformatf("cg_frame drop %0b", s.drop));
           end
         end
       end
-      OP_SWEEP: model.refresh(s.op.index, s.op.time_ns);
-      OP_HOST:  model_cmd(s);
-      default:  ;
+      OP_SWEEP: begin
+        if (state_poisoned[s.op.index]) begin
+          model.ecc_reinit(s.op.index, s.op.time_ns);
+          state_poisoned[s.op.index] = 1'b0;
+        end else begin
+          model.refresh(s.op.index, s.op.time_ns);
+        end
+      end
+      OP_HOST: model_cmd(s);
+      default: ;
     endcase
   endfunction
 
@@ -189,7 +323,7 @@ module tb_hm_meter;
     rsp_err = CERR_NONE;
     rsp_data = '0;
     rsp_check_data = 1'b0;
-    if (m >= METERS) begin
+    if (m >= meters) begin
       rsp_err = CERR_INDEX;
       return;
     end
@@ -200,7 +334,7 @@ module tb_hm_meter;
       {
         TBL_METER_CFG, CMD_READ
       } : begin
-        rsp_check_data = 1'b1;
+        rsp_check_data = !cfg_poisoned[m];
         rsp_data[$bits(meter_cfg_t)-1:0] = model.cfg(m);
       end
       {
@@ -208,20 +342,58 @@ module tb_hm_meter;
       } : begin
         cfg = cmd.wdata[$bits(meter_cfg_t)-1:0];
         rsp_err = hm_ref_meter::commit_err(cfg);
-        if (rsp_err == CERR_NONE) model.commit(m, cfg, cmd.wdata[COMMIT_REFILL_BIT], s.op.time_ns);
+        if (rsp_err == CERR_NONE) begin
+          model.commit(m, cfg, cmd.wdata[COMMIT_REFILL_BIT], s.op.time_ns);
+          note_inject(TBL_METER_CFG, m);
+          note_inject(TBL_METER_ST, m);
+        end
       end
       {
         TBL_METER_ST, CMD_READ
       } : begin
         st = model.state(m);
-        rsp_check_data = 1'b1;
+        rsp_check_data = !state_poisoned[m];
         rsp_data[$bits(meter_state_t)-1:0] = st;
         rsp_data[$bits(meter_state_t)] = model.latch(m);
       end
-      {TBL_METER_ST, CMD_CLEAR} : model.clear_latch(m);
+      {
+        TBL_METER_ST, CMD_CLEAR
+      } : begin
+        model.clear_latch(m);
+        note_inject(TBL_METER_ST, m);
+      end
       default: rsp_err = CERR_OP;
     endcase
   endfunction
+
+  // RESET AND INIT SWEEP
+  // Reset and the init sweep run here, so the op queued by a test reaches
+  // the unit in the first cycle after init.
+  task automatic reset_step();
+    if (reset_left > 0) begin
+      rst_n = 1'b0;
+      init_busy = 1'b0;
+      init_idx = '0;
+      op_in = '0;
+      sid_in = '0;
+      flt_in = '0;
+      gate_in = '0;
+      cmd = '0;
+      reset_left--;
+      if (reset_left == 0) begin
+        init_busy = 1'b1;
+        rst_n = 1'b1;
+        spare_clock_on = 1'b0;
+      end
+    end else if (init_busy) begin
+      if (init_idx + 1 < init_rows) begin
+        init_idx = init_idx + 1;
+      end else begin
+        init_busy = 1'b0;
+        init_idx  = '0;
+      end
+    end
+  endtask
 
   // DRIVER AND MONITOR
   // Inputs change on the falling edge only, so the tasks below never race
@@ -232,6 +404,7 @@ module tb_hm_meter;
     int unsigned gate_slot;
     int unsigned out_slot;
 
+    reset_step();
     if (rst_n && !init_busy) begin
       // outputs of the op driven OUT_DELAY cycles ago
       out_slot = (cyc + RING - OUT_DELAY) % RING;
@@ -243,7 +416,13 @@ module tb_hm_meter;
         check(sid_out == done.sid, "o_sid differs from its input");
         check(flt_out == done.flt, "o_flt differs from its input");
         check(gate_out == done.gate, "o_gate differs from its input");
-        if (done.op.kind == OP_DESC) begin
+        if (done.op.kind == OP_DESC && done.ecc_err) begin
+          check(mtr_out.ecc_err, $sformatf(
+                "meter %0d t=%0d: ecc_err clear after an uncorrectable row",
+                done.flt.meter_id,
+                done.op.time_ns
+                ));
+        end else if (done.op.kind == OP_DESC) begin
           check(mtr_out.metered == done.colored, $sformatf(
                 "meter %0d t=%0d: metered %0b, expected %0b",
                 done.flt.meter_id,
@@ -272,7 +451,7 @@ module tb_hm_meter;
         end
       end
       ring[out_slot].valid = 1'b0;
-      check(!ecc.corr && !ecc.uncorr, "ECC event without an error");
+      if (ecc.corr || ecc.uncorr) ecc_event();
       if (evt_mark_red) mark_red_seen++;
 
       // The host interface changes the bus at the edge that ends the
@@ -409,6 +588,19 @@ module tb_hm_meter;
     issue(s);
   endtask
 
+  task automatic scrub(int unsigned m);
+    slot_t s;
+    s = empty_slot();
+    s.valid = 1'b1;
+    s.op.valid = 1'b1;
+    s.op.kind = OP_SCRUB;
+    s.op.time_ns = now_ns - LAG;
+    s.op.local_ns = now_ns;
+    s.op.in_range = 1'b1;
+    s.op.index = m;
+    issue(s);
+  endtask
+
   task automatic wait_cmd();
     while (cmd_busy) next();
   endtask
@@ -425,6 +617,7 @@ module tb_hm_meter;
     s.cmd.tbl = tbl;
     s.cmd.index = index;
     s.cmd.wdata = wdata;
+    s.cmd.inject = inject_bits;
     cmd_busy = 1'b1;
     issue(s);
 
@@ -568,12 +761,12 @@ module tb_hm_meter;
   endtask
 
   task automatic commit_all(bit refill);
-    for (int unsigned m = 0; m < METERS; m++) commit(m, rand_cfg(), refill);
+    for (int unsigned m = 0; m < meters; m++) commit(m, rand_cfg(), refill);
     wait_cmd();
   endtask
 
   task automatic read_all();
-    for (int unsigned m = 0; m < METERS; m++) begin
+    for (int unsigned m = 0; m < meters; m++) begin
       read_state(m);
       start_cmd(CMD_READ, TBL_METER_CFG, m);
     end
@@ -584,7 +777,7 @@ module tb_hm_meter;
   task automatic test_random_modes();
     for (int round = 0; round < 6; round++) begin
       commit_all($urandom_range(1));
-      random_traffic(4000, METERS, 4400, 3, 3, 1, 10);
+      random_traffic(4000, meters, 4400, 3, 3, 1, 10);
       read_all();
     end
   endtask
@@ -628,7 +821,7 @@ module tb_hm_meter;
   task automatic test_commit_in_flight();
     for (int n = 0; n < 300; n++) begin
       int unsigned m;
-      m = $urandom_range(METERS - 1);
+      m = $urandom_range(meters - 1);
       now_ns += $urandom_range(20000);
       frame(m, now_ns - $urandom_range(500), rand_length(), $urandom_range(1));
       commit(m, rand_cfg(), $urandom_range(1));
@@ -805,7 +998,7 @@ module tb_hm_meter;
     for (int n = 0; n < 200; n++) begin
       meter_cfg_t  cfg;
       int unsigned m;
-      m   = $urandom_range(METERS - 1);
+      m   = $urandom_range(meters - 1);
       cfg = rand_cfg();
       case ($urandom_range(
           5
@@ -831,18 +1024,177 @@ module tb_hm_meter;
   task automatic test_cmd_errors();
     for (int n = 0; n < 200; n++) begin
       int unsigned m;
-      m = $urandom_range(METERS - 1);
+      m = $urandom_range(meters - 1);
       commit(m, rand_cfg(), $urandom_range(1));
       start_cmd(CMD_READ, TBL_METER_CFG, m);
       start_cmd(CMD_WRITE, TBL_METER_CFG, m);
       start_cmd(CMD_CLEAR, TBL_METER_CFG, m);
       start_cmd(CMD_READ_CLEAR, TBL_METER_ST, m);
       start_cmd(CMD_COMMIT, TBL_METER_ST, m);
-      start_cmd(CMD_READ, TBL_METER_ST, METERS + $urandom_range(100));
-      start_cmd(CMD_COMMIT, TBL_METER_CFG, METERS);
+      start_cmd(CMD_READ, TBL_METER_ST, meters + $urandom_range(100));
+      start_cmd(CMD_COMMIT, TBL_METER_CFG, meters);
       now_ns += $urandom_range(100000);
       frame(m, now_ns, rand_length(), $urandom_range(1));
       read_state(m);
+    end
+  endtask
+
+  // Injected code bits on commits and clears. One bit is corrected and
+  // changes no result. Two bits in the state row restart the meter empty
+  // at the time of the op that reads it, and drop that frame.
+  task automatic test_ecc_inject();
+    commit_all(1'b1);
+    for (int unsigned m = 0; m < 6; m++) begin
+      inject_bits = m % 2 == 0 ? 2'b01 : 2'b10;
+      if (m < 4) commit(m, rand_cfg(), 1'b1);
+      else start_cmd(CMD_CLEAR, TBL_METER_ST, m);
+      wait_cmd();
+      inject_bits = 2'b00;
+      idle(12);
+      for (int n = 0; n < 40; n++) begin
+        now_ns += $urandom_range(2_000);
+        if (n % 10 == 5) refresh(m);
+        else frame(m, now_ns - $urandom_range(300), rand_length(), $urandom_range(1));
+      end
+      read_state(m);
+      start_cmd(CMD_READ, TBL_METER_CFG, m);
+    end
+
+    // state row only, read first by a frame or by a refresh
+    for (int unsigned m = 6; m < 12; m++) begin
+      longint unsigned t;
+      inject_bits = 2'b11;
+      start_cmd(CMD_CLEAR, TBL_METER_ST, m);
+      wait_cmd();
+      inject_bits = 2'b00;
+      idle(12);
+      now_ns += $urandom_range(20_000);
+      t = now_ns - $urandom_range(300);
+      if (m % 2 == 0) frame(m, t, rand_length());
+      else refresh(m);
+      idle(12);
+      read_state(m);
+      for (int n = 0; n < 30; n++) begin
+        now_ns += $urandom_range(3_000);
+        frame(m, now_ns - $urandom_range(300), rand_length(), $urandom_range(1));
+      end
+      read_state(m);
+    end
+
+    // both rows of a commit, until a clean commit with refill
+    for (int unsigned m = 12; m < 16 && m < meters; m++) begin
+      inject_bits = 2'b11;
+      commit(m, rand_cfg(), m % 2);
+      wait_cmd();
+      inject_bits = 2'b00;
+      idle(12);
+      now_ns += $urandom_range(20_000);
+      frame(m, now_ns - $urandom_range(300), rand_length());
+      idle(12);
+      read_state(m);
+      frame(m, now_ns - $urandom_range(300), rand_length());
+      idle(12);
+      commit(m, rand_cfg(), 1'b1);
+      wait_cmd();
+      idle(12);
+      now_ns += 1_000;
+      for (int n = 0; n < 30; n++) begin
+        now_ns += $urandom_range(3_000);
+        frame(m, now_ns - $urandom_range(300), rand_length(), $urandom_range(1));
+      end
+      read_state(m);
+    end
+
+    wait_cmd();
+    idle(OUT_DELAY + 4);
+    foreach (inject_kind[key]) check(ecc_seen.exists(key), {"no ECC event on ", key});
+    $display("rows injected %0d, with events %0d", inject_kind.num(), ecc_seen.num());
+  endtask
+
+  // Reset with ops and a command in flight, then the given op in the
+  // first cycle after init
+  task automatic reset_mid_traffic(slot_t first);
+    reset_left = 5;
+    wait (!rst_n);
+    @(posedge clk);
+    pend = empty_slot();
+    foreach (ring[i]) ring[i] = empty_slot();
+    cmd_busy = 1'b0;
+    cmd_release = 1'b0;
+    rsp_expected = 1'b0;
+    model = new(meters);
+    foreach (cfg_poisoned[m]) cfg_poisoned[m] = 1'b0;
+    foreach (state_poisoned[m]) state_poisoned[m] = 1'b0;
+    mark_red_expected = mark_red_seen;
+    pend = first;
+    wait (rst_n && !init_busy);
+    next();
+  endtask
+
+  task automatic test_reset_traffic();
+    for (int round = 0; round < 4; round++) begin
+      slot_t first;
+      int unsigned m;
+      commit_all(1'b1);
+      random_traffic(1000 + $urandom_range(1000), meters, 4400, 3, 3, 1, 10);
+      wait_cmd();
+      if (round % 2 == 0) commit($urandom_range(meters - 1), rand_cfg(), 1'b1);
+      else read_state($urandom_range(meters - 1));
+      for (int n = 0; n < 4; n++) begin
+        now_ns += 100;
+        frame($urandom_range(meters - 1), now_ns - $urandom_range(300), rand_length());
+      end
+      m = $urandom_range(meters - 1);
+      now_ns += 1_000;
+      first = frame_slot(m, now_ns - $urandom_range(300), rand_length(), 1'b0, 1'b1);
+      reset_mid_traffic(first);
+      read_all();
+      commit(m, rand_cfg(), 1'b1);
+      random_traffic(500, 4, 4400, 3, 3, 1, 10);
+    end
+  endtask
+
+  // Full size: every meter committed, traffic over all of them
+  task automatic test_full_size();
+    commit_all(1'b1);
+    random_traffic(6000, meters, 4400, 2, 2, 1, 10);
+    for (int n = 0; n < 600; n++) begin
+      int unsigned m;
+      m = n % 3 == 0 ? 0 : (n % 3 == 1 ? meters / 2 - 1 : meters - 1);
+      now_ns += $urandom_range(20);
+      frame(m, now_ns - $urandom_range(300), rand_length() % 400 + 1, $urandom_range(1));
+    end
+  endtask
+
+  // Scrub ops between frames, refreshes and commits of the same meters at
+  // one op per cycle, on rows with and without a corrected error. A scrub
+  // changes no result.
+  task automatic test_scrub_interleave();
+    commit_all(1'b0);
+    for (int unsigned m = 0; m < 2; m++) begin
+      inject_bits = 2'b01;
+      commit(m, rand_cfg(), 1'b1);
+      wait_cmd();
+      inject_bits = 2'b00;
+    end
+    for (int n = 0; n < 6000; n++) begin
+      int unsigned m;
+      m = $urandom_range(3);
+      now_ns += $urandom_range(30);
+      case (n % 4)
+        1: scrub(m);
+        2: if (n % 40 == 2) refresh(m);
+ else scrub($urandom_range(meters - 1));
+        3: begin
+          if ($urandom_range(19) == 0 && !cmd_busy) commit(m, rand_cfg(), $urandom_range(1));
+          else frame(m, now_ns - $urandom_range(LAG + 100), rand_length() % 200 + 1);
+        end
+        default: begin
+          frame(m, now_ns - $urandom_range(LAG + 100), rand_length() % 200 + 1, $urandom_range(1),
+                $urandom_range(7) != 0);
+        end
+      endcase
+      if (n % 500 == 0 && !cmd_busy) read_state(m);
     end
   endtask
 
@@ -860,7 +1212,12 @@ module tb_hm_meter;
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random_modes";
-    model = new(METERS);
+    full_size = test_name == "full_size";
+    meters = full_size ? FULL_METERS : METERS;
+    init_rows = 2 * meters;
+    model = new(meters);
+    cfg_poisoned = new[meters];
+    state_poisoned = new[meters];
     checks = 0;
     errors = 0;
     cyc = 0;
@@ -874,6 +1231,9 @@ module tb_hm_meter;
     mark_red_seen = 0;
     colored_count = 0;
     color_count = '{0, 0, 0};
+    inject_bits = 2'b00;
+    spare_clock_on = 1'b1;
+    reset_left = 5;
     rst_n = 1'b0;
     init_busy = 1'b0;
     init_idx = '0;
@@ -883,17 +1243,8 @@ module tb_hm_meter;
     gate_in = '0;
     cmd = '0;
 
-    // reset and init sweep
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-    init_busy = 1'b1;
-    for (int unsigned row = 0; row < INIT_ROWS; row++) begin
-      init_idx = row;
-      @(negedge clk);
-    end
-    init_busy = 1'b0;
-    init_idx  = '0;
+    // reset and init sweep, run by the driver
+    wait (rst_n && !init_busy);
     next();
 
     case (test_name)
@@ -910,6 +1261,10 @@ module tb_hm_meter;
       "mark_red": test_mark_red();
       "commit_range": test_commit_range();
       "cmd_errors": test_cmd_errors();
+      "ecc_inject": test_ecc_inject();
+      "reset_traffic": test_reset_traffic();
+      "full_size": test_full_size();
+      "scrub_interleave": test_scrub_interleave();
       default: fail({"unknown test ", test_name});
     endcase
 
@@ -925,6 +1280,7 @@ module tb_hm_meter;
     $display("colored %0d (green %0d yellow %0d red %0d), green-bound checks %0d", colored_count,
              color_count[COLOR_GREEN], color_count[COLOR_YELLOW], color_count[COLOR_RED],
              model.green_checks());
+    foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
     finish();
   end
 
