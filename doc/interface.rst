@@ -144,7 +144,9 @@ Ports
      - 1
      - Interrupt, level, active high
 
-Every output is driven from a register.
+Every output is driven from a register. The ready outputs (``o_desc_ready``
+and the AXI readies) are also held low by ``i_rst_n`` directly, so that no
+transfer is accepted in the first cycle of a reset.
 
 Descriptors
 -----------
@@ -683,8 +685,9 @@ The AXI4-Lite slave has a 16-bit byte address and 32-bit data. Write address
 and data may arrive in any order. Address bits [1:0] are ignored, and byte
 strobes apply to writable registers. An access to an unmapped address returns
 ``SLVERR`` (reads return zero). A write to a read-only register is ignored and
-returns ``OKAY``. The ready outputs are low in reset and rise in the first
-cycle after it, so an access in that cycle is accepted. The slave takes at
+returns ``OKAY``. The ready outputs are low in reset and in the first cycle
+after it, so an access whose valid rises in that first cycle is accepted in
+the next. The slave takes at
 least one write and one read every two cycles, also during initialization.
 A write takes effect in the cycle before its ``BVALID`` rises, and a read
 samples its register in the cycle before ``RVALID`` rises.

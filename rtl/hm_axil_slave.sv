@@ -74,9 +74,9 @@ module hm_axil_slave #(
   logic [DATA_W-1:0] rdata_r;
   logic [       1:0] rresp_r;
 
-  assign aw_take = i_axi_awvalid && awready_r;
-  assign w_take = i_axi_wvalid && wready_r;
-  assign ar_take = i_axi_arvalid && arready_r;
+  assign aw_take = i_axi_awvalid && o_axi_awready;
+  assign w_take = i_axi_wvalid && o_axi_wready;
+  assign ar_take = i_axi_arvalid && o_axi_arready;
 
   assign o_wr_valid = aw_full_r && w_full_r && !bvalid_r;
   assign o_wr_addr = aw_addr_r;
@@ -169,11 +169,13 @@ module hm_axil_slave #(
     end
   end
 
-  assign o_axi_awready = awready_r;
-  assign o_axi_wready  = wready_r;
+  // The readies drop in the first reset cycle too, while the flops still hold
+  // their old values, so no transfer is taken that the reset then discards.
+  assign o_axi_awready = awready_r && i_rst_n;
+  assign o_axi_wready  = wready_r && i_rst_n;
   assign o_axi_bvalid  = bvalid_r;
   assign o_axi_bresp   = bresp_r;
-  assign o_axi_arready = arready_r;
+  assign o_axi_arready = arready_r && i_rst_n;
   assign o_axi_rvalid  = rvalid_r;
   assign o_axi_rdata   = rdata_r;
   assign o_axi_rresp   = rresp_r;

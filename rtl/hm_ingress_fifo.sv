@@ -31,7 +31,7 @@ module hm_ingress_fifo #(
   endfunction
 
   // OCCUPANCY
-  assign push = i_valid && ready_r;
+  assign push = i_valid && o_ready;
 
   always_comb begin
     count_nxt = count_r;
@@ -70,7 +70,9 @@ module hm_ingress_fifo #(
     end
   end
 
-  assign o_ready = ready_r;
+  // Ready drops in the first reset cycle too, while ready_r still holds its
+  // old value, so no descriptor is taken that the reset then discards.
+  assign o_ready = ready_r && i_rst_n;
   assign o_nonempty = nonempty_r;
   assign o_head = mem[rd_ptr_r];
 
