@@ -1,0 +1,455 @@
+class hm_ref_psfp;
+
+  localparam longint unsigned NS_PER_S = 64'd1_000_000_000;
+  localparam longint unsigned NB_PER_BYTE = 64'd8_000_000_000;
+
+  int unsigned                streams;
+  int unsigned                sid_rows;
+  int unsigned                filters;
+  int unsigned                meters;
+  int unsigned                gates;
+  int unsigned                list_len;
+
+  hm_ref_sid                  sid;
+  hm_ref_filter               filter;
+  hm_ref_stats                stats;
+  hm_ref_meter                meter;
+  hm_ref_gate                 gate;
+
+  // Registers
+  logic         [NUM_IRQ-1:0] int_status;
+  logic         [NUM_IRQ-1:0] int_enable;
+  logic         [       31:0] malformed_count;
+  logic         [       31:0] range_count;
+  logic         [       31:0] multi_hit_count;
+  logic         [        1:0] ecc_inject;
+  bit                         meter_cfg_poison[];
+
+
+  function new(int unsigned streams, int unsigned sid_rows, int unsigned filters,
+               int unsigned meters, int unsigned gates, int unsigned list_len);
+    this.streams = streams;
+    this.sid_rows = sid_rows;
+    this.filters = filters;
+    this.meters = meters;
+    this.gates = gates;
+    this.list_len = list_len;
+    reset();
+  endfunction
+
+  // Reset and initialization give every table its empty value.
+  function void reset();
+    sid = new(sid_rows);
+    filter = new(streams, filters);
+    stats = new(filters, meters);
+    meter = new(meters);
+    gate = new(gates, list_len);
+    int_status = '0;
+    int_enable = '0;
+    malformed_count = '0;
+    range_count = '0;
+    multi_hit_count = '0;
+    ecc_inject = '0;
+    meter_cfg_poison = new[meters];
+  endfunction
+
+  // TIME
+  static function logic [TIME_W-1:0] linearize(logic [PTP_SEC_W-1:0] sec, logic [PTP_NS_W-1:0] ns);
+    return sec * NS_PER_S + ns;
+  endfunction
+
+  static function bit in_range(logic [TIME_W-1:0] t, logic [TIME_W-1:0] t_local);
+    logic [TIME_W+1:0] wide_t;
+    logic [TIME_W+1:0] wide_local;
+    wide_t = t;
+    wide_local = t_local;
+    return wide_t + (1 << RANGE_BEHIND_LOG2) >= wide_local &&
+      wide_t <= wide_local + (1 << RANGE_AHEAD_LOG2);
+  endfunction
+
+  function bit malformed(int unsigned port, desc_t d);
+    return d.port != port || d.ts_ns >= NS_PER_SEC || d.ts_sec >= (48'd1 << SEC_LIMIT_W) ||
+      d.length == 0;
+  endfunction
+
+  // DESCRIPTOR
+  function result_t descriptor(int unsigned port, desc_t d, logic [TIME_W-1:0] t_local);
+    result_t                    res;
+    stats_upd_t                 upd;
+    logic        [  TIME_W-1:0] t;
+    bit                         range_ok;
+    sid_lookup_t                lookup;
+    sid_fn_e                    fn;
+    logic        [   KEY_W-1:0] key;
+    bit                         handle_valid;
+    logic        [HANDLE_W-1:0] handle;
+    filter_idx_t                entry;
+    filter_cfg_t                fcfg;
+    int unsigned                f;
+    int unsigned                row;
+    reason_e                    reason;
+    reason_e                    filter_reason;
+    bit                         filter_pass;
+    bit                         sdu_ok;
+    bit                         latch_set;
+    bit                         gate_pass;
+    reason_e                    gate_reason;
+    bit                         ipv_valid;
+    logic        [         2:0] ipv;
+    color_e                     color;
+    bit                         colored;
+    bit                         meter_drop;
+
+    res = '0;
+    res.valid = 1;
+    res.port = port;
+    res.pass = 1;
+    res.reason = REASON_NONE;
+    res.ipv = d.pcp;
+    res.de = d.dei;
+    upd = '0;
+    gate.advance(t_local);
+
+    if (malformed(port, d)) begin
+      res.pass   = 0;
+      res.reason = REASON_MALFORMED;
+      malformed_count++;
+      int_status[IRQ_MALFORMED] = 1;
+      return res;
+    end
+
+    t = linearize(d.ts_sec, d.ts_ns);
+    range_ok = in_range(t, t_local);
+    if (!range_ok) begin
+      range_count++;
+      int_status[IRQ_RANGE] = 1;
+    end
+
+    // Stream identification
+    key = hm_ref_sid::build_key(d, sid.port_cfg[port], fn);
+    lookup = sid.identify(port, d, handle_valid, handle);
+    if (lookup.multi_hit) begin
+      multi_hit_count++;
+      int_status[IRQ_MULTI_HIT] = 1;
+    end
+    if (fn != SID_FN_OFF && sid.reads_poison(key)) return ecc_drop(res);
+    res.handle_valid = handle_valid;
+    res.handle = handle_valid ? handle : '0;
+    if (!handle_valid) return res;
+
+    // Filter
+    row = handle * NUM_PRIOS + d.pcp;
+    if (filter.idx_poison[row]) return ecc_drop(res);
+    entry = filter.idx[row];
+    if (!entry.valid) return res;
+    f = entry.filter_id;
+    upd.valid = 1;
+    upd.filter_valid = 1;
+    upd.filter_id = f;
+    upd.filter_inc[FCNT_MATCH] = 1;
+    if (filter.cfg_poison[f]) begin
+      stats.update(upd);
+      return ecc_drop(res);
+    end
+    fcfg = filter.cfg[f];
+    if (fcfg.meter_valid && meter_cfg_poison[fcfg.meter_id]) begin
+      stats.update(upd);
+      return ecc_drop(res);
+    end
+
+    filter_pass = filter.check(f, d.length, filter_reason, sdu_ok, latch_set);
+    if (latch_set) int_status[IRQ_BLOCKED] = 1;
+    upd.filter_inc[FCNT_SDU_PASS] = sdu_ok;
+    upd.filter_inc[FCNT_SDU_FAIL] = !sdu_ok;
+    reason = filter_reason;
+
+    // Gate at the frame's time, or at the local time when out of range
+    gate_pass = 1;
+    if (filter_pass && fcfg.gate_valid) begin
+      gate.decide(fcfg.gate_id, range_ok ? t : t_local, d.length, gate_pass, gate_reason, ipv_valid,
+                  ipv, latch_set);
+      if (latch_set) int_status[IRQ_GATE_LATCH] = 1;
+      if (!gate_pass) reason = gate_reason;
+      else if (ipv_valid) res.ipv = ipv;
+    end
+    if (filter_pass) begin
+      upd.filter_inc[FCNT_PASS] = gate_pass;
+      upd.filter_inc[FCNT_NOT_PASS] = !gate_pass;
+    end
+
+    // Meter
+    if (fcfg.meter_valid) begin
+      meter.frame(fcfg.meter_id, t, range_ok, filter_pass && gate_pass, d.length, d.dei, color,
+                  colored, meter_drop, latch_set);
+      if (latch_set) int_status[IRQ_MARK_RED] = 1;
+      if (colored) begin
+        upd.meter_valid = 1;
+        upd.meter_id = fcfg.meter_id;
+        upd.color = color;
+        upd.filter_inc[FCNT_RED] = color == COLOR_RED;
+        if (color == COLOR_YELLOW) res.de = 1;
+        if (meter_drop && reason == REASON_NONE) begin
+          reason = color == COLOR_RED ? REASON_RED : REASON_YELLOW;
+        end
+      end
+    end
+
+    stats.update(upd);
+    res.reason = reason;
+    res.pass   = reason == REASON_NONE;
+    return res;
+  endfunction
+
+  static function result_t ecc_drop(result_t res);
+    res.pass   = 0;
+    res.reason = REASON_ECC;
+    return res;
+  endfunction
+
+  // METER STATE READ-BACK
+  // Sweep refreshes are not modelled. They are neutral, so a read-back is
+  // compared after refilling the older of the two states up to the newer
+  // t_last with the meter's configuration.
+  function meter_state_t refill_to(meter_state_t st, meter_cfg_t cfg, logic [TIME_W-1:0] t);
+    logic [127:0] elapsed;
+    logic [191:0] c;
+    logic [191:0] e;
+    logic [191:0] c_limit;
+    logic [191:0] e_limit;
+    if (t <= st.t_last) return st;
+    elapsed = t - st.t_last;
+    c_limit = 192'(cfg.cbs) * NB_PER_BYTE;
+    e_limit = 192'(cfg.ebs) * NB_PER_BYTE;
+    c = 192'(st.c_bucket) + 192'(cfg.cir) * elapsed;
+    e = 192'(st.e_bucket) + 192'(cfg.eir) * elapsed;
+    if (cfg.mode == MODE_MEF && cfg.coupling && c > c_limit) e += c - c_limit;
+    st.c_bucket = c > c_limit ? c_limit : c;
+    st.e_bucket = e > e_limit ? e_limit : e;
+    st.t_last   = t;
+    return st;
+  endfunction
+
+  function bit state_matches(int unsigned m, meter_state_t seen, output meter_state_t exp);
+    meter_state_t own;
+    own = meter.state(m);
+    exp = refill_to(own, meter.cfg(m), seen.t_last);
+    return refill_to(seen, meter.cfg(m), own.t_last) == exp;
+  endfunction
+
+  // HOST COMMANDS
+  function int unsigned table_rows(table_e tbl);
+    case (tbl)
+      TBL_SID_WAY:    return SID_WAYS * sid_rows;
+      TBL_SID_CAM:    return SID_CAM_DEPTH;
+      TBL_FILTER_IDX: return streams * NUM_PRIOS;
+      TBL_FILTER:     return filters;
+      TBL_METER_CFG:  return meters;
+      TBL_METER_ST:   return meters;
+      TBL_GATE_ADMIN: return gates * list_len;
+      TBL_GATE_OPER:  return gates * list_len;
+      TBL_GATE_CFG:   return gates;
+      TBL_GATE_ST:    return gates;
+      TBL_FILTER_CNT: return filters * 8;
+      TBL_METER_CNT:  return meters * 4;
+      default:        return 0;
+    endcase
+  endfunction
+
+  static function bit op_allowed(table_e tbl, cmd_op_e op);
+    case (tbl)
+      TBL_SID_WAY:    return op inside {CMD_READ, CMD_WRITE, CMD_LOOKUP};
+      TBL_SID_CAM:    return op inside {CMD_READ, CMD_WRITE};
+      TBL_FILTER_IDX: return op inside {CMD_READ, CMD_WRITE};
+      TBL_FILTER:     return op inside {CMD_READ, CMD_WRITE, CMD_CLEAR};
+      TBL_METER_CFG:  return op inside {CMD_READ, CMD_COMMIT};
+      TBL_METER_ST:   return op inside {CMD_READ, CMD_CLEAR};
+      TBL_GATE_ADMIN: return op inside {CMD_READ, CMD_WRITE};
+      TBL_GATE_OPER:  return op inside {CMD_READ};
+      TBL_GATE_CFG:   return op inside {CMD_READ, CMD_WRITE, CMD_CHANGE, CMD_CANCEL};
+      TBL_GATE_ST:    return op inside {CMD_READ, CMD_CLEAR};
+      TBL_FILTER_CNT: return op inside {CMD_READ, CMD_READ_CLEAR};
+      TBL_METER_CNT:  return op inside {CMD_READ, CMD_READ_CLEAR};
+      default:        return 0;
+    endcase
+  endfunction
+
+  // Errors found from the command alone, before any table is touched
+  // Checked in the order table, op, index; a lookup's index is its port.
+  function cmd_err_e static_error(cmd_t c);
+    if (c.tbl > TBL_METER_CNT) return CERR_TABLE;
+    if (!op_allowed(c.tbl, c.op)) return CERR_OP;
+    if (c.op == CMD_LOOKUP) return CERR_NONE;
+    if (c.index >= table_rows(c.tbl)) return CERR_INDEX;
+    if (c.tbl inside {TBL_FILTER_CNT, TBL_METER_CNT} && !stats.exists(c.tbl, c.index)) begin
+      return CERR_INDEX;
+    end
+    return CERR_NONE;
+  endfunction
+
+  // Filter-index and filter rows may only name configured filters, gates and meters
+  function bit filter_row_ok(cmd_t c);
+    filter_idx_t entry;
+    filter_cfg_t cfg;
+    if (c.op != CMD_WRITE) return 1;
+    if (c.tbl == TBL_FILTER_IDX) begin
+      entry = filter_idx_t'(c.wdata);
+      return !entry.valid || entry.filter_id < filters;
+    end
+    if (c.tbl == TBL_FILTER) begin
+      cfg = filter_cfg_t'(c.wdata);
+      return (!cfg.gate_valid || cfg.gate_id < gates) && (!cfg.meter_valid || cfg.meter_id < meters);
+    end
+    return 1;
+  endfunction
+
+  static function bit meter_cfg_ok(meter_cfg_t cfg);
+    return cfg.cir <= RATE_MAX && cfg.eir <= RATE_MAX && cfg.cbs <= BURST_MAX && cfg.ebs <= BURST_MAX;
+  endfunction
+
+  // Poison a written row when both code bits are flipped
+  function bit double_inject();
+    return ecc_inject == 2'b11;
+  endfunction
+
+  // Applies a command at its completion. rdata_valid is clear where the model
+  // holds no expected read data (rows with a double-bit error).
+  function cmd_err_e command(cmd_t c, logic [TIME_W-1:0] t_local, output logic [DATA_W-1:0] rdata,
+                             output bit rdata_valid);
+    cmd_err_e                   err;
+    meter_cfg_t                 mcfg;
+    gate_entry_t                entry;
+    gate_cfg_t                  gcfg;
+    desc_t                      d;
+    bit                         handle_valid;
+    logic        [HANDLE_W-1:0] handle;
+    int unsigned                way;
+    int unsigned                row;
+
+    rdata = '0;
+    rdata_valid = 0;
+    err = static_error(c);
+    if (err == CERR_NONE && !filter_row_ok(c)) err = CERR_RANGE;
+    if (err == CERR_NONE) begin
+      case (c.tbl)
+        TBL_SID_WAY: begin
+          way = c.index / sid_rows;
+          row = c.index % sid_rows;
+          if (c.op == CMD_READ) begin
+            rdata = DATA_W'(sid.way_row[way][row]);
+            rdata_valid = !sid.way_poison[way][row];
+          end else if (c.op == CMD_WRITE) begin
+            sid.way_row[way][row] = sid_way_row_t'(c.wdata);
+            sid.way_poison[way][row] = double_inject();
+          end else begin
+            // The data holds desc_t without its port; CMD_INDEX names the port.
+            d = desc_t'(c.wdata);
+            d.port = c.index[PORT_W-1:0];
+            rdata = DATA_W'(sid.identify(d.port, d, handle_valid, handle));
+            rdata_valid = 1;
+          end
+        end
+        TBL_SID_CAM: begin
+          if (c.op == CMD_READ) begin
+            rdata = DATA_W'(sid.cam[c.index]);
+            rdata_valid = 1;
+          end else begin
+            sid.cam[c.index] = sid_cam_row_t'(c.wdata);
+          end
+        end
+        TBL_FILTER_IDX: begin
+          if (c.op == CMD_READ) begin
+            rdata = DATA_W'(filter.idx[c.index]);
+            rdata_valid = !filter.idx_poison[c.index];
+          end else begin
+            filter.idx[c.index] = filter_idx_t'(c.wdata);
+            filter.idx_poison[c.index] = double_inject();
+          end
+        end
+        TBL_FILTER: begin
+          if (c.op == CMD_READ) begin
+            rdata = DATA_W'({filter.blocked[c.index], filter.cfg[c.index]});
+            rdata_valid = !filter.cfg_poison[c.index];
+          end else if (c.op == CMD_WRITE) begin
+            filter.cfg[c.index] = filter_cfg_t'(c.wdata);
+            filter.cfg_poison[c.index] = double_inject();
+          end else begin
+            filter.blocked[c.index] = 0;
+          end
+        end
+        TBL_METER_CFG: begin
+          if (c.op == CMD_READ) begin
+            rdata = DATA_W'(meter.cfg(c.index));
+            rdata_valid = !meter_cfg_poison[c.index];
+          end else begin
+            mcfg = meter_cfg_t'(c.wdata);
+            if (!meter_cfg_ok(mcfg)) begin
+              err = CERR_RANGE;
+            end else begin
+              meter.commit(c.index, mcfg, c.wdata[COMMIT_REFILL_BIT],
+                           t_local - (1 << REFRESH_LAG_LOG2));
+              meter_cfg_poison[c.index] = double_inject();
+            end
+          end
+        end
+        TBL_METER_ST: begin
+          if (c.op == CMD_READ) begin
+            rdata = DATA_W'({meter.latch(c.index), meter.state(c.index)});
+            rdata_valid = 1;
+          end else begin
+            meter.clear_latch(c.index);
+          end
+        end
+        TBL_GATE_ADMIN, TBL_GATE_OPER: begin
+          gate.advance(t_local);
+          if (c.op == CMD_READ) begin
+            entry = c.tbl == TBL_GATE_ADMIN ?
+                gate.admin_entry(c.index / list_len, c.index % list_len) :
+                gate.oper_entry(c.index / list_len, c.index % list_len);
+            rdata = DATA_W'(entry);
+            rdata_valid = 1;
+          end else begin
+            entry = gate_entry_t'(c.wdata);
+            err   = hm_ref_gate::entry_err(entry);
+            if (err == CERR_NONE) err = gate.admin_write_err(c.index / list_len);
+            if (err == CERR_NONE)
+              gate.write_admin_entry(c.index / list_len, c.index % list_len, entry);
+          end
+        end
+        TBL_GATE_CFG: begin
+          gate.advance(t_local);
+          if (c.op == CMD_READ) begin
+            rdata = DATA_W'(gate.admin_config(c.index));
+            rdata_valid = 1;
+          end else if (c.op == CMD_WRITE) begin
+            gcfg = gate_cfg_t'(c.wdata);
+            err  = gate.cfg_err(gcfg);
+            if (err == CERR_NONE) err = gate.admin_write_err(c.index);
+            if (err == CERR_NONE) gate.write_admin_cfg(c.index, gcfg);
+          end else if (c.op == CMD_CHANGE) begin
+            err = gate.change(c.index, t_local);
+          end else begin
+            err = gate.cancel(c.index, t_local);
+          end
+        end
+        TBL_GATE_ST: begin
+          gate.advance(t_local);
+          if (c.op == CMD_READ) begin
+            rdata = DATA_W'(gate.status(c.index));
+            rdata_valid = 1;
+          end else begin
+            gate.clear_latches(c.index);
+          end
+        end
+        TBL_FILTER_CNT, TBL_METER_CNT: begin
+          rdata = DATA_W'(stats.read(c.tbl, c.index, c.op == CMD_READ_CLEAR));
+          rdata_valid = 1;
+        end
+        default: ;
+      endcase
+    end
+    int_status[IRQ_CMD_DONE] = 1;
+    if (err != CERR_NONE) int_status[IRQ_CMD_ERR] = 1;
+    return err;
+  endfunction
+
+endclass

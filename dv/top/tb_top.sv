@@ -1,0 +1,501 @@
+`timescale 1ns / 1ps
+
+module tb_top;
+  import hm_pkg::*;
+  import hm_ref_pkg::*;
+  import hm_ref_top_pkg::*;
+  import tb_top_pkg::*;
+
+  localparam int unsigned STREAMS = NUM_HANDLES;
+  localparam int unsigned ROWS = SID_DEPTH;
+  localparam int unsigned FILTERS = NUM_FILTERS;
+  localparam int unsigned METERS = NUM_METERS;
+  localparam int unsigned GATES = NUM_GATES;
+  localparam int unsigned GATE_LIST = LIST_LEN;
+  localparam int unsigned ERROR_PRINT_LIMIT = 30;
+
+  // DUT SIGNALS
+  logic                    clk;
+  logic                    rst_n;
+  logic    [NUM_PORTS-1:0] desc_valid;
+  logic    [NUM_PORTS-1:0] desc_ready;
+  desc_t                   desc             [NUM_PORTS];
+  logic    [PTP_SEC_W-1:0] ptp_sec;
+  logic    [ PTP_NS_W-1:0] ptp_ns;
+  logic                    ptp_step;
+
+  logic                    axi_awvalid;
+  logic                    axi_awready;
+  logic    [         15:0] axi_awaddr;
+  logic                    axi_wvalid;
+  logic                    axi_wready;
+  logic    [         31:0] axi_wdata;
+  logic    [          3:0] axi_wstrb;
+  logic                    axi_bvalid;
+  logic                    axi_bready;
+  logic    [          1:0] axi_bresp;
+  logic                    axi_arvalid;
+  logic                    axi_arready;
+  logic    [         15:0] axi_araddr;
+  logic                    axi_rvalid;
+  logic                    axi_rready;
+  logic    [         31:0] axi_rdata;
+  logic    [          1:0] axi_rresp;
+
+  logic                    res_valid;
+  logic    [   PORT_W-1:0] res_port;
+  logic                    res_pass;
+  reason_e                 res_reason;
+  logic    [          2:0] res_ipv;
+  logic                    res_de;
+  logic                    res_handle_valid;
+  logic    [ HANDLE_W-1:0] res_handle;
+  logic                    disp_valid;
+  logic    [   PORT_W-1:0] disp_port;
+  logic                    irq;
+
+  hm_psfp #(
+      .NUM_STREAMS  (STREAMS),
+      .SID_ROWS     (ROWS),
+      .FILTERS      (FILTERS),
+      .METERS       (METERS),
+      .GATES        (GATES),
+      .GATE_LIST_LEN(GATE_LIST)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_desc_valid      (desc_valid),
+      .o_desc_ready      (desc_ready),
+      .i_desc            (desc),
+      .i_ptp_sec         (ptp_sec),
+      .i_ptp_ns          (ptp_ns),
+      .i_ptp_step        (ptp_step),
+      .i_axi_awvalid     (axi_awvalid),
+      .o_axi_awready     (axi_awready),
+      .i_axi_awaddr      (axi_awaddr),
+      .i_axi_awprot      (3'b000),
+      .i_axi_wvalid      (axi_wvalid),
+      .o_axi_wready      (axi_wready),
+      .i_axi_wdata       (axi_wdata),
+      .i_axi_wstrb       (axi_wstrb),
+      .o_axi_bvalid      (axi_bvalid),
+      .i_axi_bready      (axi_bready),
+      .o_axi_bresp       (axi_bresp),
+      .i_axi_arvalid     (axi_arvalid),
+      .o_axi_arready     (axi_arready),
+      .i_axi_araddr      (axi_araddr),
+      .i_axi_arprot      (3'b000),
+      .o_axi_rvalid      (axi_rvalid),
+      .i_axi_rready      (axi_rready),
+      .o_axi_rdata       (axi_rdata),
+      .o_axi_rresp       (axi_rresp),
+      .o_res_valid       (res_valid),
+      .o_res_port        (res_port),
+      .o_res_pass        (res_pass),
+      .o_res_reason      (res_reason),
+      .o_res_ipv         (res_ipv),
+      .o_res_de          (res_de),
+      .o_res_handle_valid(res_handle_valid),
+      .o_res_handle      (res_handle),
+      .o_disp_valid      (disp_valid),
+      .o_disp_port       (disp_port),
+      .o_irq             (irq)
+  );
+
+  // TESTBENCH STATE
+  hm_ref_psfp      model;
+  tb_port          ports                 [NUM_PORTS];
+  tb_frame_t       current               [NUM_PORTS];
+  tb_frame_t       accepted              [NUM_PORTS]    [$];
+  tb_expect_t      expected              [        $];
+
+  string           test_name;
+  int unsigned     errors;
+  int unsigned     checks;
+  longint unsigned cycle;
+  longint unsigned now_ps;
+  longint unsigned ptp_total;
+  longint unsigned ptp_frac_ps;
+  longint signed   step_request;
+  longint unsigned last_step_cycle;
+  bit              init_seen;
+  bit              ports_muted;
+
+  // Measurements
+  longint unsigned dispatched;
+  longint unsigned results;
+  int unsigned     latency_min;
+  int unsigned     latency_max;
+  int unsigned     mismatches;
+  int unsigned     bucket_mismatches;
+  int unsigned     bound_errors;
+  int unsigned     ready_low_errors;
+  int unsigned     host_commands;
+  int unsigned     window_tolerated;
+
+  // Scoreboard options
+  bit              tolerate_latch_window;
+  bit              skip_counter_compare;
+  bit              trace;
+  int unsigned     stream_kind           [int unsigned];
+
+  // Latch clear in flight: frames of one handle may still show the latch
+  reason_e         window_reason;
+  int unsigned     window_handle;
+  bit              window_clean_seen;
+  longint unsigned window_first_cycle;
+  longint unsigned window_last_cycle;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) $display("ERROR %0t cycle %0d: %s", $time, cycle, message);
+  endfunction
+
+  function automatic void check(bit ok, string message);
+    checks++;
+    if (!ok) fail(message);
+  endfunction
+
+  function automatic longint unsigned ptp_now();
+    return hm_ref_psfp::linearize(ptp_sec, ptp_ns);
+  endfunction
+
+  // COVERAGE
+  covergroup cg_result with function sample (reason_e reason, bit de, bit fast, bit identified);
+    cp_reason: coverpoint reason {bins reason[] = {[REASON_NONE : REASON_YELLOW]};}
+    cp_de: coverpoint de;
+    cp_fast: coverpoint fast;
+    cp_identified: coverpoint identified;
+    x_reason_port: cross cp_reason, cp_fast;
+  endgroup
+
+  covergroup cg_command with function sample (cmd_op_e op, table_e tbl, cmd_err_e err);
+    cp_op: coverpoint op {bins op[] = {[CMD_READ : CMD_LOOKUP]};}
+    cp_table: coverpoint tbl {
+      bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT]}; bins unknown = {[4'd12 : 4'd15]};
+    }
+    cp_err: coverpoint err {bins err[] = {[CERR_NONE : CERR_TOO_LATE]};}
+  endgroup
+
+  cg_result  result_cover = new();
+  cg_command command_cover = new();
+
+  // CLOCK
+  initial begin
+    clk = 0;
+    forever #5.2085 clk = ~clk;
+  end
+
+  // PTP SOURCE AND PORT MODELS
+  // The source adds 10.417 ns per cycle in whole nanoseconds and applies a
+  // requested step with a one-cycle strobe in the first cycle that shows it.
+  task automatic drive_step();
+    logic      [PTP_SEC_W-1:0] sec;
+    logic      [ PTP_NS_W-1:0] ns;
+    tb_frame_t                 frame;
+
+    cycle++;
+    now_ps = now_ps + CYCLE_PS;
+    ptp_frac_ps = ptp_frac_ps + CYCLE_PS;
+    ptp_total = ptp_total + ptp_frac_ps / PS_PER_NS;
+    ptp_frac_ps = ptp_frac_ps % PS_PER_NS;
+    ptp_step <= step_request != 0;
+    if (step_request != 0) begin
+      ptp_total = ptp_total + step_request;
+      step_request = 0;
+      last_step_cycle = cycle;
+    end
+    split_time(ptp_total, sec, ns);
+    ptp_sec <= sec;
+    ptp_ns  <= ns;
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      ports[p].generate_frames(now_ps, longint'(ptp_total) - longint'(now_ps / PS_PER_NS));
+
+      // Frames that arrive while the block is in reset or initializing are
+      // dropped at the port; only the descriptor already offered waits.
+      if (ports_muted) ports[p].flush();
+      if (desc_valid[p] && desc_ready[p] && rst_n) desc_valid[p] <= 0;
+      if (!(desc_valid[p] && !(desc_ready[p] && rst_n))) begin
+        if (ports[p].next_offer(now_ps, frame)) begin
+          current[p] = frame;
+          desc[p] <= frame.desc;
+          desc_valid[p] <= 1;
+        end
+      end
+    end
+  endtask
+
+  // The monitor samples the cycle that ends at this edge before the drivers
+  // move on to the next one.
+  always @(posedge clk) begin
+    monitor_step();
+    drive_step();
+  end
+
+  // MONITOR AND SCOREBOARD
+  task automatic monitor_step();
+    tb_frame_t       frame;
+    tb_expect_t      entry;
+    longint unsigned t_local;
+    int unsigned     latency;
+
+    if (!rst_n) begin
+      // Reset empties the FIFOs and the pipeline; nothing in flight returns.
+      foreach (accepted[p]) accepted[p].delete();
+      foreach (current[p]) current[p].check_bound = 0;
+      expected.delete();
+      init_seen   = 0;
+      ports_muted = 1;
+    end else begin
+      if (|desc_ready) begin
+        init_seen   = 1;
+        ports_muted = 0;
+      end
+
+      // A step strobe comes first: a descriptor dispatched in its cycle
+      // already sees the new local time.
+      if (ptp_step) begin
+        model.gate.step(ptp_now());
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          for (int i = 0; i < accepted[p].size(); i++) accepted[p][i].check_bound = 0;
+        end
+        foreach (ports[p]) begin
+          foreach (ports[p].queue[i]) ports[p].queue[i].check_bound = 0;
+        end
+        foreach (current[p]) current[p].check_bound = 0;
+      end
+
+      // Results, exactly LATENCY cycles after dispatch and in dispatch order
+      while (expected.size() > 0 && expected[0].disp_cycle + LATENCY < cycle && !res_valid) begin
+        fail($sformatf(
+             "no result for port %0d dispatched in cycle %0d",
+             expected[0].res.port,
+             expected[0].disp_cycle
+             ));
+        void'(expected.pop_front());
+      end
+      if (res_valid) begin
+        results++;
+        if (expected.size() == 0) begin
+          fail($sformatf("result on port %0d without a dispatched descriptor", res_port));
+        end else begin
+          entry   = expected.pop_front();
+          latency = cycle - entry.disp_cycle;
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+          check(latency == LATENCY, $sformatf("latency %0d", latency));
+          compare_result(entry);
+        end
+      end
+
+      // Dispatch: run the descriptor through the model
+      if (disp_valid) begin
+        dispatched++;
+        if (accepted[disp_port].size() == 0) begin
+          fail($sformatf("dispatch on port %0d with no accepted descriptor", disp_port));
+        end else begin
+          frame   = accepted[disp_port].pop_front();
+          t_local = ptp_now();
+          if (frame.check_bound) begin
+            check(t_local <= frame.ts + DISPATCH_BOUND_NS, $sformatf(
+                  "port %0d dispatched %0d ns after its timestamp",
+                  disp_port,
+                  longint'(t_local) - longint'(frame.ts)
+                  ));
+          end
+          entry.res = model.descriptor(disp_port, frame.desc, t_local);
+          entry.disp_cycle = cycle;
+          entry.desc = frame.desc;
+          entry.t_local = t_local;
+          expected.push_back(entry);
+        end
+      end
+
+      // Acceptance, and ready for ports that keep to their line rate
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (desc_valid[p] && desc_ready[p]) accepted[p].push_back(current[p]);
+        if (desc_valid[p] && !desc_ready[p] && init_seen && ports[p].keeps_rate) begin
+          ready_low_errors++;
+          fail($sformatf("ready low on port %0d", p));
+        end
+      end
+    end
+  endtask
+
+  function automatic void compare_result(tb_expect_t entry);
+    result_t exp;
+    bit      ok;
+    exp = entry.res;
+    ok = res_port == exp.port && res_pass == exp.pass && res_reason == exp.reason &&
+      res_ipv == exp.ipv && res_de == exp.de && res_handle_valid == exp.handle_valid;
+    if (exp.handle_valid) ok = ok && res_handle == exp.handle;
+    checks++;
+    result_cover.sample(res_reason, res_de, res_port < FAST_PORTS, res_handle_valid);
+    if (trace) begin
+      $display("RESULT cycle %0d port %0d reason %s ipv %0d de %0d handle %0d/%0d expected %s",
+               entry.disp_cycle, res_port, res_reason.name(), res_ipv, res_de, res_handle_valid,
+               res_handle, exp.reason.name());
+    end
+    if (tolerate_latch_window && entry.disp_cycle >= window_first_cycle &&
+        entry.disp_cycle <= window_last_cycle && exp.handle_valid && exp.handle == window_handle) begin
+      if (ok) begin
+        window_clean_seen = 1;
+      end else if (!window_clean_seen && !res_pass && res_reason == window_reason &&
+                   res_port == exp.port && res_handle == exp.handle) begin
+        window_tolerated++;
+        return;
+      end
+    end
+    if (!ok) begin
+      mismatches++;
+      fail($sformatf(
+           {
+             "result of cycle %0d: port %0d pass %0d reason %s ipv %0d de %0d ",
+             "handle %0d/%0d, expected port %0d pass %0d reason %s ipv %0d de %0d ",
+             "handle %0d/%0d"
+           },
+           entry.disp_cycle,
+           res_port,
+           res_pass,
+           res_reason.name(),
+           res_ipv,
+           res_de,
+           res_handle_valid,
+           res_handle,
+           exp.port,
+           exp.pass,
+           exp.reason.name(),
+           exp.ipv,
+           exp.de,
+           exp.handle_valid,
+           exp.handle
+           ));
+      if (errors <= ERROR_PRINT_LIMIT) describe(entry);
+    end
+  endfunction
+
+  // Context of a mismatch: the descriptor and its filter, gate and meter
+  function automatic void describe(tb_expect_t entry);
+    filter_idx_t fidx;
+    filter_cfg_t fcfg;
+    meter_cfg_t  mcfg;
+    $display("  desc len %0d pcp %0d dei %0d ts %0d.%09d local %0d", entry.desc.length,
+             entry.desc.pcp, entry.desc.dei, entry.desc.ts_sec, entry.desc.ts_ns, entry.t_local);
+    if (!entry.res.handle_valid) return;
+    fidx = model.filter.idx[entry.res.handle*NUM_PRIOS+entry.desc.pcp];
+    if (!fidx.valid) return;
+    fcfg = model.filter.cfg[fidx.filter_id];
+    $display("  filter %0d max_sdu %0d block %0d gate %0d/%0d meter %0d/%0d", fidx.filter_id,
+             fcfg.max_sdu, fcfg.block_en, fcfg.gate_valid, fcfg.gate_id, fcfg.meter_valid,
+             fcfg.meter_id);
+    if (!fcfg.meter_valid) return;
+    mcfg = model.meter.cfg(fcfg.meter_id);
+    $display(
+        "  meter mode %s cir %0d cbs %0d eir %0d ebs %0d coupling %0d aware %0d dropy %0d red %0d oh %0d",
+        mcfg.mode.name(), mcfg.cir, mcfg.cbs, mcfg.eir, mcfg.ebs, mcfg.coupling, mcfg.color_aware,
+        mcfg.drop_yellow, mcfg.mark_red_en, mcfg.overhead);
+  endfunction
+
+  // INTERFACE ASSERTIONS
+  a_bvalid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid && !axi_bready |=> axi_bvalid);
+  a_rvalid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_rvalid && !axi_rready |=> axi_rvalid && $stable(
+      axi_rdata
+  ));
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> desc_ready == '0);
+  a_no_result_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !res_valid);
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_assert
+    logic [$bits(desc_t)-1:0] offered;
+    assign offered = desc[p];
+    a_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (desc_valid[p] && !desc_ready[p]) |=> desc_valid[p] && $stable(
+        offered
+    ));
+  end
+  a_known_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        res_valid,
+        disp_valid,
+        desc_ready,
+        irq,
+        axi_awready,
+        axi_wready,
+        axi_bvalid,
+        axi_arready,
+        axi_rvalid
+      }
+  ));
+
+  // HOST, ENVIRONMENT AND TESTS
+  `include "tb_top_host.svh"
+  `include "tb_top_env.svh"
+  `include "tb_top_tests.svh"
+
+  // MAIN
+  initial begin
+    longint unsigned timeout;
+    rst_n = 0;
+    cycle = 0;
+    now_ps = 0;
+    ptp_total = 64'd1_000 * NS_PER_S;
+    ptp_frac_ps = 0;
+    step_request = 0;
+    last_step_cycle = 0;
+    desc_valid = '0;
+    ptp_step = 0;
+    ptp_sec = '0;
+    ptp_ns = '0;
+    axi_awvalid = 0;
+    axi_wvalid = 0;
+    axi_arvalid = 0;
+    axi_bready = 1;
+    axi_rready = 1;
+    axi_awaddr = '0;
+    axi_wdata = '0;
+    axi_wstrb = '0;
+    axi_araddr = '0;
+    foreach (desc[p]) desc[p] = '0;
+    foreach (ports[p]) ports[p] = new(p);
+    model = new(STREAMS, ROWS, FILTERS, METERS, GATES, GATE_LIST);
+    errors = 0;
+    checks = 0;
+    dispatched = 0;
+    results = 0;
+    latency_min = '1;
+    latency_max = 0;
+    mismatches = 0;
+    bucket_mismatches = 0;
+    bound_errors = 0;
+    ready_low_errors = 0;
+    host_commands = 0;
+    window_tolerated = 0;
+    ports_muted = 0;
+    tolerate_latch_window = 0;
+    skip_counter_compare = 0;
+    trace = $test$plusargs("TRACE");
+    window_first_cycle = '1;
+    window_last_cycle = 0;
+    init_seen = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("TIMEOUT=%d", timeout)) timeout = 2_000_000;
+
+    fork
+      begin
+        run_test(test_name);
+      end
+      begin
+        repeat (timeout) @(posedge clk);
+        fail($sformatf("watchdog after %0d cycles", timeout));
+      end
+    join_any
+    finish_test();
+  end
+
+endmodule

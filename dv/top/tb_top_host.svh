@@ -1,0 +1,221 @@
+// AXI4-LITE HOST
+// Address and data go out together and the response is taken in the cycle
+// it arrives, so back-to-back writes run at the slave's full rate.
+task automatic axi_write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp);
+  bit address_done;
+  bit data_done;
+  axi_awaddr  <= addr;
+  axi_awvalid <= 1;
+  axi_wdata   <= data;
+  axi_wstrb   <= 4'hF;
+  axi_wvalid  <= 1;
+  address_done = 0;
+  data_done = 0;
+  while (!(address_done && data_done)) begin
+    @(posedge clk);
+    if (axi_awvalid && axi_awready) begin
+      address_done = 1;
+      axi_awvalid <= 0;
+    end
+    if (axi_wvalid && axi_wready) begin
+      data_done = 1;
+      axi_wvalid <= 0;
+    end
+  end
+  do @(posedge clk); while (!axi_bvalid);
+  resp = axi_bresp;
+endtask
+
+task automatic axi_read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+  axi_araddr  <= addr;
+  axi_arvalid <= 1;
+  do @(posedge clk); while (!axi_arready);
+  axi_arvalid <= 0;
+  do @(posedge clk); while (!axi_rvalid);
+  data = axi_rdata;
+  resp = axi_rresp;
+endtask
+
+task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+  logic [1:0] resp;
+  axi_write(addr, data, resp);
+  check(resp == RESP_OKAY, $sformatf("write of 0x%04h answered %0d", addr, resp));
+  if (addr == REG_INT_ENABLE) model.int_enable = data[NUM_IRQ-1:0];
+  if (addr == REG_INT_STATUS) model.int_status &= ~data[NUM_IRQ-1:0];
+  if (addr == REG_ECC_INJECT) model.ecc_inject = data[1:0];
+endtask
+
+task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+  logic [1:0] resp;
+  axi_read(addr, data, resp);
+  check(resp == RESP_OKAY, $sformatf("read of 0x%04h answered %0d", addr, resp));
+endtask
+
+task automatic reg_expect(input logic [15:0] addr, input logic [31:0] value, input string what);
+  logic [31:0] data;
+  reg_read(addr, data);
+  check(data == value, $sformatf("%s: read 0x%08h, expected 0x%08h", what, data, value));
+endtask
+
+task automatic set_port_cfg(int unsigned p, port_cfg_t cfg);
+  reg_write(REG_PORT_CFG + 16'(4 * p), 32'(cfg));
+  model.sid.port_cfg[p] = cfg;
+endtask
+
+// TABLE COMMANDS
+localparam int unsigned GATE_CMD_LIMIT = GATES + 16 + 8;
+longint unsigned gate_cmd_max;
+
+// The command is applied to the model when its completion is seen, which is
+// when a held read of DATA[0] returns.
+task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned index,
+                        input logic [DATA_W-1:0] wdata, input int unsigned words,
+                        output cmd_err_e err, output logic [DATA_W-1:0] rdata);
+  cmd_t                         cmd;
+  cmd_err_e                     exp_err;
+  logic            [DATA_W-1:0] exp_data;
+  bit                           data_valid;
+  logic            [      31:0] word;
+  logic            [      31:0] status;
+  longint unsigned              issued;
+
+  cmd = '0;
+  cmd.op = op;
+  cmd.tbl = tbl;
+  cmd.index = index;
+  cmd.inject = model.ecc_inject;
+  cmd.wdata = wdata;
+  if (skip_counter_compare && op == CMD_READ_CLEAR) cmd.op = CMD_READ;
+  if (op inside {CMD_WRITE, CMD_COMMIT, CMD_LOOKUP}) begin
+    for (int k = 0; k < words; k++) reg_write(REG_DATA + 16'(4 * k), wdata[32*k+:32]);
+  end
+  reg_write(REG_CMD_INDEX, 32'(index));
+  reg_write(REG_CMD, {20'd0, 4'(tbl), 4'd0, 4'(op)});
+  issued = cycle;
+  reg_read(REG_DATA, word);
+
+  // Direct gate commands complete within GATES + 16 cycles, plus the host's
+  // own read of the held register.
+  if (tbl inside {TBL_GATE_ADMIN, TBL_GATE_OPER, TBL_GATE_CFG, TBL_GATE_ST} && op != CMD_CLEAR) begin
+    if (cycle - issued > gate_cmd_max) gate_cmd_max = cycle - issued;
+    check(cycle - issued <= GATE_CMD_LIMIT, $sformatf(
+          "%s on %s[%0d] took %0d cycles", op.name(), tbl.name(), index, cycle - issued));
+  end
+  exp_err = model.command(cmd, ptp_now(), exp_data, data_valid);
+  host_commands++;
+
+  reg_read(REG_CMD_STATUS, status);
+  err = cmd_err_e'(status[6:4]);
+  command_cover.sample(op, tbl, err);
+  check(!status[0], "command still busy after its held read");
+  check(err == exp_err, $sformatf(
+        "command %s on %s[%0d]: error %s, expected %s",
+        op.name(),
+        tbl.name(),
+        index,
+        err.name(),
+        exp_err.name()
+        ));
+  rdata = '0;
+  rdata[31:0] = word;
+  if (op inside {CMD_READ, CMD_READ_CLEAR, CMD_LOOKUP} && err == CERR_NONE) begin
+    for (int k = 1; k < words; k++) begin
+      reg_read(REG_DATA + 16'(4 * k), word);
+      rdata[32*k+:32] = word;
+    end
+
+    // Meter and gate state are compared by their own checks
+    if (data_valid && !(tbl inside {TBL_METER_ST, TBL_GATE_ST}) &&
+        !(skip_counter_compare && tbl inside {TBL_FILTER_CNT, TBL_METER_CNT})) begin
+      for (int k = 0; k < words; k++) begin
+        check(rdata[32*k+:32] == exp_data[32*k+:32], $sformatf(
+              "%s of %s[%0d] word %0d: 0x%08h, expected 0x%08h",
+              op.name(),
+              tbl.name(),
+              index,
+              k,
+              rdata[32*k+:32],
+              exp_data[32*k+:32]
+              ));
+      end
+    end
+  end
+endtask
+
+function automatic int unsigned words_of(int unsigned bits);
+  return (bits + 31) / 32;
+endfunction
+
+task automatic table_write(table_e tbl, int unsigned index, logic [DATA_W-1:0] row,
+                           int unsigned bits);
+  cmd_err_e              err;
+  logic     [DATA_W-1:0] rdata;
+  host_cmd(CMD_WRITE, tbl, index, row, words_of(bits), err, rdata);
+endtask
+
+task automatic table_read(table_e tbl, int unsigned index, int unsigned bits,
+                          output logic [DATA_W-1:0] rdata);
+  cmd_err_e err;
+  host_cmd(CMD_READ, tbl, index, '0, words_of(bits), err, rdata);
+endtask
+
+// Meter state read-back against the model, refilled to the read-back time
+task automatic meter_state_check(int unsigned m);
+  cmd_err_e                  err;
+  logic         [DATA_W-1:0] rdata;
+  meter_state_t              seen;
+  meter_state_t              exp;
+  bit                        latch;
+  host_cmd(CMD_READ, TBL_METER_ST, m, '0, words_of($bits(meter_state_t) + 1), err, rdata);
+  seen  = rdata[$bits(meter_state_t)-1:0];
+  latch = rdata[$bits(meter_state_t)];
+  checks++;
+  if (!model.state_matches(m, seen, exp) || latch != model.meter.latch(m)) begin
+    bucket_mismatches++;
+    fail($sformatf(
+         "meter %0d state C %0d E %0d t %0d latch %0d, expected C %0d E %0d t %0d latch %0d",
+         m,
+         seen.c_bucket,
+         seen.e_bucket,
+         seen.t_last,
+         latch,
+         exp.c_bucket,
+         exp.e_bucket,
+         exp.t_last,
+         model.meter.latch(
+             m
+         )
+         ));
+  end
+endtask
+
+task automatic counter_read(table_e tbl, int unsigned index, bit clear,
+                            output logic [CNT_W-1:0] value);
+  cmd_err_e              err;
+  logic     [DATA_W-1:0] rdata;
+  host_cmd(clear ? CMD_READ_CLEAR : CMD_READ, tbl, index, '0, 2, err, rdata);
+  value = rdata[CNT_W-1:0];
+endtask
+
+task automatic counter_check(table_e tbl, int unsigned index);
+  logic [CNT_W-1:0] value;
+  logic [CNT_W-1:0] exp;
+  exp = model.stats.read(tbl, index, 0);
+  counter_read(tbl, index, 0, value);
+  check(value == exp, $sformatf("%s[%0d] = %0d, expected %0d", tbl.name(), index, value, exp));
+endtask
+
+task automatic simple_cmd(cmd_op_e op, table_e tbl, int unsigned index, logic [DATA_W-1:0] wdata,
+                          int unsigned bits, cmd_err_e exp_err);
+  cmd_err_e              err;
+  logic     [DATA_W-1:0] rdata;
+  host_cmd(op, tbl, index, wdata, words_of(bits), err, rdata);
+  check(err == exp_err, $sformatf(
+        "%s on %s[%0d] gave %s, test expects %s",
+        op.name(),
+        tbl.name(),
+        index,
+        err.name(),
+        exp_err.name()
+        ));
+endtask
