@@ -5,7 +5,7 @@ TEST_LISTS := dv/tests_unit.list dv/tests_top.list
 BUILD := build
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt synth clean
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt synth formal formal-sim clean
 
 all: ci
 
@@ -37,6 +37,25 @@ mutants-draw:
 # Verilator build of every testbench, one run of each
 vlt:
 	python3 scripts/vlt_build.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/vlt --jobs $(JOBS)
+
+# Formal proofs at small sizes; a task that ends in FAIL or UNKNOWN fails make
+FORMAL_TASKS := \
+  hm_arbiter.prove hm_arbiter.cover \
+  hm_ingress_fifo.d2_prove hm_ingress_fifo.d3_prove hm_ingress_fifo.d4_prove \
+  hm_ingress_fifo.d4_cover \
+  hm_ingress.d2_prove hm_ingress.d4_prove hm_ingress.cover hm_ingress.reset_ready \
+  hm_stats.rows2_bmc hm_stats.rows4_bmc hm_stats.rows2_cover hm_stats.rows4_cover
+
+formal: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim
+
+# ABC hangs with a long TMPDIR
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+	mkdir -p $(BUILD)/formal
+	cd formal && TMPDIR=/tmp sby -f -d ../$(BUILD)/formal/$* $(basename $*).sby $(subst .,,$(suffix $*))
+
+# The same properties as concurrent assertions in the simulator
+formal-sim:
+	$(FORMAL_SIM_CMD)
 
 synth:
 	mkdir -p $(BUILD)/synth

@@ -1,0 +1,389 @@
+// Formal wrapper of the statistics with a shadow of one chosen counter.
+module fv_hm_stats
+  import hm_pkg::*;
+#(
+    parameter int unsigned ROWS = 2,
+    localparam int unsigned ROW_IN_W = (ROWS > 1) ? $clog2(ROWS) : 1,
+    localparam int unsigned TRACK_W = 1 + ROW_IN_W + 3
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_upd_req,
+    input logic                      i_upd_filter_valid,
+    input logic [      ROW_IN_W-1:0] i_upd_filter_row,
+    input logic [NUM_FILTER_CNT-1:0] i_upd_filter_inc,
+    input logic                      i_upd_meter_valid,
+    input logic [      ROW_IN_W-1:0] i_upd_meter_row,
+    input logic [               1:0] i_upd_color,
+    input logic                      i_cmd_req,
+    input logic                      i_cmd_meter,
+    input logic [               1:0] i_cmd_kind,
+    input logic [        ROW_IN_W:0] i_cmd_row,
+    input logic [               2:0] i_cmd_sel,
+    input logic [       TRACK_W-1:0] i_track
+);
+
+  localparam int unsigned F_STRIDE_LOG2 = 3;
+  localparam int unsigned M_STRIDE_LOG2 = 2;
+  // A command is answered within this many cycles
+  localparam int unsigned RSP_LIMIT = 8;
+  localparam int unsigned RSP_CNT_W = $clog2(RSP_LIMIT + 1);
+  // Flop arrays only: the RAM wrapper maps larger ones to macros
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned F_WORD_W = NUM_FILTER_CNT * CNT_W + ecc_code_w(NUM_FILTER_CNT * CNT_W);
+
+  // DUT SIGNALS
+  logic                       init_busy;
+  logic                       init_done;
+  logic       [  INDEX_W-1:0] init_idx;
+  stats_upd_t                 upd;
+  op_t                        op;
+  cmd_t                       cmd;
+  cmd_rsp_t                   rsp;
+  ecc_evt_t                   ecc;
+
+  // STIMULUS
+  logic                       issue_cmd;
+  logic                       issue_upd;
+  logic                       cmd_busy_r;
+  logic       [RSP_CNT_W-1:0] cmd_age_r;
+
+  // TRACKED COUNTER
+  logic                       track_meter;
+  logic       [ ROW_IN_W-1:0] track_row;
+  logic       [          2:0] track_sel;
+  logic                       track_legal;
+  logic       [    CNT_W-1:0] shadow_r;
+  logic                       track_inc;
+  logic                       cmd_is_read;
+  logic                       cmd_is_clear;
+  logic                       cmd_row_ok;
+  logic                       cmd_sel_ok;
+  cmd_err_e                   cmd_err_exp;
+  logic                       cmd_on_track;
+  logic                       cleared_r;
+  logic                       exp_after_clear_r;
+  logic                       exp_track_r;
+  logic       [    CNT_W-1:0] exp_value_r;
+  cmd_err_e                   exp_err_r;
+
+  if (ROWS * F_WORD_W > FLOP_MAX_BITS) begin : g_size_check
+    $error("fv_hm_stats: ROWS too large for a flop array");
+  end
+
+  hm_init #(
+      .ROWS(ROWS)
+  ) u_init (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_busy (init_busy),
+      .o_idx  (init_idx),
+      .o_done (init_done)
+  );
+
+  // OPS
+  // One command at a time, as the host interface holds it, and no op in init
+  assign issue_cmd = !init_busy && i_cmd_req && !cmd_busy_r;
+  assign issue_upd = !init_busy && i_upd_req && !issue_cmd;
+
+  always_comb begin
+    op = '0;
+    op.valid = issue_cmd || issue_upd;
+    op.kind = issue_cmd ? OP_HOST : OP_DESC;
+
+    upd = '0;
+    upd.valid = issue_upd;
+    upd.filter_valid = i_upd_filter_valid;
+    upd.filter_id = FILTER_W'(i_upd_filter_row);
+    upd.filter_inc = i_upd_filter_inc;
+    upd.meter_valid = i_upd_meter_valid;
+    upd.meter_id = METER_W'(i_upd_meter_row);
+    upd.color = (i_upd_color == 2'd3) ? COLOR_RED : color_e'(i_upd_color);
+
+    cmd = '0;
+    cmd.tbl = i_cmd_meter ? TBL_METER_CNT : TBL_FILTER_CNT;
+    case (i_cmd_kind)
+      2'd0: cmd.op = CMD_READ;
+      2'd1: cmd.op = CMD_READ_CLEAR;
+      2'd2: cmd.op = CMD_READ_CLEAR;
+      default: cmd.op = CMD_WRITE;
+    endcase
+    if (i_cmd_meter) begin
+      cmd.index = (INDEX_W'(i_cmd_row) << M_STRIDE_LOG2) | INDEX_W'(i_cmd_sel[1:0]);
+    end else begin
+      cmd.index = (INDEX_W'(i_cmd_row) << F_STRIDE_LOG2) | INDEX_W'(i_cmd_sel);
+    end
+  end
+
+  hm_stats #(
+      .FILTERS(ROWS),
+      .METERS (ROWS)
+  ) u_dut (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_init_busy(init_busy),
+      .i_init_idx (init_idx),
+      .i_upd      (upd),
+      .i_op       (op),
+      .i_cmd      (cmd),
+      .o_rsp      (rsp),
+      .o_ecc      (ecc)
+  );
+
+  // COMMAND IN FLIGHT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_busy_r <= 1'b0;
+      cmd_age_r  <= '0;
+    end else if (issue_cmd) begin
+      cmd_busy_r <= 1'b1;
+      cmd_age_r  <= '0;
+    end else if (rsp.valid) begin
+      cmd_busy_r <= 1'b0;
+    end else if (cmd_busy_r && 32'(cmd_age_r) < RSP_LIMIT) begin
+      cmd_age_r <= cmd_age_r + 1'b1;
+    end
+  end
+
+  // SHADOW COUNTER
+  assign track_meter = i_track[TRACK_W-1];
+  assign track_row = i_track[3+:ROW_IN_W];
+  assign track_sel = i_track[2:0];
+  assign track_legal = (32'(track_row) < ROWS)
+                    && (32'(track_sel) < (track_meter ? NUM_METER_CNT : NUM_FILTER_CNT));
+
+  always_comb begin
+    if (track_meter) begin
+      track_inc = upd.valid && upd.meter_valid && (upd.meter_id == METER_W'(track_row))
+               && (32'(upd.color) == 32'(track_sel));
+    end else begin
+      track_inc = upd.valid && upd.filter_valid && (upd.filter_id == FILTER_W'(track_row))
+               && upd.filter_inc[track_sel];
+    end
+  end
+
+  // Expected answer of a command, from the interface rules
+  assign cmd_is_read = (cmd.op == CMD_READ) || (cmd.op == CMD_READ_CLEAR);
+  assign cmd_is_clear = (cmd.op == CMD_READ_CLEAR);
+  assign cmd_row_ok = 32'(i_cmd_row) < ROWS;
+  assign cmd_sel_ok = i_cmd_meter ? (32'(i_cmd_sel[1:0]) < NUM_METER_CNT)
+                                  : (32'(i_cmd_sel) < NUM_FILTER_CNT);
+
+  always_comb begin
+    cmd_err_exp = CERR_NONE;
+    if (!cmd_is_read) begin
+      cmd_err_exp = CERR_OP;
+    end else if (!cmd_row_ok || !cmd_sel_ok) begin
+      cmd_err_exp = CERR_INDEX;
+    end
+  end
+
+  assign cmd_on_track = (cmd_err_exp == CERR_NONE) && (i_cmd_meter == track_meter)
+                     && (32'(i_cmd_row) == 32'(track_row))
+                     && ((i_cmd_meter ? {1'b0, i_cmd_sel[1:0]} : i_cmd_sel) == track_sel);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= '0;
+      exp_track_r <= 1'b0;
+      exp_value_r <= '0;
+      exp_err_r <= CERR_NONE;
+      cleared_r <= 1'b0;
+      exp_after_clear_r <= 1'b0;
+    end else begin
+      if (track_inc) begin
+        shadow_r <= shadow_r + 1'b1;
+      end
+      if (issue_cmd) begin
+        exp_track_r <= cmd_on_track;
+        exp_value_r <= shadow_r;
+        exp_err_r <= cmd_err_exp;
+        exp_after_clear_r <= cleared_r;
+        if (cmd_on_track && cmd_is_clear) begin
+          shadow_r  <= '0;
+          cleared_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // PROOF INVARIANTS
+  // Induction needs the counter RAM tied to the shadow. An op issued in cycle
+  // c writes in c + 4, so the RAM holds the shadow of four cycles ago and the
+  // write data of stage s the shadow of s - 1 cycles ago.
+  localparam int unsigned HIST = 6;
+  localparam int unsigned RSP_STAGE = 4;
+  localparam int unsigned F_DATA_W = NUM_FILTER_CNT * CNT_W;
+  localparam int unsigned M_DATA_W = NUM_METER_CNT * CNT_W;
+  localparam int unsigned F_CODE_W = ecc_code_w(F_DATA_W);
+  localparam int unsigned M_CODE_W = ecc_code_w(M_DATA_W);
+
+  logic [CNT_W-1:0] shadow_hist_r  [1:HIST];
+  logic [ ROWS-1:0] row_written;
+  logic [ ROWS-1:0] f_code_ok;
+  logic [ ROWS-1:0] m_code_ok;
+  logic [CNT_W-1:0] track_ram;
+  logic [   HIST:4] track_stage_ok;
+  logic             cmd_state_ok;
+  logic             init_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 1; j <= HIST; j++) begin
+        shadow_hist_r[j] <= '0;
+      end
+    end else begin
+      shadow_hist_r[1] <= shadow_r;
+      for (int j = 2; j <= HIST; j++) begin
+        shadow_hist_r[j] <= shadow_hist_r[j-1];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < ROWS; i++) begin : g_rows
+    logic [F_CODE_W-1:0] f_code;
+    logic [M_CODE_W-1:0] m_code;
+    logic [F_DATA_W+F_CODE_W-1:0] f_word;
+    logic [M_DATA_W+M_CODE_W-1:0] m_word;
+
+    assign row_written[i] = init_done || (init_busy && (32'(init_idx) > i));
+    assign f_word = u_dut.u_filter_cnt.u_ram.g_array.mem[i];
+    assign m_word = u_dut.u_meter_cnt.u_ram.g_array.mem[i];
+
+    hm_ecc_enc #(
+        .DATA_W(F_DATA_W)
+    ) u_f_enc (
+        .i_data(f_word[F_DATA_W-1:0]),
+        .o_code(f_code)
+    );
+
+    hm_ecc_enc #(
+        .DATA_W(M_DATA_W)
+    ) u_m_enc (
+        .i_data(m_word[M_DATA_W-1:0]),
+        .o_code(m_code)
+    );
+
+    assign f_code_ok[i] = (f_code == f_word[F_DATA_W+:F_CODE_W]);
+    assign m_code_ok[i] = (m_code == m_word[M_DATA_W+:M_CODE_W]);
+  end
+
+  always_comb begin
+    logic [F_DATA_W+F_CODE_W-1:0] f_row_word;
+    logic [M_DATA_W+M_CODE_W-1:0] m_row_word;
+    f_row_word = u_dut.u_filter_cnt.u_ram.g_array.mem[track_row];
+    m_row_word = u_dut.u_meter_cnt.u_ram.g_array.mem[track_row];
+    if (track_meter) begin
+      track_ram = CNT_W'(m_row_word[M_DATA_W-1:0] >> (32'(track_sel) * CNT_W));
+    end else begin
+      track_ram = CNT_W'(f_row_word[F_DATA_W-1:0] >> (32'(track_sel) * CNT_W));
+    end
+    // A command issued in cycle c is in response stage a + 1 in c + a + 1
+    cmd_state_ok = (rsp.valid == (cmd_busy_r && 32'(cmd_age_r) == RSP_STAGE))
+                && (!cmd_busy_r || 32'(cmd_age_r) <= RSP_STAGE)
+                && (!(cmd_busy_r && exp_track_r)
+                    || exp_value_r == shadow_hist_r[32'(cmd_age_r) + 1]);
+    for (int a = 0; a < RSP_STAGE; a++) begin
+      cmd_state_ok &= (u_dut.rsp_valid_r[a+1] == (cmd_busy_r && 32'(cmd_age_r) == a));
+    end
+    init_ok = (init_busy != init_done) && (!init_busy || 32'(init_idx) < ROWS);
+    for (int s = 4; s <= HIST; s++) begin
+      if (track_meter) begin
+        track_stage_ok[s] = !(u_dut.u_meter_cnt.valid_r[s]
+                              && 32'(u_dut.u_meter_cnt.row_r[s]) == 32'(track_row))
+            || CNT_W'(u_dut.u_meter_cnt.data_r[s] >> (32'(track_sel) * CNT_W))
+               == shadow_hist_r[s-1];
+      end else begin
+        track_stage_ok[s] = !(u_dut.u_filter_cnt.valid_r[s]
+                              && 32'(u_dut.u_filter_cnt.row_r[s]) == 32'(track_row))
+            || CNT_W'(u_dut.u_filter_cnt.data_r[s] >> (32'(track_sel) * CNT_W))
+               == shadow_hist_r[s-1];
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // RESET AT START, ONE COUNTER CHOSEN
+  logic first_r = 1'b1;
+  logic [TRACK_W-1:0] track_first_r;
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    track_first_r <= i_track;
+  end
+
+  always_comb begin
+    if (first_r) begin
+      assume (!i_rst_n);
+    end else begin
+      assume (i_track == track_first_r);
+    end
+    assume (track_legal);
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (i_rst_n && !first_r) begin
+      f_read_value : assert (!(rsp.valid && exp_track_r) || rsp.rdata[CNT_W-1:0] == exp_value_r);
+      f_read_error : assert (!rsp.valid || rsp.err == exp_err_r);
+      f_error_no_data : assert (!rsp.valid || rsp.err == CERR_NONE || rsp.rdata == '0);
+      f_rsp_for_cmd : assert (!rsp.valid || cmd_busy_r);
+      f_rsp_in_time : assert (32'(cmd_age_r) < RSP_LIMIT);
+      f_no_ecc_event : assert (!ecc.corr && !ecc.uncorr);
+`ifndef FV_NO_LEMMAS
+      f_init_state : assert (init_ok);
+      f_cmd_state : assert (cmd_state_ok);
+      f_rows_coded : assert (((f_code_ok & m_code_ok) | ~row_written) == '1);
+      f_ram_is_shadow : assert (!row_written[track_row] || track_ram == shadow_hist_r[4]);
+      f_stage_is_shadow : assert (track_stage_ok == '1);
+`endif
+    end
+  end
+
+  // COVERS
+  logic [2:0] track_inc_hist_r;
+  always_ff @(posedge i_clk) begin
+    track_inc_hist_r <= {track_inc_hist_r[1:0], track_inc && i_rst_n};
+  end
+
+  always_comb begin
+    if (i_rst_n && !first_r) begin
+      c_clear_after_burst :
+      cover (rsp.valid && exp_track_r && exp_value_r == CNT_W'(3) && track_inc_hist_r == '0);
+      c_clear_amid_updates :
+      cover (issue_cmd && cmd_on_track && cmd_is_clear && track_inc_hist_r[0] && i_upd_req);
+      c_back_to_back : cover (track_inc && track_inc_hist_r == 3'b111);
+      c_read_after_clear :
+      cover (rsp.valid && exp_track_r && exp_after_clear_r && exp_value_r == CNT_W'(1));
+    end
+  end
+`else
+  // CONCURRENT FORM
+  a_read_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rsp.valid && exp_track_r) |-> rsp.rdata[CNT_W-1:0] == exp_value_r);
+  a_read_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp.valid |-> rsp.err == exp_err_r);
+  a_error_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rsp.valid && rsp.err != CERR_NONE) |-> rsp.rdata == '0);
+  a_rsp_for_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp.valid |-> cmd_busy_r);
+  a_rsp_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_cmd |-> ##[1:RSP_LIMIT] rsp.valid);
+  a_no_ecc_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ecc.corr && !ecc.uncorr);
+  a_init_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_ok);
+  a_cmd_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_state_ok);
+  a_rows_coded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((f_code_ok & m_code_ok) | ~row_written) == '1);
+  a_ram_is_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_written[track_row] |-> track_ram == shadow_hist_r[4]);
+  a_stage_is_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_stage_ok == '1);
+`endif
+
+endmodule

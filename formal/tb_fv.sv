@@ -1,0 +1,173 @@
+`timescale 1ns / 1ps
+
+// Random stimulus for the formal wrappers, so that their concurrent assertions run in simulation.
+module tb_fv;
+  import hm_pkg::*;
+
+  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned RESET_CYCLES = 2;
+  // One mid-run reset in this many cycles
+  localparam int unsigned RESET_PERIOD = 3000;
+  localparam int unsigned STATS_ROWS = 4;
+  localparam int unsigned STATS_ROW_W = $clog2(STATS_ROWS);
+  localparam int unsigned STATS_TRACK_W = 1 + STATS_ROW_W + 3;
+
+  logic                      clk;
+  logic                      rst_n;
+
+  // ARBITER AND FIFO STIMULUS
+  logic                      arb_en;
+  logic [       NUM_REQ-1:0] arb_req;
+  logic                      fifo_en;
+  logic                      fifo_valid;
+  logic                      fifo_pop;
+
+  // INGRESS STIMULUS
+  logic [     NUM_PORTS-1:0] desc_valid;
+  logic [     NUM_PORTS-1:0] desc_taken;
+  logic                      host_req;
+  logic                      sweep_req;
+  logic                      scrub_req;
+
+  // STATS STIMULUS
+  logic                      upd_req;
+  logic                      upd_filter_valid;
+  logic [   STATS_ROW_W-1:0] upd_filter_row;
+  logic [NUM_FILTER_CNT-1:0] upd_filter_inc;
+  logic                      upd_meter_valid;
+  logic [   STATS_ROW_W-1:0] upd_meter_row;
+  logic [               1:0] upd_color;
+  logic                      cmd_req;
+  logic                      cmd_meter;
+  logic [               1:0] cmd_kind;
+  logic [     STATS_ROW_W:0] cmd_row;
+  logic [               2:0] cmd_sel;
+  logic [ STATS_TRACK_W-1:0] track;
+
+  fv_hm_arbiter u_arbiter (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_en   (arb_en),
+      .i_req  (arb_req)
+  );
+
+  fv_hm_ingress_fifo #(
+      .DEPTH(4)
+  ) u_fifo (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_en     (fifo_en),
+      .i_valid  (fifo_valid),
+      .i_pop_req(fifo_pop)
+  );
+
+  fv_hm_ingress #(
+      .FIFO_DEPTH(4),
+      .INIT_ROWS (3)
+  ) u_ingress (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_desc_valid(desc_valid),
+      .i_host_req  (host_req),
+      .i_sweep_req (sweep_req),
+      .i_scrub_req (scrub_req)
+  );
+
+  fv_hm_stats #(
+      .ROWS(STATS_ROWS)
+  ) u_stats (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_upd_req         (upd_req),
+      .i_upd_filter_valid(upd_filter_valid),
+      .i_upd_filter_row  (upd_filter_row),
+      .i_upd_filter_inc  (upd_filter_inc),
+      .i_upd_meter_valid (upd_meter_valid),
+      .i_upd_meter_row   (upd_meter_row),
+      .i_upd_color       (upd_color),
+      .i_cmd_req         (cmd_req),
+      .i_cmd_meter       (cmd_meter),
+      .i_cmd_kind        (cmd_kind),
+      .i_cmd_row         (cmd_row),
+      .i_cmd_sel         (cmd_sel),
+      .i_track           (track)
+  );
+
+  // A port holds its descriptor until it is taken
+  always @(posedge clk) begin
+    desc_taken <= desc_valid & u_ingress.desc_ready;
+  end
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Tracked counter: a legal filter or meter counter, fixed for the run
+  function automatic logic [STATS_TRACK_W-1:0] pick_track();
+    logic                   meter;
+    logic [STATS_ROW_W-1:0] row;
+    logic [            2:0] sel;
+    meter = 1'($urandom);
+    row   = STATS_ROW_W'($urandom_range(STATS_ROWS - 1));
+    sel   = 3'($urandom_range(meter ? NUM_METER_CNT - 1 : NUM_FILTER_CNT - 1));
+    return {meter, row, sel};
+  endfunction
+
+  // STIMULUS
+  initial begin
+    int unsigned seed;
+    int unsigned load;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    track = pick_track();
+    rst_n = 1'b0;
+    arb_en = 1'b0;
+    desc_valid = '0;
+    load = 50;
+    for (int unsigned c = 0; c < CYCLES; c++) begin
+      @(negedge clk);
+      rst_n = (c >= RESET_CYCLES) && ((c % RESET_PERIOD) != RESET_PERIOD - 1);
+      if ((c % 1000) == 0) begin
+        load = $urandom_range(100);
+      end
+      arb_en = (c >= 10);
+      for (int r = 0; r < NUM_REQ; r++) begin
+        arb_req[r] = ($urandom_range(99) < load);
+      end
+      fifo_en = (c >= 10);
+      fifo_valid = ($urandom_range(99) < load);
+      fifo_pop = 1'($urandom);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        desc_valid[p] = (desc_valid[p] && !desc_taken[p] && rst_n) || ($urandom_range(99) < load);
+      end
+      host_req = ($urandom_range(99) < load);
+      sweep_req = ($urandom_range(99) < load);
+      scrub_req = ($urandom_range(99) < load);
+      upd_req = ($urandom_range(99) < load);
+      upd_filter_valid = 1'($urandom);
+      upd_filter_row = STATS_ROW_W'($urandom);
+      upd_filter_inc = NUM_FILTER_CNT'($urandom);
+      upd_meter_valid = 1'($urandom);
+      upd_meter_row = STATS_ROW_W'($urandom);
+      upd_color = 2'($urandom);
+      cmd_req = ($urandom_range(99) < 10);
+      cmd_meter = 1'($urandom);
+      cmd_kind = 2'($urandom);
+      cmd_row = (STATS_ROW_W + 1)'($urandom);
+      cmd_sel = 3'($urandom);
+      // Aim half of the commands at the tracked counter
+      if (1'($urandom)) begin
+        cmd_meter = track[STATS_TRACK_W-1];
+        cmd_row   = (STATS_ROW_W + 1)'(track[3+:STATS_ROW_W]);
+        cmd_sel   = track[2:0];
+      end
+    end
+    $display("tb_fv: %0d cycles done", CYCLES);
+    $finish;
+  end
+
+endmodule
