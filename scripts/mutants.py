@@ -34,11 +34,13 @@ CONTROL_WORDS = re.compile(
     r"\b(if|else|case|valid|ready|req|gnt|busy|pending|state|latch|hit|"
     r"done|en|wen|ren|we|pass|drop|clear|sel|fwd|match)\w*", re.IGNORECASE)
 
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "in_ci"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "in_ci", "note"]
 
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy\n"
           "# of the RTL by scripts/mutants.py and run against its test, which\n"
-          "# must fail. The product RTL never contains them.\n")
+          "# must fail. The product RTL never contains them.\n"
+          "# in_ci: yes = must be caught; listed = run, a survivor is a known issue;\n"
+          "# waived = proved or argued equivalent (note); no = unit not yet in CI.\n")
 
 
 def unit_of(path):
@@ -107,7 +109,10 @@ def shuf(lines, count, seed):
 
 def read_table(path):
     lines = [l for l in pathlib.Path(path).read_text().splitlines() if not l.startswith("#")]
-    return list(csv.DictReader(lines, delimiter="\t"))
+    rows = list(csv.DictReader(lines, delimiter="\t"))
+    for row in rows:
+        row["note"] = row.get("note") or ""
+    return rows
 
 
 def draw(args):
@@ -126,7 +131,8 @@ def draw(args):
             new = mutate(text)
             rows.append({"id": f"m{len(rows) + 1:02d}", "unit": unit_of(path), "file": path,
                          "line": str(number), "class": kind, "old": text.strip(),
-                         "new": new.strip(), "test": args.default_test, "in_ci": "no"})
+                         "new": new.strip(), "test": args.default_test, "in_ci": "no",
+                         "note": ""})
     write_table(table, rows)
 
 
@@ -176,23 +182,26 @@ def run_row(row, template, rtl_f, out, timeout):
 
 
 def run(args):
-    rows = [r for r in read_table(args.table) if r["in_ci"] == "yes"]
+    rows = [r for r in read_table(args.table) if r["in_ci"] in ("yes", "listed")]
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     if not rows:
         print("no mutant rows have joined")
         return 1
-    results = {}
+    failed = 0
+    counts = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, state, _ in pool.map(lambda r: run_row(r, args.template, args.rtl, out,
                                                         args.timeout), rows):
-            results[row["id"]] = state
-            print(f"{row['id']} {row['unit']:8} {state:16} {row['file']}:{row['line']} "
-                  f"'{row['old']}' -> '{row['new']}'")
-    killed = sum(1 for s in results.values() if s == "killed")
-    bad = len(results) - killed
-    print(f"mutants: {killed} killed, {bad} not killed")
-    return 1 if bad else 0
+            counts[state] = counts.get(state, 0) + 1
+            if state != "killed" and row["in_ci"] == "yes":
+                failed += 1
+            mark = "" if state == "killed" or row["in_ci"] == "yes" else " (listed known issue)"
+            print(f"{row['id']} {row['unit']:8} {state:16} {row['test']:34} "
+                  f"{row['file']}:{row['line']}{mark}")
+    print("mutants: " + ", ".join(f"{n} {s}" for s, n in sorted(counts.items())))
+    print(f"{failed} required mutants not caught")
+    return 1 if failed else 0
 
 
 def main():
