@@ -5,11 +5,11 @@ TEST_LISTS := dv/tests_unit.list dv/tests_top.list
 BUILD := build
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt synth formal formal-sim clean
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt coverage synth formal formal-sim clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 lint: lint-verilator lint-slang
 
@@ -56,6 +56,11 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 # The same properties as concurrent assertions in the simulator
 formal-sim:
 	$(FORMAL_SIM_CMD)
+
+# Line and branch coverage of the RTL over every listed test
+coverage:
+	python3 scripts/coverage.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/coverage \
+	  --waivers dv/coverage_waivers.txt --jobs $(JOBS)
 
 synth:
 	mkdir -p $(BUILD)/synth

@@ -1,0 +1,230 @@
+#!/usr/bin/env python3
+"""Build every listed testbench with Verilator and run each listed test once."""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+from run_tests import read_list, tb_file_list
+
+# Random initial state
+RUN_OPTIONS = ["+verilator+rand+reset+2"]
+
+# Generated C++ is compiled at -O0, because Verilator inlines every testbench
+# task into one coroutine of up to several hundred thousand lines, and gcc
+# takes many times longer over that at -O1 or -Os. The runtime library is
+# small and holds the scheduler, so it keeps -O1.
+CXX_OPT = "-O0"
+RUNTIME_OPT = "-O1"
+
+# Lint waivers for dv/ only, so the RTL keeps every warning. The model and
+# the testbenches mix int, longint and narrow fields on purpose.
+TESTBENCH_WAIVERS = ["WIDTHEXPAND", "WIDTHTRUNC"]
+
+
+def testbenches(rows):
+    names = []
+    for tb, _test, _seed in rows:
+        if tb not in names:
+            names.append(tb)
+    return names
+
+
+def write_control(path, extra=()):
+    lines = ["`verilator_config"]
+    for rule in TESTBENCH_WAIVERS:
+        lines.append(f'lint_off -rule {rule} -file "dv/*"')
+    lines += list(extra)
+    path.write_text("\n".join(lines) + "\n")
+
+
+def verilator_command(tb, rtl_f, obj_dir, control, jobs, extra_args=(), cxx_opt=CXX_OPT):
+    # Same default timescale as the simulator template
+    return [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+        "--timescale", "1ns/1ps",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "--top-module", tb,
+        *extra_args,
+        str(control),
+        "-f", rtl_f, "-f", tb_file_list(tb),
+        "--Mdir", str(obj_dir),
+        "-j", str(jobs),
+        "-MAKEFLAGS", f"OPT_FAST={cxx_opt} OPT_SLOW={cxx_opt} OPT_GLOBAL={RUNTIME_OPT}",
+    ]
+
+
+def build(tb, rtl_f, out_dir, control, jobs, extra_args=(), cxx_opt=CXX_OPT):
+    obj_dir = out_dir / tb
+    obj_dir.mkdir(parents=True, exist_ok=True)
+    log = out_dir / f"{tb}.build.log"
+    cmd = verilator_command(tb, rtl_f, obj_dir, control, jobs, extra_args, cxx_opt)
+    start = time.time()
+    proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True, errors="replace")
+    log.write_text(" ".join(cmd) + "\n" + proc.stdout)
+    binary = obj_dir / f"V{tb}"
+    ok = proc.returncode == 0 and binary.exists()
+    return ok, time.time() - start, log, binary, proc.stdout
+
+
+def warning_summary(text):
+    counts = {}
+    for match in re.finditer(r"^%Warning-(\w+): (\S+?):\d+", text, re.M):
+        rule, path = match.groups()
+        area = "rtl" if path.startswith("rtl/") else "other"
+        counts[(area, rule)] = counts.get((area, rule), 0) + 1
+    return counts
+
+
+def run(binary, tb, test, seed, log_dir, timeout, plusargs=()):
+    log = log_dir / f"{tb}.{test}.{seed}.log"
+    cmd = [str(binary), f"+TEST={test}", f"+verilator+seed+{seed}", *RUN_OPTIONS, *plusargs]
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              timeout=timeout, text=True, errors="replace")
+        text, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        text = exc.stdout or ""
+        if isinstance(text, bytes):
+            text = text.decode(errors="replace")
+        text += f"\nwall-clock limit of {timeout} s reached\n"
+        code = -1
+    log.write_text(" ".join(cmd) + "\n" + text)
+    passed = (code == 0 and re.search(rf"^TEST PASSED {re.escape(test)}\b", text, re.M) is not None
+              and "TEST FAILED" not in text)
+    return passed, time.time() - start, log, text
+
+
+def failure_lines(text, limit=12):
+    keep = [line for line in text.splitlines()
+            if re.search(r"%Error|%Warning|ERROR|Assertion|TEST FAILED|\$fatal|wall-clock", line)]
+    if not keep:
+        keep = text.splitlines()[-limit:]
+    return keep[:limit]
+
+
+def reference_result(ref_dir, tb, test, seed):
+    log = pathlib.Path(ref_dir) / f"{tb}.{test}.{seed}.log"
+    if not log.exists():
+        return "no log of the simulator"
+    text = log.read_text(errors="replace")
+    stamp = time.strftime("%H:%M", time.localtime(log.stat().st_mtime))
+    if f"TEST PASSED {test}" in text and "TEST FAILED" not in text:
+        return f"passes in the simulator (its log of {stamp})"
+    return f"fails in the simulator too (its log of {stamp})"
+
+
+def report_build(tb, ok, seconds, log, text):
+    warnings = warning_summary(text)
+    rtl_warnings = sum(n for (area, _), n in warnings.items() if area == "rtl")
+    state = "BUILT" if ok else "NO BUILD"
+    print(f"{state:10} {tb} {seconds:6.1f}s {log} (RTL warnings: {rtl_warnings})")
+    for (area, rule), count in sorted(warnings.items()):
+        if area == "rtl":
+            print(f"    %Warning-{rule} x{count} in rtl/")
+    if not ok:
+        for line in failure_lines(text, 20):
+            print("    " + line)
+
+
+def build_and_run(rows, rtl_f, out_dir, control, jobs, timeout, extra_args=(), plusargs_of=None,
+                  ref_dir=None, cxx_opt=CXX_OPT):
+    """Build every testbench at once and start its tests as soon as it is built."""
+    log_dir = out_dir / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    result = {"passed": 0, "failed": 0, "failures": [], "unbuilt": [], "build_seconds": {}}
+    names = testbenches(rows)
+    builders = concurrent.futures.ThreadPoolExecutor(len(names))
+    runners = concurrent.futures.ThreadPoolExecutor(jobs)
+    pending = {builders.submit(build, tb, rtl_f, out_dir, control, jobs, extra_args, cxx_opt): ("build", tb)
+               for tb in names}
+    while pending:
+        done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+        for job in done:
+            kind, item = pending.pop(job)
+            if kind == "build":
+                tb = item
+                ok, seconds, log, binary, text = job.result()
+                report_build(tb, ok, seconds, log, text)
+                result["build_seconds"][tb] = seconds
+                for row_tb, test, seed in rows:
+                    if row_tb != tb:
+                        continue
+                    if not ok:
+                        result["failed"] += 1
+                        result["failures"].append((tb, test, seed, ["testbench did not build"]))
+                        print(f"{'FAIL':10} {tb}.{test} seed={seed} (no build)")
+                        continue
+                    extra = plusargs_of(tb, test, seed) if plusargs_of else ()
+                    pending[runners.submit(run, binary, tb, test, seed, log_dir, timeout, extra)] = \
+                        ("run", (tb, test, seed))
+                if not ok:
+                    result["unbuilt"].append(tb)
+            else:
+                tb, test, seed = item
+                passed, seconds, log, text = job.result()
+                result["passed" if passed else "failed"] += 1
+                print(f"{'PASS' if passed else 'FAIL':10} {tb}.{test} seed={seed} {seconds:6.1f}s {log}")
+                if not passed:
+                    lines = failure_lines(text)
+                    if ref_dir:
+                        lines.insert(0, reference_result(ref_dir, tb, test, seed))
+                    result["failures"].append((tb, test, seed, lines))
+                    for line in lines:
+                        print("    " + line)
+            sys.stdout.flush()
+    builders.shutdown()
+    runners.shutdown()
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rtl", default="rtl/hm_psfp.f")
+    parser.add_argument("--lists", nargs="+", required=True)
+    parser.add_argument("--out", default="build/vlt")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--reference", default="build/test",
+                        help="folder of the simulator's test logs to compare failures with")
+    parser.add_argument("--cxx-opt", default=CXX_OPT)
+    args = parser.parse_args()
+
+    out_dir = pathlib.Path(args.out)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    rows = []
+    for path in args.lists:
+        rows += read_list(path)
+    if args.only:
+        rows = [r for r in rows if args.only in f"{r[0]}.{r[1]}"]
+    if not rows:
+        print("no tests listed")
+        return 1
+
+    control = out_dir / "waivers.vlt"
+    write_control(control)
+    start = time.time()
+    result = build_and_run(rows, args.rtl, out_dir, control, args.jobs, args.timeout,
+                           ref_dir=args.reference, cxx_opt=args.cxx_opt)
+
+    if result["failures"]:
+        print("failing under Verilator:")
+        for tb, test, seed, lines in sorted(result["failures"]):
+            print(f"  {tb}.{test} seed={seed}: {lines[0] if lines else ''}")
+    builds = ", ".join(f"{tb} {seconds:.0f} s" for tb, seconds in result["build_seconds"].items())
+    times = os.times()
+    print(f"builds: {builds}; {time.time() - start:.0f} s in all, "
+          f"{times.children_user + times.children_system:.0f} s of CPU")
+    print(f"{result['passed']} passed, {result['failed']} failed")
+    return 1 if result["failed"] or result["unbuilt"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
