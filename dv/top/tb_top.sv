@@ -13,6 +13,7 @@ module tb_top;
   localparam int unsigned GATES = NUM_GATES;
   localparam int unsigned GATE_LIST = LIST_LEN;
   localparam int unsigned ERROR_PRINT_LIMIT = 30;
+  localparam int unsigned FAST_SCRUB_PERIOD = 4;
 
   // DUT SIGNALS
   logic                    clk;
@@ -54,6 +55,77 @@ module tb_top;
   logic    [   PORT_W-1:0] disp_port;
   logic                    irq;
 
+  // A second build of the block with a short scrub period. Only the
+  // selected instance is clocked, and its outputs drive the testbench.
+  bit                      fast_scrub;
+  logic                    clk_main;
+  logic                    clk_scrub;
+
+  assign clk_main  = clk & !fast_scrub;
+  assign clk_scrub = clk & fast_scrub;
+
+  logic    [NUM_PORTS-1:0] desc_ready_main;
+  logic    [NUM_PORTS-1:0] desc_ready_scrub;
+  logic                    axi_awready_main;
+  logic                    axi_awready_scrub;
+  logic                    axi_wready_main;
+  logic                    axi_wready_scrub;
+  logic                    axi_bvalid_main;
+  logic                    axi_bvalid_scrub;
+  logic    [          1:0] axi_bresp_main;
+  logic    [          1:0] axi_bresp_scrub;
+  logic                    axi_arready_main;
+  logic                    axi_arready_scrub;
+  logic                    axi_rvalid_main;
+  logic                    axi_rvalid_scrub;
+  logic    [         31:0] axi_rdata_main;
+  logic    [         31:0] axi_rdata_scrub;
+  logic    [          1:0] axi_rresp_main;
+  logic    [          1:0] axi_rresp_scrub;
+  logic                    res_valid_main;
+  logic                    res_valid_scrub;
+  logic    [   PORT_W-1:0] res_port_main;
+  logic    [   PORT_W-1:0] res_port_scrub;
+  logic                    res_pass_main;
+  logic                    res_pass_scrub;
+  reason_e                 res_reason_main;
+  reason_e                 res_reason_scrub;
+  logic    [          2:0] res_ipv_main;
+  logic    [          2:0] res_ipv_scrub;
+  logic                    res_de_main;
+  logic                    res_de_scrub;
+  logic                    res_handle_valid_main;
+  logic                    res_handle_valid_scrub;
+  logic    [ HANDLE_W-1:0] res_handle_main;
+  logic    [ HANDLE_W-1:0] res_handle_scrub;
+  logic                    disp_valid_main;
+  logic                    disp_valid_scrub;
+  logic    [   PORT_W-1:0] disp_port_main;
+  logic    [   PORT_W-1:0] disp_port_scrub;
+  logic                    irq_main;
+  logic                    irq_scrub;
+
+  assign desc_ready = fast_scrub ? desc_ready_scrub : desc_ready_main;
+  assign axi_awready = fast_scrub ? axi_awready_scrub : axi_awready_main;
+  assign axi_wready = fast_scrub ? axi_wready_scrub : axi_wready_main;
+  assign axi_bvalid = fast_scrub ? axi_bvalid_scrub : axi_bvalid_main;
+  assign axi_bresp = fast_scrub ? axi_bresp_scrub : axi_bresp_main;
+  assign axi_arready = fast_scrub ? axi_arready_scrub : axi_arready_main;
+  assign axi_rvalid = fast_scrub ? axi_rvalid_scrub : axi_rvalid_main;
+  assign axi_rdata = fast_scrub ? axi_rdata_scrub : axi_rdata_main;
+  assign axi_rresp = fast_scrub ? axi_rresp_scrub : axi_rresp_main;
+  assign res_valid = fast_scrub ? res_valid_scrub : res_valid_main;
+  assign res_port = fast_scrub ? res_port_scrub : res_port_main;
+  assign res_pass = fast_scrub ? res_pass_scrub : res_pass_main;
+  assign res_reason = fast_scrub ? res_reason_scrub : res_reason_main;
+  assign res_ipv = fast_scrub ? res_ipv_scrub : res_ipv_main;
+  assign res_de = fast_scrub ? res_de_scrub : res_de_main;
+  assign res_handle_valid = fast_scrub ? res_handle_valid_scrub : res_handle_valid_main;
+  assign res_handle = fast_scrub ? res_handle_scrub : res_handle_main;
+  assign disp_valid = fast_scrub ? disp_valid_scrub : disp_valid_main;
+  assign disp_port = fast_scrub ? disp_port_scrub : disp_port_main;
+  assign irq = fast_scrub ? irq_scrub : irq_main;
+
   hm_psfp #(
       .NUM_STREAMS  (STREAMS),
       .SID_ROWS     (ROWS),
@@ -62,44 +134,93 @@ module tb_top;
       .GATES        (GATES),
       .GATE_LIST_LEN(GATE_LIST)
   ) u_dut (
-      .i_clk             (clk),
+      .i_clk             (clk_main),
       .i_rst_n           (rst_n),
       .i_desc_valid      (desc_valid),
-      .o_desc_ready      (desc_ready),
+      .o_desc_ready      (desc_ready_main),
       .i_desc            (desc),
       .i_ptp_sec         (ptp_sec),
       .i_ptp_ns          (ptp_ns),
       .i_ptp_step        (ptp_step),
       .i_axi_awvalid     (axi_awvalid),
-      .o_axi_awready     (axi_awready),
+      .o_axi_awready     (axi_awready_main),
       .i_axi_awaddr      (axi_awaddr),
       .i_axi_awprot      (3'b000),
       .i_axi_wvalid      (axi_wvalid),
-      .o_axi_wready      (axi_wready),
+      .o_axi_wready      (axi_wready_main),
       .i_axi_wdata       (axi_wdata),
       .i_axi_wstrb       (axi_wstrb),
-      .o_axi_bvalid      (axi_bvalid),
+      .o_axi_bvalid      (axi_bvalid_main),
       .i_axi_bready      (axi_bready),
-      .o_axi_bresp       (axi_bresp),
+      .o_axi_bresp       (axi_bresp_main),
       .i_axi_arvalid     (axi_arvalid),
-      .o_axi_arready     (axi_arready),
+      .o_axi_arready     (axi_arready_main),
       .i_axi_araddr      (axi_araddr),
       .i_axi_arprot      (3'b000),
-      .o_axi_rvalid      (axi_rvalid),
+      .o_axi_rvalid      (axi_rvalid_main),
       .i_axi_rready      (axi_rready),
-      .o_axi_rdata       (axi_rdata),
-      .o_axi_rresp       (axi_rresp),
-      .o_res_valid       (res_valid),
-      .o_res_port        (res_port),
-      .o_res_pass        (res_pass),
-      .o_res_reason      (res_reason),
-      .o_res_ipv         (res_ipv),
-      .o_res_de          (res_de),
-      .o_res_handle_valid(res_handle_valid),
-      .o_res_handle      (res_handle),
-      .o_disp_valid      (disp_valid),
-      .o_disp_port       (disp_port),
-      .o_irq             (irq)
+      .o_axi_rdata       (axi_rdata_main),
+      .o_axi_rresp       (axi_rresp_main),
+      .o_res_valid       (res_valid_main),
+      .o_res_port        (res_port_main),
+      .o_res_pass        (res_pass_main),
+      .o_res_reason      (res_reason_main),
+      .o_res_ipv         (res_ipv_main),
+      .o_res_de          (res_de_main),
+      .o_res_handle_valid(res_handle_valid_main),
+      .o_res_handle      (res_handle_main),
+      .o_disp_valid      (disp_valid_main),
+      .o_disp_port       (disp_port_main),
+      .o_irq             (irq_main)
+  );
+
+  hm_psfp #(
+      .NUM_STREAMS  (STREAMS),
+      .SID_ROWS     (ROWS),
+      .FILTERS      (FILTERS),
+      .METERS       (METERS),
+      .GATES        (GATES),
+      .GATE_LIST_LEN(GATE_LIST),
+      .SCRUB_PERIOD (FAST_SCRUB_PERIOD)
+  ) u_dut_scrub (
+      .i_clk             (clk_scrub),
+      .i_rst_n           (rst_n),
+      .i_desc_valid      (desc_valid),
+      .o_desc_ready      (desc_ready_scrub),
+      .i_desc            (desc),
+      .i_ptp_sec         (ptp_sec),
+      .i_ptp_ns          (ptp_ns),
+      .i_ptp_step        (ptp_step),
+      .i_axi_awvalid     (axi_awvalid),
+      .o_axi_awready     (axi_awready_scrub),
+      .i_axi_awaddr      (axi_awaddr),
+      .i_axi_awprot      (3'b000),
+      .i_axi_wvalid      (axi_wvalid),
+      .o_axi_wready      (axi_wready_scrub),
+      .i_axi_wdata       (axi_wdata),
+      .i_axi_wstrb       (axi_wstrb),
+      .o_axi_bvalid      (axi_bvalid_scrub),
+      .i_axi_bready      (axi_bready),
+      .o_axi_bresp       (axi_bresp_scrub),
+      .i_axi_arvalid     (axi_arvalid),
+      .o_axi_arready     (axi_arready_scrub),
+      .i_axi_araddr      (axi_araddr),
+      .i_axi_arprot      (3'b000),
+      .o_axi_rvalid      (axi_rvalid_scrub),
+      .i_axi_rready      (axi_rready),
+      .o_axi_rdata       (axi_rdata_scrub),
+      .o_axi_rresp       (axi_rresp_scrub),
+      .o_res_valid       (res_valid_scrub),
+      .o_res_port        (res_port_scrub),
+      .o_res_pass        (res_pass_scrub),
+      .o_res_reason      (res_reason_scrub),
+      .o_res_ipv         (res_ipv_scrub),
+      .o_res_de          (res_de_scrub),
+      .o_res_handle_valid(res_handle_valid_scrub),
+      .o_res_handle      (res_handle_scrub),
+      .o_disp_valid      (disp_valid_scrub),
+      .o_disp_port       (disp_port_scrub),
+      .o_irq             (irq_scrub)
   );
 
   // TESTBENCH STATE
@@ -177,8 +298,15 @@ module tb_top;
     cp_err: coverpoint err {bins err[] = {[CERR_NONE : CERR_TOO_LATE]};}
   endgroup
 
+  covergroup cg_ecc with function sample (table_e tbl, bit uncorr);
+    cp_table: coverpoint tbl {bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT]};}
+    cp_uncorr: coverpoint uncorr;
+    x_table_kind: cross cp_table, cp_uncorr;
+  endgroup
+
   cg_result  result_cover = new();
   cg_command command_cover = new();
+  cg_ecc     ecc_cover = new();
 
   // CLOCK
   initial begin
@@ -437,6 +565,13 @@ module tb_top;
   `include "tb_top_host.svh"
   `include "tb_top_env.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_scrub.svh"
+
+  // The scrubber tests run on the build with the short scrub period
+  initial begin
+    string name;
+    fast_scrub = $value$plusargs("TEST=%s", name) && name.substr(0, 5) == "scrub_";
+  end
 
   // MAIN
   initial begin

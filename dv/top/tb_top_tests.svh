@@ -1,27 +1,33 @@
 // TEST SELECTION
 task automatic run_test(string name);
   case (name)
-    "basic":           test_basic();
-    "line_rate":       test_line_rate();
-    "random_traffic":  test_random_traffic();
-    "sid_capacity":    test_sid_capacity();
-    "sid_ipv6_halves": test_sid_ipv6_halves();
-    "sid_moves":       test_sid_moves();
-    "malformed":       test_malformed();
-    "sdu_block":       test_sdu_block();
-    "latch_clear":     test_latch_clear();
-    "stats_clear":     test_stats_clear();
-    "ecc_inject":      test_ecc_inject();
-    "cmd_hold":        test_cmd_hold();
-    "cmd_errors":      test_cmd_errors();
-    "reset_traffic":   test_reset_traffic();
-    "meter_cases":     test_meter_cases();
-    "ptp_step":        test_ptp_step();
-    "gate_timing":     test_gate_timing();
-    "gate_octets":     test_gate_octets();
-    "gate_admin":      test_gate_admin();
-    "gate_step":       test_gate_step();
-    default:           fail($sformatf("unknown test %s", name));
+    "basic":                      test_basic();
+    "line_rate":                  test_line_rate();
+    "random_traffic":             test_random_traffic();
+    "sid_capacity":               test_sid_capacity();
+    "sid_ipv6_halves":            test_sid_ipv6_halves();
+    "sid_moves":                  test_sid_moves();
+    "malformed":                  test_malformed();
+    "sdu_block":                  test_sdu_block();
+    "latch_clear":                test_latch_clear();
+    "stats_clear":                test_stats_clear();
+    "ecc_inject":                 test_ecc_inject();
+    "cmd_hold":                   test_cmd_hold();
+    "cmd_errors":                 test_cmd_errors();
+    "reset_traffic":              test_reset_traffic();
+    "meter_cases":                test_meter_cases();
+    "ptp_step":                   test_ptp_step();
+    "gate_timing":                test_gate_timing();
+    "gate_octets":                test_gate_octets();
+    "gate_admin":                 test_gate_admin();
+    "gate_step":                  test_gate_step();
+    "reset_values":               test_reset_values();
+    "ecc_tables":                 test_ecc_tables();
+    "filter_reads_under_traffic": test_filter_reads_under_traffic();
+    "scrub_correct":              test_scrub_correct();
+    "scrub_double":               test_scrub_double();
+    "scrub_race":                 test_scrub_race();
+    default:                      fail($sformatf("unknown test %s", name));
   endcase
 endtask
 
