@@ -94,6 +94,7 @@ module hm_gate
       .i_host_wait     (host_wait),
       .i_host_list_wait(host_list_wait),
       .i_cmd           (i_cmd),
+      .i_cmd_direct    (i_cmd_direct),
       .o_host_taken    (host_taken),
       .o_host_rsp      (engine_rsp),
       .i_inv_rx_latched(inv_rx_latched),

@@ -331,6 +331,7 @@ module hm_gate_boundary
   logic                          new_enabled;
   logic       [SLOT_STATE_W-1:0] entry_state;
   logic       [SLOT_STATE_W-1:0] admin_hold;
+  logic                          skip_entry;
 
   assign wv = wl_r[V_LIST];
   // A visit that a step overtook makes no schedule step, because its times
@@ -345,6 +346,13 @@ module hm_gate_boundary
   assign admin_hold = hold_of(wv.admin);
   assign new_enabled = wv.admin.enable;
   assign run_start = (kv == B_ENTRY) ? wv.st.next_start : end_time_l_r[V_LIST];
+
+  // An entry of zero interval that is not the last never runs, because the
+  // next one starts at the same time. It gets no slot, so a run of such
+  // entries (list rows never written) does not use up the boundaries kept
+  // ahead of the local time.
+  assign skip_entry = (kv == B_ENTRY) && (entry_r.interval == '0)
+      && (32'(wv.st.idx) + 1 < 32'(wv.oper.list_len));
 
   always_comb begin
     st_new = wv.st;
@@ -362,7 +370,7 @@ module hm_gate_boundary
         st_new.force_hold = 1'b0;
       end
       B_ENTRY: begin
-        push_nxt = 1'b1;
+        push_nxt = !skip_entry;
         st_new.next_start = run_start + TIME_W'(entry_r.interval);
         st_new.idx = wv.st.idx + 1'b1;
       end

@@ -512,8 +512,14 @@ module hm_gate_decide
   a_pass_or_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_gate.pass == (o_gate.reason == REASON_NONE));
-  a_no_read_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !pipe_in.decide);
+  // An op in the first cycle after init meets the last cycle of the
+  // registered init. Its row is written already or forwarded by the RAM.
+  a_no_read_ahead_of_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_init_busy && pipe_in.decide) |-> (32'(pipe_in.gate) <= 32'(i_init_idx)));
+  a_no_count_read_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_init_busy && pipe_r[S_CNT].decide) |-> (32'(pipe_r[S_CNT].gate) <= 32'(i_init_idx)));
 `endif
 
 endmodule

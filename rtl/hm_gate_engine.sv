@@ -26,6 +26,7 @@ module hm_gate_engine
     input  logic                 i_host_wait,
     input  logic                 i_host_list_wait,  // host list access waits for a bank
     input  cmd_t                 i_cmd,
+    input  logic                 i_cmd_direct,
     output logic                 o_host_taken,
     output cmd_rsp_t             o_host_rsp,
     input  logic     [GATES-1:0] i_inv_rx_latched,
@@ -136,6 +137,18 @@ module hm_gate_engine
   always_ff @(posedge i_clk) begin
     local_r   <= i_local_ns;
     horizon_r <= i_local_ns + (TIME_W'(1) << HORIZON_LOG2);
+  end
+
+  // The reference time of a change is taken in the cycle its command
+  // starts, so it does not depend on how long the command waits for the
+  // visit of its gate. A step while the command waits moves it to the step
+  // reference, as for a change already pending.
+  logic [TIME_W-1:0] cmd_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_cmd_direct || i_ptp_step) begin
+      cmd_ref_r <= i_local_ns + (TIME_W'(1) << GATE_REF_ALLOW_LOG2);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -268,6 +281,7 @@ module hm_gate_engine
       .i_octets_latched(i_octets_latched[vd.gate]),
       .i_local         (local_r),
       .i_step_ref      (step_ref_r),
+      .i_cmd_ref       (cmd_ref_r),
       .i_epoch         (epoch_r),
       .i_cmd           (i_cmd),
       .o_work          (wd)

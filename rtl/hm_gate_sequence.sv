@@ -29,6 +29,7 @@ module hm_gate_sequence
 
     input logic [ TIME_W-1:0] i_local,
     input logic [ TIME_W-1:0] i_step_ref,
+    input logic [ TIME_W-1:0] i_cmd_ref,   // reference time of a change command
     input logic [EPOCH_W-1:0] i_epoch,
     // The index and code flips of the command are used elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -196,7 +197,7 @@ module hm_gate_sequence
             wd.rsp.err = CERR_RANGE;
           end else begin
             st.chg = CHG_REQ;
-            st.chg_time = i_local + (TIME_W'(1) << GATE_REF_ALLOW_LOG2);
+            st.chg_time = i_cmd_ref;
           end
         end
         CMD_CANCEL: begin

@@ -175,8 +175,11 @@ module hm_gate_window
 `ifndef SYNTHESIS
   a_no_push_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_push);
-  a_no_read_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_read);
+  // Init runs one cycle late here, so a read can meet its last cycle. The
+  // row is then written already or forwarded from the same cycle's write.
+  a_no_read_ahead_of_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_init_busy && i_read) |-> (32'(i_read_gate) <= 32'(i_init_idx)));
   a_push_gate_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (32'(i_push_gate) < GATES));
 `endif
