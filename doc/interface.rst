@@ -478,9 +478,9 @@ The host writes the admin configuration and list, then issues ``CMD_CHANGE``.
 The change is then pending. Its ``ConfigChangeTime`` is ``AdminBaseTime`` if that
 is at or after the reference time, and otherwise ``AdminBaseTime + N x
 AdminCycleTime`` for the smallest ``N`` that puts it at or after the reference
-time. The reference time is the local time at which the gate accepted the
-command, a cycle between the write of ``CMD`` and the command's completion, plus
-2^18 ns. ``TBL_GATE_ST`` returns ``ConfigChangeTime`` once it is known.
+time. The reference time is the local time in the cycle in which the command
+reaches the gate (the cycle after the write of ``CMD`` takes effect, once
+initialization has ended), plus 2^18 ns. ``TBL_GATE_ST`` returns ``ConfigChangeTime`` once it is known.
 
 Cycle rule: at the start of every cycle, and when ``ConfigChangeTime`` becomes
 known, if ``ConfigChangeTime <= CycleStart + OperCycleTime +
