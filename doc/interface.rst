@@ -478,9 +478,10 @@ The host writes the admin configuration and list, then issues ``CMD_CHANGE``.
 The change is then pending. Its ``ConfigChangeTime`` is ``AdminBaseTime`` if that
 is at or after the reference time, and otherwise ``AdminBaseTime + N x
 AdminCycleTime`` for the smallest ``N`` that puts it at or after the reference
-time. The reference time is the local time in the cycle in which the command
-reaches the gate (the cycle after the write of ``CMD`` takes effect, once
-initialization has ended), plus 2^18 ns. ``TBL_GATE_ST`` returns ``ConfigChangeTime`` once it is known.
+time. The reference time is the local time (as carried by the ops, two cycles
+behind the PTP input) in the cycle in which the command reaches the gate, plus
+2^18 ns. That cycle is the one after the cycle in which ``BVALID`` of the
+``CMD`` write rises, or the first cycle after initialization ends. ``TBL_GATE_ST`` returns ``ConfigChangeTime`` once it is known.
 
 Cycle rule: at the start of every cycle, and when ``ConfigChangeTime`` becomes
 known, if ``ConfigChangeTime <= CycleStart + OperCycleTime +
