@@ -1,0 +1,1867 @@
+Homam-PSFP microarchitecture
+============================
+
+Every op passes one in-order pipeline. An op is a frame descriptor, a host
+table command, a meter refresh of the sweep or a scrub access. The ingress
+picks at most one op per cycle from the port FIFOs and the other requesters,
+and every later stage takes one op per cycle and never stalls. A unit receives
+the op in a fixed stage and hands it on in a fixed stage, so the result of a
+descriptor leaves exactly 28 cycles after its dispatch. The stage numbers live
+in ``hm_pkg`` (``ST_OP``, ``ST_SID_OUT``, ``ST_FLT_OUT``, ``ST_GATE_OUT``,
+``ST_MTR_OUT``, ``LATENCY``).
+
+::
+
+   ports 0..11 --> hm_ingress --> hm_sid --> hm_filter --+--> hm_meter --> hm_action --> result
+   host (AXI) ---> hm_csr ---^       (op and results flow   |       ^          |
+   hm_sweep ------------------^        left to right)        +--> hm_gate --+    +--> hm_stats
+
+Pipeline
+--------
+
+Stage ``s`` is the cycle in which the op is held in the registers of that
+stage, counted from dispatch (stage 0, ``o_disp_valid`` high).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stages
+     - Unit
+     - Work
+   * - 0
+     - ``hm_ingress``
+     - Dispatch register, key descriptor to ``hm_sid``
+   * - 1 to 2
+     - ``hm_ingress``
+     - Timestamp and local time linearization, range and malformed checks
+   * - 1 to 8
+     - ``hm_sid``
+     - Key register, hashes into the way address, way read and ECC, compare,
+       select, handle out
+   * - 8 to 16
+     - ``hm_filter``
+     - Filter-index read and ECC, filter configuration read and ECC, SDU check
+       and blocked latch
+   * - 16 to 23
+     - ``hm_gate``
+     - Window read, boundary compares, octet count and closed latches
+   * - 16 to 26
+     - ``hm_meter``
+     - State and configuration read, time step, refill products, bucket step
+       with the gate result of stage 23, write-back
+   * - 26 to 28
+     - ``hm_action``
+     - Merge by reason priority, result register
+   * - 28 to 32
+     - ``hm_stats``
+     - Counter read-modify-write after the result
+
+Host commands on pipeline tables travel as ops of kind ``OP_HOST``, while
+``hm_csr`` holds the command bus stable until the owning unit answers. The gate
+lists, configurations and status are served by ``hm_gate`` directly, in cycles
+its engine leaves free.
+
+RAMs
+----
+
+Every RAM is an ``hm_ram_1p`` or ``hm_ram_2p`` wrapper. Arrays of more than
+4,096 bits map to IHP SG13G2 SRAM macros in synthesis, and every macro output
+is registered with no logic in front, so a read takes two cycles and the SECDED
+decode a third. The sections below give each unit's tables, macros, code
+layout and forwarding paths.
+
+Ingress and shared building blocks
+----------------------------------
+
+``hm_ingress`` is where every op enters the pipeline. Each of the twelve ports
+writes its descriptors into its own FIFO, a slot calendar picks one requester
+per cycle, and the chosen op leaves two cycles later with its time converted
+to a 64-bit nanosecond count and checked against the local time.
+
+Ingress
+~~~~~~~
+
+The unit holds twelve ``hm_ingress_fifo`` instances, one ``hm_arbiter`` and
+two ``hm_linearize`` instances. One linearizer converts the op time and the
+other converts the local time in every cycle, so both come out with the same
+delay. We count cycles from dispatch, which is the cycle in which the op sits
+in the stage 0 register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+     - Outputs
+   * - -1
+     - The arbiter sees the FIFO non-empty flags (registers) and the host,
+       sweep and scrub requests, and grants at most one. The granted FIFO is
+       popped and its head goes into the stage 0 register through a one-hot
+       AND-OR mux. A sweep or scrub index is taken with its grant.
+     - ``o_host_gnt``, ``o_sweep_gnt``, ``o_scrub_gnt`` (combinational)
+   * - 0
+     - Dispatch. The local PTP time is sampled and both linearizers form
+       their partial sums. The malformed test, the three seconds comparisons
+       and the nanosecond difference are formed from the descriptor register.
+     - ``o_disp_valid``, ``o_disp_port``, ``o_key_kind``, ``o_key_desc``
+   * - 1
+     - The linearizers add their partial sums. The window test runs on the
+       registered comparisons.
+     -
+   * - 2
+     - The op is complete.
+     - ``o_op``, ``o_local_ns``, ``o_ptp_step``, ``o_evt_malformed``,
+       ``o_evt_range``
+
+``o_local_ns`` always equals ``o_op.local_ns``, and ``o_ptp_step`` is the
+``i_ptp_step`` of cycle 0, delayed to line up with it.
+
+Port FIFOs
+^^^^^^^^^^
+
+Each FIFO holds ``FIFO_DEPTH`` descriptors of 516 bits in flops. A push is
+``i_desc_valid[p]`` and ``o_desc_ready[p]`` in the same cycle. Ready is a
+register computed from the occupancy after this cycle's push and pop, so it is
+high from the cycle after ``i_init_done`` rises for as long as the FIFO will
+have room. The non-empty flag is registered the same way. A descriptor
+accepted in cycle ``c`` can be dispatched in ``c+2`` at the earliest.
+
+The default depth of four is enough for a port that keeps to its line rate.
+The top-level testbench fails a test if ready is ever low on such a port
+after initialization.
+
+Dispatch calendar
+^^^^^^^^^^^^^^^^^
+
+The calendar has 32 slots, one per cycle, grouped in five frames of 6, 6, 7, 6
+and 7 slots. Every frame starts with ports 0 to 3, so each 10GbE port owns
+five slots at most seven apart (15.0 M slots per second against its 14.88 Mpps).
+The host owns two slots, 13 and 19 apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slots
+     - Owners in slot order
+   * - 0 to 5
+     - P0, P1, P2, P3, host, P4
+   * - 6 to 11
+     - P0, P1, P2, P3, P5, P6
+   * - 12 to 18
+     - P0, P1, P2, P3, P7, host, P8
+   * - 19 to 24
+     - P0, P1, P2, P3, sweep, P9
+   * - 25 to 31
+     - P0, P1, P2, P3, P10, scrubber, P11
+
+The table is the ``CALENDAR`` parameter of ``hm_arbiter``, one byte per slot
+holding the requester number of ``hm_pkg`` (ports 0 to 11, then ``REQ_HOST``,
+``REQ_SWEEP`` and ``REQ_SCRUB``). The rules are:
+
+- The owner of the current slot is granted when it requests.
+- Otherwise the slot goes to the first requester at or after a round-robin
+  pointer over all 15 requesters, and the pointer moves past it. The pointer
+  only moves on such a spare grant.
+- No slot is left idle while anyone requests.
+- Every request is masked until ``i_init_done``.
+
+Linearization
+^^^^^^^^^^^^^
+
+``hm_linearize`` computes ``sec x 10^9 + ns`` modulo 2^64 without a
+multiplier, using
+
+``10^9 = 2^30 - 2^26 - 2^23 + 2^21 - 2^18 - 2^16 - 2^14 + 2^11 + 2^9``
+
+The first stage registers two partial sums. One holds the five upper terms.
+The other holds the four lower terms plus the nanoseconds, minus 2^13 when
+``i_lag`` is set. The second stage adds them. Host, sweep and scrub ops take
+their time from the local time with the lag applied, and descriptors use
+their own timestamp.
+
+Range and malformed checks
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With ``dsec = t_sec - l_sec`` and ``dns = t_ns - l_ns`` (33 bits, signed), the
+offset ``t - T_local = dsec x 10^9 + dns`` lies in ``[-2^13, 2^10]`` only in
+three cases:
+
+- ``dsec = 0`` and ``-2^13 <= dns <= 2^10``
+- ``dsec = 1`` and ``dns <= 2^10 - 10^9``
+- ``dsec = -1`` and ``dns >= 10^9 - 2^13``
+
+This holds because ``|dns| < 10^9`` for a well-formed descriptor. Stage 1
+registers the three seconds comparisons and ``dns``, and stage 2 compares
+``dns`` with constants.
+
+A malformed descriptor (port field, ``ns >= 10^9``, ``sec >= 2^34`` or length
+zero) is not range checked. It leaves with ``in_range`` set and raises only
+``o_evt_malformed``.
+
+Other ops leave with these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Host
+     - Sweep and scrub
+   * - ``in_range``
+     - 1
+     - 1
+   * - ``malformed``
+     - 0
+     - 0
+   * - ``port``, ``length``, ``pcp``, ``dei``
+     - 0
+     - 0
+   * - ``index``
+     - 0
+     - The index taken with the grant
+
+RAM wrappers
+~~~~~~~~~~~~
+
+Every RAM in the design sits behind ``hm_ram_1p`` or ``hm_ram_2p``. Both take
+``DEPTH`` and ``WIDTH`` as parameters and use ``i_rst_n`` only in their
+assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - ``hm_ram_1p``
+     - ``hm_ram_2p``
+   * - Read
+     - ``i_re``, ``i_addr``, ``o_rdata``
+     - ``i_re``, ``i_raddr``, ``o_rdata``
+   * - Write
+     - ``i_we``, ``i_addr``, ``i_wdata``, ``i_wmask``
+     - ``i_we``, ``i_waddr``, ``i_wdata``, ``i_wmask``
+
+The behaviour at the ports is the same in every build:
+
+- A read issued in cycle ``c`` shows its row on ``o_rdata`` in cycle ``c+2``.
+  The macro output arrives in ``c+1`` and the wrapper's output register in
+  ``c+2``. ``o_rdata`` then holds the row until the data of the next read
+  arrives.
+- A write changes only the bits selected by ``i_wmask``.
+- ``hm_ram_1p`` must not see a read and a write in the same cycle. An
+  assertion checks it.
+- In ``hm_ram_2p``, a read of the row written in the same cycle returns the
+  new data on the mask bits and the old row on the others. The macros have no
+  collision logic, so the wrapper carries a collision flag, the write data and
+  the mask beside the read and merges them after the output register.
+- Arrays are never initialized. The init engine writes every row after reset.
+
+In simulation the array is behavioral. In synthesis (``SYNTHESIS`` defined) an
+array of 4,096 bits or fewer stays in flops, and a larger one is tiled in depth
+and width from a single IHP SG13G2 macro shape. The wrapper picks the shape of
+least total macro area from the datasheet figures, among the shapes that have
+bit masks:
+
+- Single port: 64 x 64, 256 x 8/16/32/48/64, 512 x 8/16/32/64,
+  1024 x 8/16/32/64, 2048 x 64 and 4096 x 8/16.
+- Two port: 256 and 512 x 8/16/32, 1024 x 16/32. Port A writes and port B
+  reads.
+
+Some choices at the default sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape
+     - Tiles
+   * - SID way, 2,048 x 230 (1P)
+     - 2048 x 64
+     - 4 wide
+   * - Filter index, 32,768 x 16 (1P)
+     - 4096 x 16
+     - 8 deep
+   * - 1,024 x 187 (2P)
+     - 1024 x 32
+     - 6 wide
+
+The width is padded with masked-off bits. ``A_DLY`` is tied to 1 and the BIST
+pins are tied off. Every macro output goes straight into its register because
+the macros take up to 9.4 ns from clock to data at the slow corner. The bank
+select of a deep array is an AND-OR mux after those registers, driven by the
+registered read bank.
+
+The macros are instantiated in ``hm_ram_1p_tile`` and ``hm_ram_2p_tile``.
+Without ``SYNTHESIS`` these modules hold behavioral macro models, and defining
+``HM_RAM_TILES`` in simulation builds the synthesis tiling from them, so the
+tiling and the forwarding can be simulated before synthesis.
+
+SECDED code
+~~~~~~~~~~~
+
+``hm_ecc_enc`` and ``hm_ecc_dec`` are combinational and take any ``DATA_W``.
+The code has ``CODE_W = hm_pkg::ecc_code_w(DATA_W)`` bits:
+
+- ``code[CODE_W-2:0]`` are the Hamming check bits. Check bit ``j`` sits at
+  position ``2^j`` and the data bits fill the other positions in order, from
+  position 3 up.
+- ``code[CODE_W-1]`` is the overall parity of the data and check bits, so the
+  XOR of every data and code bit is zero.
+
+Rows are stored as ``{code, data}``, so ``ECC_INJECT`` flips code bits 0 and 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder output
+     - Asserted for
+     - ``o_data``
+   * - ``o_corr``
+     - A single error in the data or the code
+     - Corrected
+   * - ``o_uncorr``
+     - A double error, or a syndrome that points outside the word
+     - Raw data
+
+Error log
+~~~~~~~~~
+
+``hm_ecc_log`` takes the event of every source and adds each ``corr`` and each
+``uncorr`` flag of a cycle to two 32-bit counters, which wrap. It keeps the
+event of the lowest-numbered source that reports in a cycle as the last
+error. Its outputs are registers, so a cycle's events show in the next cycle.
+
+Init counter
+~~~~~~~~~~~~
+
+``hm_init`` holds ``o_busy`` high with ``o_idx`` at 0 during reset and in the
+first cycle after it (cycle 0). It then counts ``o_idx`` up to ``ROWS-1``, one
+row per cycle. In cycle ``ROWS`` it drops ``o_busy`` and raises ``o_done``,
+which stays high until the next reset.
+
+Assertions
+~~~~~~~~~~
+
+We check these properties in every simulation:
+
+- FIFO overflow, underflow, occupancy range and the non-empty flag
+- ready low while the FIFO is disabled and until init ends
+- one grant per cycle, grants only to requesters, the slot owner served, no
+  idle slot while anyone requests, and the pointer range
+- no grant before init, and every host, sweep and scrub grant requested
+- a port FIFO is only popped while it holds a descriptor
+- events only with a descriptor op, and never both at once
+- RAM address ranges and no one-port read with a write
+- the last logged event is an error
+- the init counter range, busy and done never together, and done held
+
+The port side is covered by assumptions: valid and the descriptor are held
+until ready.
+
+Verification
+~~~~~~~~~~~~
+
+The ingress is exercised by every top-level test, which checks the order and
+contents of every result, the fixed latency from dispatch and ready at line
+rate. ``dv/unit/tb_hm_ingress.sv`` is written to check the op fields against
+a plain multiply and exact 128-bit window arithmetic, the calendar share,
+the window edges, the SECDED code for widths 8 to 600 and the RAM wrappers in
+both builds. It is not part of the regression lists at present.
+
+Stream identification (hm_sid)
+------------------------------
+
+The unit turns a descriptor into a stream handle in a fixed eight-stage
+pipeline. It builds the key in the dispatch cycle, hashes it into four row
+addresses, reads the four ways and compares the CAM in the op's own stage 2,
+corrects the rows, compares, selects and registers the result in stage 8
+(``ST_SID_OUT``). Every op, whatever its kind, takes the same path, so the op
+leaves with its result and the unit never stalls.
+
+Pipeline
+~~~~~~~~
+
+Stage numbers count from dispatch. A register "at stage n" holds the op
+during cycle n.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work in the cycle
+     - Registered at its end
+   * - 0
+     - Key source select (descriptor, or the lookup data of a host op), port
+       configuration, function by frame class, key layout and field mask
+     - Key (368 bits), port, function on, default handle
+   * - 1
+     - Four CRC row hashes, or the command row for a host row access
+     - Row address of every way
+   * - 2
+     - Op decode from ``i_op`` and the command bus, way read or write, CAM
+       compare or write
+     - Read enables, op class, CAM match vector
+   * - 3
+     - Macro access. CAM summary: first match, its handle, OR of the
+       matching handles and of their complements
+     - Macro output register, CAM summary
+   * - 4
+     - SECDED decode of the four rows
+     - Decoded rows, correctable and uncorrectable flags per way
+   * - 5
+     - Narrow and pair compare, ECC event select, capture of a host row read
+     - Match bits, row handles, ``o_ecc``
+   * - 6
+     - Candidate priority and multi-hit
+     - Hit, handle, location, multi-hit
+   * - 7
+     - Default handle, result and command response
+     - ``o_op``, ``o_sid``, ``o_rsp``, ``o_evt_multi_hit``
+
+The op (``op_t``) is carried from stage 2 to stage 8. Only its valid bit and
+the control bits of the unit are reset, so ops in flight are dropped by reset.
+
+Tables
+~~~~~~
+
+Each way is one ``hm_ram_1p`` of ``ROWS`` words of 232 bits: the 223-bit
+``sid_way_row_t`` in bits [222:0] and its 9-bit code above it. Code bit 8 is
+the overall parity and bits [7:0] are the Hamming check bits of
+``hm_ecc_enc``. At the default size the wrapper builds every way from four
+2,048 x 64 macros (24 bits unused), so the unit holds 16 macros. A read in
+stage 2 gives its row in stage 4, and the decoder output is registered in
+stage 5.
+
+The CAM is 32 entries of ``sid_cam_row_t`` (393 bits) in flops, packed so that
+synthesis does not take it for a memory. Only the valid bits are reset.
+
+We write in stage 2 only. A host write uses its own slot, so a write and a
+read never meet on a way, and a descriptor dispatched after a write sees it.
+The CAM handles are read in stage 3, one cycle after the compare. That is safe
+because the only writer is a host op in stage 2, whose write lands at the end
+of that cycle, after the older op has read the handles.
+
+Key and hashes
+~~~~~~~~~~~~~~
+
+The key layout follows the specification: a narrow key has its function code
+at K[183:182] and its fields right aligned, a wide key (IP function on an IPv6
+frame) has K[367:365] set. An IP key on a frame of class other takes the low
+32 address bits, as an IPv4 frame does. A port number of 12 or more has every
+function off and no default handle.
+
+The CRC is linear in the key, so each row bit is a constant XOR mask over the
+key plus the contribution of the 0xFFFFFFFF seed. The masks are computed at
+elaboration from the polynomial, and only the low ``log2(ROWS)`` bits are
+built, 11 XOR trees of about 184 inputs per way (8 to 9 levels of XOR2).
+
+Match and select
+~~~~~~~~~~~~~~~~
+
+- A row takes part only when it was read by a lookup. An uncorrectable row
+  takes part with its raw bits, so a host lookup shows what the row holds.
+- The odd way compares its key half with K[367:184] when the row is wide and
+  with K[183:0] otherwise, so each way needs a single 184-bit comparator.
+- Candidates are taken in the order pair 0/1, way 0, way 1, pair 2/3, way 2,
+  way 3, then CAM by index. A pair gives the even row's handle and location.
+- Two matches differ when some handle bit is one in one match and zero in
+  another. We OR the matching handles and their complements (the CAM does it
+  for its 32 entries in stage 3), and a multi-hit is any bit set in both.
+  Equal handles in two places are therefore no multi-hit.
+
+Host commands
+~~~~~~~~~~~~~
+
+Commands on ``TBL_SID_WAY`` and ``TBL_SID_CAM`` act when their host op reaches
+stage 2 and are answered in stage 8 with exactly one response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action in stage 2
+     - Response data
+   * - Way write
+     - Row ``index mod ROWS`` of way ``index / ROWS``, code XOR ``inject``
+     - Zero
+   * - Way read
+     - Read of that row
+     - Corrected row
+   * - Lookup
+     - Full lookup of the ``desc_t`` in the data
+     - ``sid_lookup_t``
+   * - CAM write
+     - Entry ``index``
+     - Zero
+   * - CAM read
+     - None, the entry is read in stage 7
+     - Entry
+
+The command data is 512 bits wide and ``desc_t`` is 516, so the data holds
+every field but the port. A lookup therefore takes its port from
+``CMD_INDEX[3:0]``. On a miss the lookup returns handle zero, as it reports
+table matches only, and a lookup raises no multi-hit event.
+
+An op that the unit does not support on its tables is answered with
+``CERR_OP`` and changes nothing. The host interface refuses such commands
+before they are issued, so this is a guard only.
+
+ECC and initialization
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every row that an op reads is decoded and a correctable error is corrected.
+A descriptor that read an uncorrectable row gets ``sid_res_t.ecc_err`` and no
+handle, not even the default, because its identity cannot be trusted. The
+multi-hit flag of such a descriptor is still given. One ``ecc_evt_t`` is reported
+per op in stage 6, for the uncorrectable row of the lowest way, or else for
+the corrected row of the lowest way. When one op reads several bad rows only
+that one is reported.
+
+While ``i_init_busy`` is high, row ``i_init_idx`` of every way is written with
+an empty row and its code, and every CAM entry is cleared. The init select
+sits after the encoder, so it is off the XOR trees.
+
+Timing
+~~~~~~
+
+Synthesis of the unit alone at the slow corner (1.08 V, 125 C), with 3 ns of
+input delay on every input, meets 10.42 ns with about 1.1 ns to spare in the
+layout estimate. The latest paths are the macro output into the wrapper
+register, then the command bus into the macro enables (stage 2) and into the
+key register (stage 0). The unit has about 94,000 cells, 18,500 of them flops,
+and 16 macros.
+
+Stream filter, result merge and statistics
+------------------------------------------
+
+These notes describe ``hm_filter``, ``hm_action`` and ``hm_stats`` (with its
+``hm_stats_rmw`` pipelines). Cycle numbers count from dispatch (cycle 0), and a
+stage number is the cycle in which a register holds the op.
+
+Stream filter
+~~~~~~~~~~~~~
+
+``hm_filter`` receives the op and the identification result in stage 8 and
+registers the op, the delayed identification result and ``flt_res_t`` in
+stage 16. Two one-port tables are read in sequence, each at its own fixed
+stage, so a lookup and a host access of the same table never meet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 8
+     - Index read issued at row ``handle``, or a host index read or masked write
+   * - 9
+     - Macro access
+   * - 10
+     - RAM output register, entry select by ``pcp`` (or the command's index)
+       and SECDED decode
+   * - 11
+     - Decoded entry registered, filter table read or host write issued
+   * - 12
+     - Macro access
+   * - 13
+     - RAM output register and SECDED decode
+   * - 14
+     - Decoded configuration registered, SDU compare
+   * - 15
+     - Stream blocked latch read, set and clear, result formed
+   * - 16
+     - ``o_op``, ``o_sid``, ``o_flt``, ``o_rsp`` and ``o_evt_blocked`` registered
+
+Only an ``OP_DESC`` op that is not malformed and carries a handle below
+``HANDLES`` reads the index table. A descriptor whose entry is invalid, or
+whose entry names a filter at or above ``FILTERS``, gets ``filter_valid`` clear.
+Every other op passes with ``o_flt`` all zero.
+
+Tables
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Rows x width
+     - Layout
+     - Macros (default size)
+   * - Filter index
+     - ``HANDLES`` x 128
+     - Entry ``pcp`` at bits ``16 pcp + 15 : 16 pcp``, each entry 11 data bits
+       and 5 code bits above them
+     - 4 x ``RM_IHPSG13_1P_2048x64`` (2 deep, 2 wide)
+   * - Filter configuration
+     - ``FILTERS`` x 41
+     - ``filter_cfg_t`` in bits 33:0, 7 code bits above
+     - 3 x ``RM_IHPSG13_1P_1024x16``
+   * - Stream blocked latch
+     - ``FILTERS`` x 1
+     - Flops
+     - None
+
+Each index entry carries its own code, so a host write of one entry is a
+masked write of 16 bits and never reads the row. Init writes whole rows with
+the code of zero data while ``i_init_busy`` is high.
+
+Stream blocked latch
+^^^^^^^^^^^^^^^^^^^^
+
+The latch is read, set and cleared in stage 15 only. An op one cycle behind on
+the same filter therefore sees the value written by the op ahead of it, and a
+``CMD_CLEAR`` applies to exactly the ops dispatched after it. A descriptor
+sets the latch when its filter is known, its configuration decoded without an
+uncorrectable error, the SDU check failed, ``block_en`` is set and the latch
+was clear. ``o_evt_blocked`` pulses with that descriptor's result. The frame
+that sets the latch reports ``sdu_fail`` with ``blocked`` clear, and every later
+frame of the filter reports ``blocked``.
+
+Host commands
+^^^^^^^^^^^^^
+
+The command is decoded in stage 8, and the decode (table, error) travels with
+the ``OP_HOST`` op. ``i_cmd`` is stable until the response, so later stages read
+the op code, index and data from it directly. Index reads and writes act in
+stage 8, filter reads and writes in stage 11, the latch clear in stage 15. The
+response is registered in stage 16 for every command on ``TBL_FILTER_IDX`` and
+``TBL_FILTER``, including refused ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check, in order
+     - Error
+   * - Op not read or write (index table), not read, write or clear (filter table)
+     - ``CERR_OP``
+   * - Index at or above ``HANDLES x 8`` or ``FILTERS``
+     - ``CERR_INDEX``
+   * - Written entry valid with ``filter_id`` at or above ``FILTERS``, or written
+       configuration naming a gate at or above ``GATES`` or a meter at or above
+       ``METERS``
+     - ``CERR_RANGE``
+
+The range checks only matter at reduced sizes, because at the default sizes
+every id fits its table.
+
+ECC
+^^^
+
+A descriptor decodes only the entry it selects. A correctable error is
+corrected and reported. An uncorrectable error in the index entry gives
+``filter_valid`` clear and ``ecc_err`` set. An uncorrectable error in the
+configuration row gives ``filter_valid`` set with ``ecc_err`` set, and clears
+``gate_valid``, ``meter_valid``, ``sdu_fail`` and ``blocked``, so the gate and the
+meter ignore the frame. Host reads are decoded and reported in the same way
+and return the decoder's data. ``cmd.inject`` is XORed into code bits 1:0 of
+every host write. The identification result's ``ecc_err`` passes through in
+``o_sid``. A frame carrying it does not set the blocked latch, because it is
+dropped with ``REASON_ECC``.
+
+Events are reported with the table's own index (``handle x 8 + pcp`` or the
+filter). The index and configuration events of two different ops can fall in
+the same cycle, so ``hm_ecc_join`` holds one of them for a cycle. Two
+collisions in consecutive cycles lose one event (the uncorrectable one is
+kept). This needs corrupted rows in both tables hit back to back.
+
+Result merge
+~~~~~~~~~~~~
+
+``hm_action`` takes every unit result in stage 26, forms the result and the
+counter update in one cycle, registers them in stage 27 and again in stage 28.
+Every op is passed on in ``o_op``. Only ``OP_DESC`` gives a result and an
+update.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Definition
+   * - ECC
+     - ``ecc_err`` of identification, filter, gate or meter
+   * - Filter pass
+     - ``filter_valid`` with ``blocked`` and ``sdu_fail`` clear
+   * - Gate pass
+     - No gate, or the gate's ``pass``
+   * - Colored
+     - Filter pass, gate pass, ``meter_valid`` and ``metered``
+
+The reason is the first of: malformed, ECC, blocked, SDU, the gate's reason
+(filter pass, gate present, gate not passed), red (colored red), yellow
+(colored yellow with ``drop``), otherwise none. IPV is the gate's IPV when the
+frame passed a present gate whose entry has one, and ``pcp`` otherwise. DE is
+set for a frame colored yellow, otherwise ``dei``. Malformed and ECC-dropped
+frames always take ``pcp`` and ``dei``, and a malformed frame has no handle.
+
+A frame with a filter (and not malformed) increments matching. When it also
+has no ECC error, it increments passing or not passing when it passed the
+filter stage (no gate counts as passing), passing SDU or not passing SDU, red
+when colored red, and the meter's color counter when colored.
+
+Statistics
+~~~~~~~~~~
+
+``hm_stats`` receives the update and the op in stage 28 and feeds two
+read-modify-write pipelines, one for filter rows and one for meter rows. An
+update may touch one row of each in the same cycle. A counter command is an op
+of its own and never carries an update.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - 0
+     - 28
+     - Read issued
+   * - 1
+     - 29
+     - Macro access
+   * - 2
+     - 30
+     - RAM output register, SECDED decode, hazard compare against stages 3 to 5
+   * - 3
+     - 31
+     - Row select (forwarded or read), clear, add
+   * - 4
+     - 32
+     - Row registered, encoded and written
+   * - 5
+     - 33
+     - ``o_rsp`` registered; stages 5 and 6 keep the rows written before
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Rows x width
+     - Layout
+     - Macros (default size)
+   * - Filter counters
+     - ``FILTERS`` x 298
+     - Counter ``k`` at bits ``48 k + 47 : 48 k``, 10 code bits above bit 287
+     - 10 x ``RM_IHPSG13_2P_1024x32``
+   * - Meter counters
+     - ``METERS`` x 153
+     - Color ``c`` at bits ``48 c + 47 : 48 c``, 9 code bits above bit 143
+     - 5 x ``RM_IHPSG13_2P_1024x32``
+
+Forwarding
+^^^^^^^^^^
+
+An op reads its row in stage 0 and writes it in stage 4. The writes of the
+three ops ahead of it land after its read (the write in the same cycle as the
+read is returned by the two-port wrapper). The rows written by those ops are
+kept in stages 4, 5 and 6, and the op in stage 3 takes the newest of them that
+matches its row, or the RAM row when none does. The row compares are done in
+stage 2 and registered, so stage 3 only selects and adds (a 48-bit increment
+per counter).
+
+Every op writes its row back. A read writes the same row, a read-and-clear
+writes it with the counter zeroed, and an update writes the incremented row.
+An update one cycle after a read-and-clear therefore counts from zero, and an
+update one cycle before it is included in the value returned.
+
+ECC
+^^^
+
+Only a row taken from the RAM is checked, because a forwarded row has just
+been written with a fresh code. A correctable error is corrected, written back
+and reported. An uncorrectable row is taken as zero before the op's own
+increment or clear, written back with a valid code and reported. A read of
+such a row returns zero. ``cmd.inject`` applies to the write of a
+read-and-clear, which is the only host write of these tables. Events carry
+``filter x 8`` or ``meter x 4`` as index. The filter and meter pipelines share
+one ``hm_ecc_join``.
+
+Verification
+~~~~~~~~~~~~
+
+Three self-checking testbenches drive each unit alone, with expected values
+from a sequential model in the bench. The filter bench covers entry select by
+``pcp``, wildcards, invalid entries and handles, the SDU check with and without
+``block_en``, the latch set and cleared under back-to-back traffic, refused
+commands, single and double flips on both tables, and a reset under traffic.
+The statistics bench runs random updates on four rows with counter commands
+in between, a read-and-clear at every offset inside a burst on one row, flips
+on both tables and a reset under traffic. The action bench compares random
+unit results against the merge rules. All three pass in the simulator and in
+Verilator with assertions on. Counter wrap at 2^48 is not exercised.
+
+Stream gates
+------------
+
+hm_gate keeps the control lists of every gate, runs each gate's schedule in a
+background engine, and decides every frame against a short window of the
+schedule that the engine has already worked out. The engine writes the window
+and the pipeline only reads it, so a frame never waits for the schedule and
+the schedule never waits for a frame. The unit is split into these modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``hm_gate``
+     - List banks, arbitration of the list RAMs, response and ECC event merge
+   * - ``hm_gate_engine``
+     - Round-robin visits, engine state and configuration RAMs, write-back,
+       per-gate flags
+   * - ``hm_gate_sequence``
+     - First visit stage: configuration and status commands, step re-sync,
+       divider jobs and results, change completion
+   * - ``hm_gate_boundary``
+     - Later visit stages: cycle rule, boundary choice, list bank access for
+       fetch and copy-back, next engine state
+   * - ``hm_gate_window``
+     - Window RAM, ring pointers, slot encode and decode
+   * - ``hm_gate_decide``
+     - Boundary compares, slot selection, octet counts, closed latches, latch
+       clear
+   * - ``hm_gate_div``
+     - Shared radix-4 divider for ConfigChangeTime and the step restart time
+   * - ``hm_gate_host``
+     - Direct host commands: list reads and writes in free bank cycles, the
+       rest handed to the engine
+   * - ``hm_gate_pkg``
+     - Engine state and visit types shared by the engine modules
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_init_busy``, ``i_init_idx``, ``i_init_done``
+     - in
+     - 1, 16, 1
+     - Table init, registered once inside the unit (see below)
+   * - ``i_op``, ``i_flt``
+     - in
+     - ``op_t``, ``flt_res_t``
+     - Op and filter result at stage 16
+   * - ``i_local_ns``
+     - in
+     - 64
+     - Linearized local time, aligned with ``op.local_ns`` at stage 2
+   * - ``i_ptp_step``
+     - in
+     - 1
+     - Step strobe, aligned with ``i_local_ns``
+   * - ``i_cmd``, ``i_cmd_direct``
+     - in
+     - ``cmd_t``, 1
+     - Host command, held until ``o_rsp``, and the start pulse of a direct one,
+       which also samples the reference time of a change
+   * - ``o_gate``
+     - out
+     - ``gate_res_t``
+     - Gate result, registered at stage 23
+   * - ``o_rsp``
+     - out
+     - ``cmd_rsp_t``
+     - One response per command, zero when not valid
+   * - ``o_ecc``
+     - out
+     - ``ecc_evt_t``
+     - Corrected and uncorrectable errors
+   * - ``o_evt_latch``
+     - out
+     - 1
+     - A closed latch went from clear to set
+   * - ``o_evt_change``
+     - out
+     - 1
+     - A config change completed
+
+The init inputs are registered once because they fan out to the write port
+of every RAM, so the unit finishes init one cycle after ``i_init_done`` rises.
+An op in that first cycle reads the window while the last init row is written.
+That is safe, because every row below ``GATES`` has been written by then and a
+write to the row being read is forwarded by the RAM. The assertions check only
+that no read runs ahead of the init index.
+
+Window
+~~~~~~
+
+Every gate has a ring of eight slots. A slot holds a boundary time and the
+state that starts there: gate state, IPV and its valid bit, the octet maximum
+of the entry and the two latch enables of the configuration in force. It also
+holds the state before the boundary, which is used when a frame is older than
+every slot. The engine appends one slot per write at the gate's ring pointer
+and moves the pointer on. The pointer lives in flops beside the RAM, and a
+read in the cycle of an append sees the new pointer together with the slot
+that the RAM forwards.
+
+The engine appends the next boundary of a gate when it lies less than 2^17 ns
+ahead of the local time and fewer than three appended boundaries lie ahead,
+which it tells from the third latest appended time. With intervals of a few
+microseconds this keeps three boundaries ahead after every visit and at least
+five behind, which covers the 4.4 us of timestamp lag plus the pipeline. The
+cut at the cycle end and the truncation at a config change give at most two
+short intervals in a row, so one boundary is still ahead when both have passed
+before the next visit. A gate whose next boundary is further away than 2^17 ns
+has none ahead until it comes within reach, which is correct because the
+state in force holds until then.
+
+The 2^17 ns reach is below the 2^18 ns reference allowance of a config
+change. A boundary appended before ``CMD_CHANGE`` therefore lies before the
+reference time, and while ConfigChangeTime is not yet known no boundary at or
+after the reference time is appended. No boundary beyond ConfigChangeTime is
+ever in the window, so none has to be replaced when the cycle rule cuts the
+cycle.
+
+The ring slot number is the tag of an entry run. Each slot also has a fresh
+flag in flops, set when the engine writes the slot and cleared by the first
+frame counted in it. A frame that finds the flag set starts from a count of
+zero, so a reused slot never inherits the count of its previous run.
+
+Decision pipeline
+~~~~~~~~~~~~~~~~~
+
+A frame is decided when it is a descriptor that passed the filter stage
+(``gate_valid`` set, no ``sdu_fail``, ``blocked`` or ``ecc_err``, not
+malformed) and its gate number is below ``GATES``. Every other op passes with
+``pass`` set and changes nothing. The frame's time is ``time_ns``, or
+``local_ns`` when the op is out of range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 16
+     - Op and filter result arrive, window row read issued
+   * - 18
+     - Window row out of the RAM, counter row read issued
+   * - 19
+     - Window row decoded and registered, eight signed compares ``t - b >= 0``
+   * - 20
+     - Compare mask registered, latest match in ring order selected, room
+       left under the octet maximum computed
+   * - 21
+     - Counters decoded, count chosen, limit and latch checks, latch and
+       fresh flag updates at the end of the cycle
+   * - 22
+     - Counter write, result register
+   * - 23
+     - ``o_gate``
+
+The latest boundary at or before ``t`` is the last set bit of the compare mask
+read in ring order from the oldest slot. Slots left behind by a backward step
+may hold later times, but they sit at the old end of the ring and lose to any
+newer match. When no slot matches, the state before the oldest slot applies
+and no octet maximum is checked.
+
+The checks run in the order of the drop reasons: an uncorrectable window row,
+or an uncorrectable counter that the frame needs, gives ``REASON_ECC``; a set
+latch gives ``REASON_GATE_LATCH``; a closed state gives
+``REASON_GATE_CLOSED`` and sets the invalid-receive latch when the slot's
+``inv_rx_en`` is set; a count that would pass the octet maximum gives
+``REASON_OCTETS`` and sets the octets latch when ``octets_en`` is set. A frame
+that passes adds its length to the run's count (saturating at 2^32 - 1) and
+gets the slot's IPV when the slot has one.
+
+Octet counts and forwarding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counters sit in a two-port RAM with one row per gate and one 32-bit
+counter per slot, each with its own code. The row is read at stage 18 and the
+count is used at stage 21, so the three ops decided in the three cycles before
+may have written the row after the read. We keep those three writes (gate,
+slot, count) in a history, and the count of a frame is, in this order:
+
+#. zero when the slot's fresh flag is set,
+#. the newest history entry for the same gate and slot,
+#. the counter read from the RAM.
+
+A write in the cycle of the read is covered by the RAM's own forwarding. The
+limit check compares the count against the room (octet maximum less frame
+length) worked out at stage 20, which keeps the add off the one-cycle
+recurrence. The latches are flops written at the end of stage 21, so the next
+frame of the gate sees a latch that the frame before it set. A latch clear
+(``CMD_CLEAR`` on ``TBL_GATE_ST``) is an ``OP_HOST`` op that clears both
+latches of ``cmd.index`` at stage 21 and answers at stage 22, with
+``CERR_INDEX`` for an index of ``GATES`` or more.
+
+Gate engine
+~~~~~~~~~~~
+
+The engine visits gate ``v`` in cycle ``v`` of a round of
+``max(GATES, 16)`` cycles, so every gate is visited every 1.33 us at the
+default size. A visit is a pipeline with one gate per stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Visit stage
+     - Module
+     - Work
+   * - 0
+     - ``hm_gate_engine``
+     - Engine state and configuration rows read
+   * - 3
+     - ``hm_gate_sequence``
+     - Rows decoded. Host command, switch-over time reached, step, divider
+       result and job, status
+   * - 4
+     - ``hm_gate_boundary``
+     - ``CycleStart + OperCycleTime``, ConfigChangeTime less ``CycleStart``,
+       compares against the local time, the reach and the reference time
+   * - 5
+     - ``hm_gate_boundary``
+     - End of the current cycle by the cycle rule, boundary chosen, list bank
+       read or copy-back access
+   * - 7
+     - ``hm_gate_boundary``
+     - List entry out of the RAM
+   * - 8
+     - ``hm_gate_boundary``
+     - Entry decoded, boundary and next engine state computed
+   * - 9
+     - ``hm_gate_engine``
+     - Engine state and configuration written back, window slot appended,
+       per-gate flags updated, host response
+
+The engine state of a gate is held apart from the window, so the engine never
+reads the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``chg``, ``chg_time``
+     - Change state (none, waiting for the divider, dividing, known, taken
+       into the window, rewound by a backward step) and the reference time or
+       ConfigChangeTime
+   * - ``sync``
+     - Step re-sync state, the restart time is kept in ``cycle_start``
+   * - ``force_hold``
+     - Append a hold boundary at the next visit (after a step)
+   * - ``cycle_start``
+     - Start of the current cycle
+   * - ``next_start``, ``idx``
+     - Start time of entry ``idx``, the next entry to begin
+   * - ``cur``
+     - State after the last appended boundary
+   * - ``w1``, ``w2``, ``w3``
+     - Times of the last three appended boundaries
+   * - ``copying``, ``copy_idx``, ``copy_full``, ``copy_buf``
+     - Copy-back position and the entry in transit
+
+The engine schedules a gate from one configuration, the operational row
+until the change is taken and the admin row from the take on. The admin row
+cannot change while a change is pending, so it is the new configuration. The
+operational row and ``oper_valid`` are only written when the change
+completes. A gate runs its list when that configuration exists and has
+``enable`` set, and it is not waiting for a step restart. Otherwise it holds
+the admin state of that configuration, or of its admin configuration when it
+has none, and the engine appends a hold boundary at the local time whenever
+that state (or a latch enable) differs from ``cur``.
+
+For a running gate the end of the current cycle is worked out at every visit:
+it is ConfigChangeTime when that is known and at most
+``CycleStart + OperCycleTime + OperCycleTimeExtension``, and
+``CycleStart + OperCycleTime`` otherwise. Entry ``idx`` is the next boundary
+while ``idx < list_len``, ``next_start`` is before the cycle end and before
+``CycleStart + OperCycleTime``. An entry with an interval of zero that is not
+the last of the list is passed over without a slot, because the next entry
+starts at the same time and replaces it. Such entries come from list rows that
+were never written, which init leaves at zero. Without the skip a run of three
+of them would fill the boundaries kept ahead with one time, and the gate would
+have none ahead once that time had passed. Otherwise the cycle end is the next boundary:
+either a new cycle with entry 0, or the change. This gives the last entry's
+hold, the cut at the cycle end, the extension of the last entry and the
+truncation, and it applies the cycle rule both at each cycle start and as soon
+as ConfigChangeTime is known. A cancel simply drops the change, and the next
+visit works out the old cycle end again.
+
+Host access to the list RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each list bank is a one-port RAM of ``GATES x LIST_LEN`` entries
+(``gate_entry_t`` with an 8-bit code). A per-gate flag says which bank is
+operational, and the switch-over flips it. In every cycle the engine decides
+at visit stage 5 whether it reads a bank (entry fetch or copy-back read) or
+writes one (copy-back write). ``hm_gate_host`` issues a list read or write on
+the bank that the command addresses in the first cycle that the engine leaves
+that bank free, and answers a read three cycles later. While a list command
+waits, the engine makes no copy-back access. Without this a config change on
+every gate keeps both banks busy with copy-back for about 85 us and starves
+the host. Entry fetches keep their priority. An admin list write is refused
+with ``CERR_PENDING`` while the gate's change is pending or its copy-back
+runs.
+
+Configuration and status commands (``TBL_GATE_CFG`` read, write, change and
+cancel, ``TBL_GATE_ST`` read) are served in the engine's visit of the
+addressed gate, so they see and change the engine state in one place. A visit
+that serves a write, change or cancel makes no schedule step, which is why a
+cancel and the taking of ConfigChangeTime into the window can never happen in
+the same visit. Such a command completes within ``max(GATES, 16) + 10``
+cycles.
+
+Config change
+~~~~~~~~~~~~~
+
+``CMD_CHANGE`` is refused with ``CERR_PENDING`` while a change is pending or
+the copy-back runs, and with ``CERR_RANGE`` when the admin configuration has a
+cycle below 16,000 ns or a list length outside 1 to ``LIST_LEN``. Otherwise
+the visit stores the reference time and queues the gate for the divider.
+
+The reference time is the local time plus 2^18 ns, taken in the cycle of the
+``i_cmd_direct`` pulse that starts the command and not in the visit that
+serves it. The command may wait up to one round for that visit, and a cycle
+boundary that falls inside the wait would otherwise move ConfigChangeTime by
+a whole cycle depending on the gate's place in the round. A PTP step while the
+command waits replaces the sampled value with the step reference, which is
+what the re-sync visit gives every change that is already pending. The change then goes through these steps:
+
+#. A later visit hands the job to the divider when it is free. The divider
+   finds the remainder of ``ref - AdminBaseTime`` by ``AdminCycleTime``, two
+   dividend bits per cycle with the largest of one, two or three cycles
+   subtracted, and returns ``ref + (cycle - rem)``, or ``ref`` when the
+   remainder is zero, or ``AdminBaseTime`` when that is not before ``ref``. A
+   job takes 36 cycles.
+#. The result waits in a four-entry buffer for the visit of its gate, so the
+   divider starts the next job meanwhile. A visit picks every entry of its
+   gate. 256 jobs (a change on every gate followed by a step) finish in about
+   100 us. That is inside the 2^17 ns between the step reference and the
+   earliest take, so the take never waits for the divider.
+#. While the change is queued or dividing, no boundary at or after the
+   reference time is appended, because the change may cut the cycle before
+   it.
+#. When the cycle end is the change, the engine appends the change boundary
+   with entry 0 of the admin bank (or the admin hold state when the new
+   configuration is disabled), flips the bank flag and marks the change as
+   taken. This is the visit at which ConfigChangeTime lies less than 2^17 ns
+   ahead and at most two appended boundaries lie before it. From here on
+   operational list reads return the new list through the bank flag,
+   ``TBL_GATE_ST`` returns the admin row as the operational configuration,
+   and a cancel is refused with ``CERR_TOO_LATE``.
+#. At the first visit with the local time at or after ConfigChangeTime the
+   change completes: ``o_evt_change`` pulses, the pending flag clears, the
+   admin row is copied into the operational one, ``oper_valid`` is set and
+   the copy-back starts. It copies one entry per visit from the operational
+   bank to the admin bank, one read and one write in different banks, and
+   takes ``LIST_LEN + 1`` visits.
+
+PTP step
+~~~~~~~~
+
+``i_ptp_step`` stores the step reference (local time plus 2^18 ns), advances a
+step epoch and flags every gate. Each gate re-syncs at its next visit, also
+when that visit serves a command, and appends a hold boundary at the local
+time at the next visit without a command. A running gate queues a restart
+job, which finds the first ``OperBaseTime + N x OperCycleTime`` at or after
+the step reference, and holds until that boundary, where entry 0 starts.
+
+The re-sync visit treats the change by its state:
+
+- Queued, dividing or known: requeued with the step reference. A change that
+  the visit's own command issued or cancelled is left alone.
+- Taken, with ConfigChangeTime reached (a forward step): the change
+  completes in this visit, and the restart job runs on the new
+  configuration.
+- Taken, with ConfigChangeTime still ahead (a backward step): the change is
+  rewound. It keeps its time and stays taken for cancels and reads, but the
+  schedule goes back to the old configuration and the old list, which is
+  still in the other bank. The cycle rule takes the change again as for a
+  known change, and it completes when the local time reaches it. A gate
+  that never had an operational configuration therefore holds its admin
+  state until then.
+
+Divider results carry the epoch of their job, and a result from before the
+step is dropped. A visit that was already in the pipeline when the step came
+makes no schedule step and sets no running flag, because its times were
+worked out against the old local time. A status read in the re-sync visit
+shows the state after the re-sync.
+
+ECC
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Type
+     - Rows x bits
+     - Code
+   * - List bank (x2)
+     - 1P
+     - ``GATES x LIST_LEN`` x 77
+     - per entry, 69 + 8
+   * - Window
+     - 2P
+     - ``GATES`` x 944
+     - per slot, 110 + 8
+   * - Octet counters
+     - 2P
+     - ``GATES`` x 312
+     - per counter, 32 + 7
+   * - Engine state
+     - 2P
+     - ``GATES`` x 492
+     - per row, 482 + 10
+   * - Configuration
+     - 2P
+     - ``GATES`` x 304
+     - per half (admin, operational), 143 + 9
+
+Single-bit errors are corrected on every read. Errors are reported on
+``o_ecc`` with these tables and indexes: window and counter rows and the
+engine state as ``TBL_GATE_ST`` with the gate, configuration rows as
+``TBL_GATE_CFG`` with the gate, list entries as ``TBL_GATE_ADMIN`` or
+``TBL_GATE_OPER`` with ``gate x LIST_LEN + entry``. Only window and counter
+errors affect a frame. A bad counter heals when its slot is next written,
+because the fresh flag makes the next count start from zero. ``cmd.inject``
+is applied to host list writes and admin configuration writes. Init writes
+zero rows, whose code is zero, to every RAM and row below its depth, and the
+engine starts with ``i_init_done``.
+
+Assertions
+~~~~~~~~~~
+
+- Every running gate (operational list, enabled, no change pending, not
+  waiting for a step restart, next boundary within reach) has a slot ahead of
+  the local time in its window in every cycle. The engine drops the running
+  flags on a step.
+- A running gate has its next boundary ahead of the local time at every visit,
+  and every appended entry or cycle boundary lies ahead of it. Visits that a
+  step overtook are left out of both.
+- After every append, at most three window slots of the gate lie ahead of the
+  local time. The slot times are kept beside the RAM for the check, and a
+  step marks them all stale, because a backward step leaves old boundaries
+  ahead.
+- The divider takes a job only when idle, and a result is picked only in a
+  visit.
+- The count used by every frame equals a reference count kept from the
+  decisions alone, which checks the forwarding.
+- One response per command, responses are zero when not valid, and a list
+  bank has one user per cycle.
+
+Known limits
+~~~~~~~~~~~~
+
+- A frame older than every slot of its window, or one that reads the oldest
+  slot while the engine rewrites it, is resolved with the stored state before
+  the oldest slot and without an octet maximum.
+- The engine appends one boundary per visit. When several boundaries before
+  ConfigChangeTime come within reach in one visit (short intervals after a
+  cut), the change is taken one or two visits after the visit that the rule
+  names.
+- ``o_evt_change``, the end of pending and the copy-back follow at the first
+  visit after ConfigChangeTime, or at the re-sync visit after a forward step.
+- Each skipped zero-interval entry takes one visit. A long run of them can
+  delay the next boundary by that many rounds, past the two intervals that
+  the engine normally has in hand.
+- With truncation right after a cut, ConfigChangeTime can be taken about 2 us
+  before it rather than 4 us.
+- After a step the old schedule stays in force until the gate's next visit
+  (at most one round).
+- Configuration and status commands can take up to ``GATES + 10`` cycles,
+  which is above 128 cycles at the default size.
+- Two ECC events in one cycle from the same source keep only one.
+
+Flow meters
+-----------
+
+``hm_meter`` is a read-modify-write pipeline over two two-port RAMs, the
+meter state and the meter configuration. Every op that uses a meter reads both
+rows in the cycle it enters the unit, steps the meter time, multiplies the
+rates by the elapsed time, refills, colors and charges, and writes the state
+back ten stages later. One op enters per cycle and nothing stalls. Ops on the
+same meter in consecutive cycles see each other's results exactly, because
+every older op that has not yet written back is forwarded.
+
+The unit is split into five files:
+
+- ``hm_meter``: op classes, RAMs, ECC, stage registers, write-back, host
+  responses, mark-all-red latches and the pass-through of the op.
+- ``hm_meter_fwd``: the merge of the RAM rows with the older ops at the decode
+  stage.
+- ``hm_meter_time``: the time step, a one-cycle recurrence.
+- ``hm_meter_mul``: the refill products (36 x 27 bits, three register stages,
+  saturated), the bucket limits and the frame charge.
+- ``hm_meter_bucket``: threshold precompute and the bucket step, the second
+  one-cycle recurrence.
+
+Stages
+~~~~~~
+
+Cycle numbers count from dispatch. Stage ``s`` is the cycle in which the op's
+registers of that stage hold it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 16
+     - ``i_op``, ``i_sid``, ``i_flt`` arrive. Op classes, host command checks,
+       both RAM reads issued at the meter index. A commit's configuration and
+       refill flag are captured.
+   * - 17
+     - RAM read in flight. A write-back to the same meter is captured in the
+       override register.
+   * - 18
+     - RAM data, SECDED decode, merge with the older ops (``hm_meter_fwd``).
+   * - 19
+     - Time step: elapsed time and new ``t_last``.
+   * - 20
+     - Multiply, partial products of three 9-bit slices of the elapsed time.
+       Limits ``CBS x 8 x 10^9``, ``EBS x 8 x 10^9`` and the charge
+       ``8 x 10^9 x max(0, length + overhead)`` by constant products.
+   * - 21
+     - Multiply, carry-save reduction.
+   * - 22
+     - Multiply, final add and saturation at 2^58.
+   * - 23
+     - Products out, ``i_gate`` in. Thresholds precomputed, mark-all-red latch
+       read.
+   * - 24
+     - Bucket step: refill, clamp, coupling overflow, decision and charge.
+   * - 25
+     - Write-back of the state row (and of the configuration row for a
+       commit), latch update, response formed.
+   * - 26
+     - ``o_op``, ``o_sid``, ``o_flt``, ``o_gate``, ``o_mtr``, ``o_rsp`` and
+       ``o_evt_mark_red`` registered.
+
+``o_ecc`` is not aligned with the op. A state row error is reported from
+stage 20 and a configuration row error from stage 19, merged by
+``hm_ecc_join`` with one more register.
+
+Op classes
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Reads and writes state
+     - Time step
+     - Colored
+   * - ``OP_DESC``, not malformed, ``meter_valid``
+     - yes
+     - when in range
+     - when it passed the filter stage (no ``sdu_fail``, ``blocked`` or
+       ``ecc_err`` in SID or filter) and the gate (``pass``, no gate
+       ``ecc_err``)
+   * - ``OP_SWEEP``, meter in ``index``
+     - yes
+     - yes
+     - no
+   * - ``CMD_COMMIT`` on ``TBL_METER_CFG``
+     - yes, and writes the configuration
+     - yes
+     - no
+   * - ``CMD_READ`` or ``CMD_CLEAR`` on ``TBL_METER_ST``
+     - yes, state written back unchanged
+     - no
+     - no
+   * - ``CMD_READ`` on ``TBL_METER_CFG``
+     - configuration read only
+     - no
+     - no
+
+A host read of the state writes the row back unchanged so that every state
+change, including the reinitialization of a bad row, goes through the one
+write-back port. Every other op passes through with ``o_mtr`` zero.
+
+RAMs and ECC
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Rows x bits
+     - Row layout
+     - Macros at the default size
+   * - State
+     - ``METERS`` x 187
+     - code [186:178], ``meter_state_t`` [177:0]
+     - 6 x RM_IHPSG13_2P_1024x32
+   * - Configuration
+     - ``METERS`` x 144
+     - code [143:135], ``meter_cfg_t`` [134:0]
+     - 5 x RM_IHPSG13_2P_1024x32
+
+Both RAMs are ``hm_ram_2p`` with one write port (stage 25, or the init
+engine) and one read port (stage 16). The code is the 9-bit SECDED code of
+``hm_ecc_enc``. ``cmd.inject`` is XORed into code bits [1:0] of the rows a
+host op writes: both rows for a commit, the state row for a clear. A host read
+never injects. The decoder output is registered at stage 19.
+
+During init every row below ``METERS`` is written with zero data and its
+valid code. The 1,024 mark-all-red latches are flops cleared by reset.
+
+Forwarding
+~~~~~~~~~~
+
+Let op X enter at stage 16 and let Y be an older op on the same meter that
+entered ``k`` cycles earlier. Y writes back when X is at stage ``25 - k``, so
+X's RAM read misses Y for ``k`` from 1 to 8 (at ``k`` = 9 the write and the
+read are in the same cycle, and ``hm_ram_2p`` returns the new row). Only the
+youngest such Y matters, because its result already includes every older op.
+
+State, time step (X at stage 19):
+
+- ``k`` = 1: Y is at stage 20, its ``t_last`` feeds back directly
+  (``hm_meter_time``). This is the recurrence.
+- ``k`` = 2 to 6: Y is at stages 20 to 24 when X is at 18. The youngest match
+  is taken at stage 18 and registered.
+- ``k`` = 7: Y writes back while X is at 18 (snoop at 18).
+- ``k`` = 8: Y writes back while X is at 17 (override register).
+- ``k`` >= 9: the RAM.
+
+State, buckets (X at stage 24):
+
+- ``k`` = 1: Y is at stage 25, its buckets feed back directly
+  (``hm_meter_bucket``). This is the recurrence.
+- ``k`` = 2 to 8: Y writes back while X is at stages 17 to 23, and every
+  stage replaces X's copy of the buckets from the write-back bus when the
+  meters match. Write-backs come in order, so the last replacement is the
+  youngest Y.
+- ``k`` >= 9: the RAM.
+
+Configuration (X at stage 18): commits are the only writers. A commit at
+stages 19 to 25 on the same meter (``k`` = 1 to 7) or one that wrote back
+while X was at 17 (``k`` = 8) supersedes the RAM row, and X takes the
+configuration captured from the command. At most one host command is in
+flight, so one register holds it. A commit itself steps and refills with the
+old configuration, then clamps to the new limits (from the same register).
+
+Mark-all-red latch: the latch array is written at stage 25. X reads it at
+stage 23 with a bypass from stage 25 (``k`` = 2) and at stage 24 takes the
+result of stage 25 (``k`` = 1).
+
+ECC through forwarding: a row that a host op wrote with injected code bits
+must look the same to X whether X reads the RAM or forwards. The stage
+registers carry a flag for such ops, and a forwarded row from one of them is
+reported correctable or uncorrectable exactly as the decoder would.
+
+The assertions check completeness against reference copies kept beside the
+pipeline (simulation only): the ``t_last`` used by the time step and the
+buckets used by the bucket step must equal the last value written for that
+meter by an older op, and the configuration seen at stage 19 must equal the
+last committed one.
+
+Bucket step
+~~~~~~~~~~~
+
+The step must fit one cycle with its feedback, so everything that does not
+depend on the previous op's buckets ``x`` and ``y`` is formed at stage 23. With
+``Pc`` and ``Pe`` the refills, ``CBS`` and ``EBS`` the limits in nano-bits and
+``T`` the charge (or the new limit for a commit):
+
+- ``x >= CBS - Pc``: the committed bucket fills.
+- ``y >= EBS - Pe``, or with coupling overflow ``x + y >= EBS - Q`` where
+  ``Q = Pe + Pc - CBS``: the excess bucket fills.
+- ``x >= T - Pc``, ``y >= T - Pe``, ``x + y >= T - Q``: a bucket covers ``T``.
+- ``x + Pc``, ``y + Pe``, ``x + y + Q`` and the same sums minus ``T``: the
+  refilled and charged buckets.
+
+At stage 24 each of these is one carry-save layer and one 62-bit carry chain,
+all in parallel, followed by a few levels of selection. The refills are
+saturated at 2^58, which leaves every result unchanged because a larger
+refill fills both buckets anyway. A commit reuses the charge compares with
+``T`` set to the new limits.
+
+Synthesis at the slow corner (1.08 V, 125 C) estimates the whole unit at the
+default size at 46,500 cells and 8,700 registers, meeting 10.42 ns with
+0.21 ns to spare, the latest path being the bucket step. Synthesized alone
+and for speed, the bucket step is estimated at about 2.8 ns to spare.
+
+Errors
+~~~~~~
+
+- Uncorrectable state row: the op restarts the meter with empty buckets and
+  ``t_last`` equal to its own time, ignores every older op's buckets, and
+  writes the clean row back. A descriptor is dropped with ``ecc_err`` and not
+  colored.
+- Uncorrectable configuration row: the op makes no time step and keeps the
+  buckets unchanged (no refill and no clamp). A descriptor is dropped with
+  ``ecc_err``. A commit then installs the new configuration as usual.
+- Correctable errors are corrected and reported. The configuration row keeps
+  its error until the next commit, so it is reported by every op that reads
+  it.
+
+Choices where the specification is silent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The mark-all-red latch marks frames red while it is set, whatever
+  ``mark_red_en`` says after a commit.
+- ``o_mtr.metered`` is set only for a colored frame. ``o_mtr.color`` is green
+  and ``drop`` is clear for every other op.
+- A frame whose ``meter_id`` is not below ``METERS`` is treated as unmetered.
+- Host commands are checked again here (op, index, commit ranges) and refused
+  with the same error codes as the host interface would give, changing
+  nothing.
+- ``OP_SCRUB`` ops pass through without touching the meter RAMs.
+
+Sweep
+~~~~~
+
+``hm_sweep`` counts ``PERIOD`` cycles from ``i_init_done`` and then raises
+``o_req`` with ``o_index``, the next meter in round robin order. The request
+and index are held until ``i_gnt``. A period that ends while the previous
+request still waits is dropped, so requests never queue.
+
+ECC
+---
+
+Every table row is stored with an extended Hamming code (``hm_ecc_enc``) and
+checked on every read (``hm_ecc_dec``). A unit that reads a row with an error
+reports one event per op on its ``o_ecc`` port, and ``hm_ecc_log`` counts the
+events and keeps the last one for ``ECC_LAST``. The rest of this note covers
+the scrubber, which finds errors in rows that no frame or command reads.
+
+Scrubbing
+~~~~~~~~~
+
+``hm_scrub`` sits beside the sweep and asks the dispatch calendar for one op
+every ``SCRUB_PERIOD`` cycles (default 256). The op has kind ``OP_SCRUB`` and
+carries a row index in ``op.index``, which walks from 0 to ``SCRUB_ROWS - 1``
+and wraps. ``SCRUB_ROWS`` is the depth of the deepest pipeline table, the
+largest of ``SID_ROWS``, ``NUM_STREAMS``, ``FILTERS`` and ``METERS`` (4,096 at
+full size). As with the sweep, a period that ends while the last request
+still waits for its grant is dropped. The op flows through the pipeline like
+any other, produces no result, and keeps latency and throughput unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_init_done``
+     - in
+     - Start after table initialization
+   * - ``i_gnt``
+     - in
+     - Calendar grant of the request
+   * - ``o_req``
+     - out
+     - Request, held until granted
+   * - ``o_index``
+     - out
+     - Row index of the request
+
+In each unit the scrub op reads row ``op.index`` of every table that has that
+row, at the stage where the unit reads the table for a frame. The existing
+decoder and event path report what it finds, so a scrubbed error is counted,
+logged and raises its interrupt cause exactly like an error found by a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Port
+     - Read at stage
+     - Corrected row written
+   * - SID ways
+     - 1P
+     - 2
+     - By the next scrub op, in the way it came from
+   * - Filter index
+     - 1P
+     - 8
+     - By the next scrub op, corrected entries only
+   * - Filter configuration
+     - 1P
+     - 11
+     - By the next scrub op
+   * - Meter state
+     - 2P
+     - 16
+     - Always, by its own write-back at stage 25
+   * - Meter configuration
+     - 2P
+     - 16
+     - At stage 19, when no commit writes back in that cycle
+   * - Filter and meter counters
+     - 2P
+     - after the result
+     - Always, by its own write-back
+
+One-port tables
+^^^^^^^^^^^^^^^
+
+The read port of a one-port table belongs to the op in that slot, so we cannot
+write the corrected row back in a later cycle without taking a slot from
+another op. Instead the corrected row and its address are kept in
+``hm_scrub_hold``, three cycles after the read, and the next scrub op writes
+it in place of its own read. That op's row is then not read in that table (in
+the SID, only in the way being written) and waits for the next pass.
+
+A host write must never be overwritten by an older scrub value. The hold
+refuses a capture when a host write reached the same row in the cycles since
+the scrub read it, and it drops a held row when a host write reaches that row
+before the write-back. A filter-index write of any entry of the row counts as
+a write of the row. Each table holds one row, so a second corrected row found
+while the hold is full is reported but left for the next pass.
+
+The SID reports one event per op, an uncorrectable way ahead of a corrected
+one and then the lowest way, and holds the row it reported. A corrected way
+beside an uncorrectable one at the same index is therefore written back on a
+later pass. The filter-index row has one code per entry, so
+``hm_filter_scrub`` decodes all eight entries with their own decoders, reports
+one event for the row (``handle x 8 + entry``, chosen the same way) and writes
+back only the corrected entries with the RAM's write mask.
+
+Read-modify-write tables
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+For the meter, a scrub op is a state op with no time step, so the forwarding
+treats it like any other op on that meter. An older op in flight wins, and a
+younger op sees the row that the scrub writes. The scrub also sets the bucket
+step's hold input, so the buckets are not clamped to the burst sizes and the
+written row equals the row read, with a fresh code. An uncorrectable state row
+is rewritten with empty buckets and ``t_last`` equal to the op's time (the
+local time minus the 2^13 ns lag). The configuration is written only by
+commits, so a scrub writes a corrected configuration row itself in its time
+stage, with the value after any older commit on the meter. A commit writing
+back in the same cycle keeps the port, and the row is found again on the next
+pass. A configuration row that cannot be corrected is kept.
+
+For the counters, a scrub op enters both counter pipelines with no increment.
+The row goes through the usual forwarding and is written back unchanged, or
+cleared when it cannot be corrected.
+
+Gate lists
+^^^^^^^^^^
+
+``hm_gate_scrub`` visits the two list banks of ``hm_gate`` row by row, both
+banks of a row before the next row. It reads a row in a cycle where neither
+the engine nor a host command uses that bank and decodes it two cycles later.
+A corrected row is written back in a later free cycle of that bank, unless the
+engine or the host wrote the row after the read. Events name the operational
+or admin list by the gate's current bank and use ``gate x LIST_LEN + entry``.
+The scrubber passes its event to the ECC merge in a cycle where the host
+reports none. A row takes at least four cycles, five with a write-back, so a
+pass over 2 x 8,192 rows takes about 0.7 ms when the banks are mostly free.
+
+The engine reads the state and configuration rows of a gate on every visit,
+once per round of ``max(GATES, 16)`` cycles. The state row is written back on
+every visit anyway. A configuration half with a corrected error is written
+back from the visit's decode stage (stage 3) with a fresh code, through the
+write mask of that half. Visits of one gate never overlap, so no other write
+to the row can fall between the read and this write. A visit that writes its
+own configuration row in its write-back stage in the same cycle keeps the
+port, and the next round repairs the row.
+
+Coverage and limits
+^^^^^^^^^^^^^^^^^^^
+
+A pass of the pipeline tables takes ``SCRUB_ROWS x SCRUB_PERIOD`` cycles
+(10.9 ms at full size and 96 MHz). A row skipped for a write-back is visited
+on the next pass, which keeps every row within the specified
+``SCRUB_PERIOD x 8,192`` cycles unless a write-back is again pending in that
+table when its index comes round.
+
+These rows are not scrubbed: the SID CAM and the stream blocked latches (flops
+without a code), and the gate window and octet counter RAMs. The window slots
+of a running gate are rewritten as its schedule advances, and a bad octet
+counter restarts from zero when its slot is next written.
+
+Host interface (hm_csr)
+-----------------------
+
+``hm_csr`` is the host's view of the block. It is split into three modules:
+
+- ``hm_axil_slave`` takes AXI4-Lite transfers into holding registers and
+  registers the responses.
+- ``hm_csr`` decodes the address, keeps the registers, the event counters and
+  the interrupt logic, and applies the holding rule.
+- ``hm_cmd_ctrl`` runs one table command at a time: static checks, the wait for
+  initialization, issue to the pipeline or to the gate, and completion.
+
+Unit ports
+~~~~~~~~~~
+
+The AXI ports are those of the top level. The rest connect to the other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_init_done``
+     - in
+     - Table initialization has ended, commands may issue
+   * - ``o_cmd``
+     - out
+     - ``cmd_t``, stable from issue until the response
+   * - ``o_host_req``, ``i_host_gnt``
+     - out, in
+     - Pipeline op request, valid/ready with the arbiter
+   * - ``o_cmd_direct``
+     - out
+     - One-cycle strobe that hands a gate command to ``hm_gate``
+   * - ``i_rsp[6]``
+     - in
+     - ``cmd_rsp_t`` of every responder, ORed, at most one valid
+   * - ``o_port_cfg[12]``
+     - out
+     - ``PORT_CFG`` registers, to ``hm_sid``
+   * - ``i_irq_evt``
+     - in
+     - One-cycle cause strobes by ``INT_STATUS`` bit
+   * - ``i_ecc_corr_count``, ``i_ecc_uncorr_count``, ``i_ecc_last``
+     - in
+     - Error log of ``hm_ecc_log``, read through the ECC registers
+   * - ``o_irq``
+     - out
+     - Interrupt line, registered
+
+AXI front end
+~~~~~~~~~~~~~
+
+Each of the AW, W and AR channels has one holding register. Its ready output
+is a flop that is set when the holding register will be empty in the next
+cycle. The flops reset to zero, so ready is low in reset and in the first
+cycle after it, and rises in the second cycle. This is the first cycle in
+which an AXI master may assert a valid, so no transfer waits. No AXI input
+reaches an AXI output without passing a register.
+
+A write is performed when both its address and its data are held and no write
+response is pending. It takes effect at the clock edge that raises BVALID. A
+read samples its register in the cycle before RVALID rises. With the master
+ready for responses, the slave takes one write and one read every two cycles.
+Address bits [1:0] are ignored, so every access reads or writes a whole
+register.
+
+The register block can refuse to perform a held access (the holding rule
+below). The transfer then stays in its holding register without a response,
+and later transfers on the same channel wait behind it, as AXI ordering
+requires. The other channel keeps running.
+
+Registers
+~~~~~~~~~
+
+The register map is that of the specification. Writes apply byte strobes to
+every writable register. An unmapped address returns SLVERR, with zero data on
+a read. A write to a read-only register is dropped with OKAY.
+
+- ``INT_STATUS`` is updated as ``(INT_STATUS & ~clear) | raise``, so a cause
+  raised in the cycle of a write-1-to-clear of the same bit stays set.
+  ``IRQ_CMD_DONE`` and ``IRQ_CMD_ERR`` are raised by the sequencer, the other
+  causes come from ``i_irq_evt``.
+- ``o_irq`` is a flop loaded with ``|(INT_STATUS & INT_ENABLE)`` of the next
+  state. It therefore changes in the same cycle as the registers, one cycle
+  after the event strobe.
+- ``MALFORMED_COUNT``, ``RANGE_COUNT`` and ``MULTI_HIT_COUNT`` count the
+  strobes of their causes. The ECC registers read the inputs directly.
+- ``CMD`` keeps only its op and table fields. A write of ``CMD`` starts a
+  command whatever its byte strobes.
+
+Table commands
+~~~~~~~~~~~~~~
+
+The sequencer has five states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+   * - ``CS_IDLE``
+     - Waits for a write of ``CMD``
+   * - ``CS_CHECK``
+     - Runs the static checks on ``CMD``, ``CMD_INDEX`` and ``DATA``. An
+       error completes the command. Otherwise the command issues when
+       initialization has ended
+   * - ``CS_WAIT_INIT``
+     - Waits for ``i_init_done``, then issues
+   * - ``CS_REQ``
+     - Holds ``o_host_req`` until the cycle with ``i_host_gnt``
+   * - ``CS_WAIT_RSP``
+     - Waits for the one valid ``i_rsp`` entry, then completes
+
+The static checks are applied in this order, and the first that fails gives
+the error:
+
+1. ``CERR_TABLE`` for a table code above 11.
+2. ``CERR_OP`` for an op outside the table's list in the specification. Op 0
+   and ops above 8 fail on every table.
+3. ``CERR_INDEX`` for an index at or beyond the table's rows at the configured
+   sizes. Lookups skip this check. Filter counter slots 6 and 7 and meter
+   counter slot 3 hold no counter, so they fail too.
+4. ``CERR_RANGE`` for a meter commit with ``cir`` or ``eir`` above
+   ``RATE_MAX`` or ``cbs`` or ``ebs`` above ``BURST_MAX``, a gate admin entry
+   write with an interval below 2,000 ns, a gate configuration write with a
+   cycle time below 16,000 ns or a list length of 0 or above
+   ``GATE_LIST_LEN``, and a filter-index or filter write whose valid filter,
+   gate or meter number is beyond the configured sizes.
+
+The checks read the data right aligned in ``DATA``, as the units will. A
+statically refused command never reaches ``o_cmd``, the arbiter or the gate.
+
+At issue the op, table and index are loaded into the ``o_cmd`` registers. The
+write data is ``DATA`` itself, which cannot change while the command runs.
+``inject`` is the value of ``ECC_INJECT`` at the write of ``CMD``, so a later
+write of ``ECC_INJECT`` only affects later commands. Commands on
+``TBL_GATE_ADMIN``, ``TBL_GATE_OPER``, ``TBL_GATE_CFG`` and ``TBL_GATE_ST``
+other than ``CMD_CLEAR`` pulse ``o_cmd_direct`` for one cycle. Every other
+command raises ``o_host_req``. The op field of ``o_cmd`` returns to
+``CMD_NOP`` after the response.
+
+On the response the sequencer writes the error to ``CMD_STATUS``, raises
+``IRQ_CMD_DONE`` and, on an error, ``IRQ_CMD_ERR``. ``DATA`` is loaded with
+the 512 bits of ``rdata`` for a read, read-and-clear or lookup that returned
+no error. A refused command leaves ``DATA`` unchanged. ``CMD_STATUS`` keeps
+the previous error while a command runs.
+
+Cycles are counted from the first cycle in which BVALID of the ``CMD`` write
+is high (cycle 0):
+
+- A static error is visible in ``CMD_STATUS`` and ``INT_STATUS`` in cycle 1.
+- ``o_host_req`` or ``o_cmd_direct`` is first high in cycle 1 when
+  initialization has ended.
+- A response in cycle ``r`` is visible in the registers and in ``o_irq`` in
+  cycle ``r + 1``, and a held access to ``DATA`` is performed from then on.
+
+Holding rule
+^^^^^^^^^^^^
+
+While the sequencer is not idle, ``hm_csr`` refuses to perform writes and
+reads of ``CMD``, ``CMD_INDEX`` and ``DATA``. A command therefore always uses
+the data written before it, a read of ``DATA`` after it returns its result,
+and a second write of ``CMD`` waits until the first command completes. The
+status, interrupt and counter registers stay accessible on a channel that is
+not blocked by a held access, so software can poll ``STATUS`` while a command
+runs.
+
+Lookups
+^^^^^^^
+
+A ``desc_t`` is 516 bits, so its ``port`` field lies above the 512-bit
+``DATA``. ``hm_sid`` takes the port of a lookup from ``CMD_INDEX[3:0]``, and
+``hm_csr`` passes the index of a lookup unchanged although it does not check
+it.
+
+Reset
+~~~~~
+
+Reset clears every register, including ``DATA`` and ``PORT_CFG``, and returns
+the sequencer to idle. A command in flight is lost, and no unit answers it
+because the whole block is reset together.
+
+Assertions
+~~~~~~~~~~
+
+- AXI: every valid is held with a stable payload until its ready, on the
+  master and the slave side. Every response has a request, at most two
+  transfers per channel are in flight, and ready is low after a reset cycle.
+- Commands: ``CMD`` is written only while idle, at most one command is open,
+  ``o_cmd`` is stable from issue to response, a response comes only while one
+  is awaited, at most one ``i_rsp`` entry is valid, and a response arrives
+  within 1,024 cycles.
+- Handshakes: ``o_host_req`` stays high until its grant, ``o_cmd_direct`` lasts
+  one cycle and never meets a request, commands issue only after
+  initialization, and ``i_init_done`` never falls outside reset.
