@@ -1523,8 +1523,9 @@ the scrubber, which finds errors in rows that no frame or command reads.
 Scrubbing
 ~~~~~~~~~
 
-``hm_scrub`` sits beside the sweep and asks the dispatch calendar for one op
-every ``SCRUB_PERIOD`` cycles (default 256). The op has kind ``OP_SCRUB`` and
+A second ``hm_sweep`` (instance ``u_scrub``) sits beside the meter sweep and
+asks the dispatch calendar for one op every ``SCRUB_PERIOD`` cycles (default
+256). The op has kind ``OP_SCRUB`` and
 carries a row index in ``op.index``, which walks from 0 to ``SCRUB_ROWS - 1``
 and wraps. ``SCRUB_ROWS`` is the depth of the deepest pipeline table, the
 largest of ``SID_ROWS``, ``NUM_STREAMS``, ``FILTERS`` and ``METERS`` (4,096 at

@@ -36,7 +36,6 @@ rtl/hm_meter_bucket.sv
 rtl/hm_meter_fwd.sv
 rtl/hm_meter.sv
 rtl/hm_sweep.sv
-rtl/hm_scrub.sv
 rtl/hm_action.sv
 rtl/hm_stats_rmw.sv
 rtl/hm_stats.sv

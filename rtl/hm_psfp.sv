@@ -253,7 +253,7 @@ module hm_psfp
   );
 
   hm_sweep #(
-    .METERS(METERS),
+    .ROWS  (METERS),
     .PERIOD(SWEEP_PERIOD)
   ) u_sweep (
     .i_clk      (i_clk),
@@ -292,7 +292,7 @@ module hm_psfp
     .o_ecc      (ecc_evt[4])
   );
 
-  hm_scrub #(
+  hm_sweep #(
     .ROWS  (SCRUB_ROWS),
     .PERIOD(SCRUB_PERIOD)
   ) u_scrub (

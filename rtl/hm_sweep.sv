@@ -1,8 +1,8 @@
-// Meter refresh requests, one every PERIOD cycles, round robin.
+// Row requests, one every PERIOD cycles, walking the rows round robin.
 module hm_sweep
   import hm_pkg::*;
 #(
-    parameter int unsigned METERS = NUM_METERS,
+    parameter int unsigned ROWS   = NUM_METERS,
     parameter int unsigned PERIOD = 1024
 ) (
     input  logic               i_clk,
@@ -14,16 +14,16 @@ module hm_sweep
 );
 
   localparam int unsigned COUNT_W = (PERIOD > 1) ? $clog2(PERIOD) : 1;
-  localparam int unsigned METER_IDX_W = (METERS > 1) ? $clog2(METERS) : 1;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  logic [    COUNT_W-1:0] count_r;
-  logic [    COUNT_W-1:0] count_nxt;
-  logic                   tick;
-  logic                   req_r;
-  logic                   req_nxt;
-  logic [METER_IDX_W-1:0] meter_r;
-  logic [METER_IDX_W-1:0] meter_nxt;
-  logic                   granted;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic               tick;
+  logic               req_r;
+  logic               req_nxt;
+  logic [  ROW_W-1:0] row_r;
+  logic [  ROW_W-1:0] row_nxt;
+  logic               granted;
 
   // PERIOD
   assign tick = i_init_done && (32'(count_r) == PERIOD - 1);
@@ -41,11 +41,11 @@ module hm_sweep
   assign granted = req_r && i_gnt;
 
   always_comb begin
-    req_nxt   = req_r;
-    meter_nxt = meter_r;
+    req_nxt = req_r;
+    row_nxt = row_r;
     if (granted) begin
-      req_nxt   = 1'b0;
-      meter_nxt = (32'(meter_r) == METERS - 1) ? '0 : meter_r + 1'b1;
+      req_nxt = 1'b0;
+      row_nxt = (32'(row_r) == ROWS - 1) ? '0 : row_r + 1'b1;
     end
     if (tick && !req_r) begin
       req_nxt = 1'b1;
@@ -56,16 +56,21 @@ module hm_sweep
     if (!i_rst_n) begin
       count_r <= '0;
       req_r   <= 1'b0;
-      meter_r <= '0;
+      row_r   <= '0;
     end else begin
       count_r <= count_nxt;
       req_r   <= req_nxt;
-      meter_r <= meter_nxt;
+      row_r   <= row_nxt;
     end
   end
 
   assign o_req   = req_r;
-  assign o_index = INDEX_W'(meter_r);
+  assign o_index = INDEX_W'(row_r);
+
+  initial begin
+    assert (ROWS >= 1 && ROW_W <= INDEX_W)
+    else $error("hm_sweep: ROWS beyond the op index");
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -74,7 +79,7 @@ module hm_sweep
       o_index
   )));
   a_index_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> (32'(o_index) < METERS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> (32'(o_index) < ROWS));
   a_idle_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !o_req);
 `endif

@@ -14,7 +14,7 @@ SG13G2.
                  calendar,      ways, CAM   index, SDU, └─► hm_gate ─┘       └──► hm_stats
                  linearize                  block latch
  host AXI4-Lite ──► hm_csr ──► table commands (pipeline ops or direct to hm_gate)
- hm_sweep ──► meter refresh ops     hm_scrub ──► scrub ops     SECDED on every table
+ hm_sweep ──► meter refresh ops     scrubber ──► scrub ops     SECDED on every table
 ```
 
 ## Features
