@@ -5,7 +5,7 @@ TEST_LISTS := dv/tests_unit.list dv/tests_top.list
 BUILD := build
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt coverage synth formal formal-sim clean
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt coverage synth formal formal-sim formal-eq clean
 
 all: ci
 
@@ -52,6 +52,13 @@ formal: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	mkdir -p $(BUILD)/formal
 	cd formal && TMPDIR=/tmp sby -f -d ../$(BUILD)/formal/$* $(basename $*).sby $(subst .,,$(suffix $*))
+
+# Bounded miters of planted meter faults against the meter (outside CI)
+EQ_TASKS := m19_zero m20_zero m24_zero m03_zero
+formal-eq: $(addprefix formal-eq-,$(EQ_TASKS))
+$(addprefix formal-eq-,$(EQ_TASKS)): formal-eq-%:
+	mkdir -p $(BUILD)/formal
+	cd formal && TMPDIR=/tmp sby -f -d ../$(BUILD)/formal/eq_$* eq_meter.sby $*
 
 # The same properties as concurrent assertions in the simulator
 formal-sim:

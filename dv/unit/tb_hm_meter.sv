@@ -248,6 +248,62 @@ module tb_hm_meter;
     ecc_seen[key]++;
   endfunction
 
+  // Flipped code bits left in each row by its last write, and the ECC
+  // events expected and seen, counted by table, row and kind
+  bit ecc_exact;
+  logic [1:0] state_flips[];
+  logic [1:0] cfg_flips[];
+  int unsigned ecc_expected[string];
+  int unsigned ecc_reported[string];
+
+  function automatic string event_key(table_e tbl, int unsigned index, bit corr, bit uncorr);
+    string kind;
+    kind = corr && uncorr ? "both" : corr ? "correctable" : "uncorrectable";
+    return $sformatf("%s %0d %s", tbl.name(), index, kind);
+  endfunction
+
+  function automatic void expect_read(table_e tbl, int unsigned m, logic [1:0] flips);
+    string key;
+    if (flips == 2'b00) return;
+    key = event_key(tbl, m, flips != 2'b11, flips == 2'b11);
+    if (!ecc_expected.exists(key)) ecc_expected[key] = 0;
+    ecc_expected[key]++;
+  endfunction
+
+  // An op that uses a meter reads both rows and writes the state row back.
+  // Only a host write carries the injected bits, and a commit also rewrites
+  // the configuration row.
+  function automatic void track_rows(int unsigned m, bit host_write, bit cfg_write,
+                                     logic [1:0] inject);
+    if (!ecc_exact) return;
+    expect_read(TBL_METER_ST, m, state_flips[m]);
+    expect_read(TBL_METER_CFG, m, cfg_flips[m]);
+    state_flips[m] = host_write ? inject : 2'b00;
+    if (cfg_write) cfg_flips[m] = inject;
+  endfunction
+
+  function automatic void count_event();
+    string key;
+    if (!ecc_exact) return;
+    key = event_key(ecc.tbl, ecc.index, ecc.corr, ecc.uncorr);
+    if (!ecc_reported.exists(key)) ecc_reported[key] = 0;
+    ecc_reported[key]++;
+  endfunction
+
+  function automatic void check_event_counts();
+    foreach (ecc_expected[key]) begin
+      int unsigned seen;
+      seen = ecc_reported.exists(key) ? ecc_reported[key] : 0;
+      check(seen == ecc_expected[key], $sformatf(
+            "%0d ECC events %s, expected %0d", seen, key, ecc_expected[key]));
+    end
+    foreach (ecc_reported[key]) begin
+      if (!ecc_expected.exists(key)) begin
+        fail($sformatf("%0d ECC events %s, expected none", ecc_reported[key], key));
+      end
+    end
+  endfunction
+
   // Plain hit counts of the cover points, printed at the end of the run
   int unsigned cover_hits[string];
 
@@ -277,7 +333,9 @@ module tb_hm_meter;
             state_poisoned[s.flt.meter_id] = 1'b0;
           end
           cover_hit("ecc frame dropped");
+          track_rows(s.flt.meter_id, 1'b0, 1'b0, 2'b00);
         end else if (s.flt.filter_valid && s.flt.meter_valid) begin
+          track_rows(s.flt.meter_id, 1'b0, 1'b0, 2'b00);
           colorable = !s.flt.sdu_fail && !s.flt.blocked && s.gate.pass;
           model.frame(s.flt.meter_id, s.op.time_ns, s.op.in_range, colorable, s.op.length, s.op.dei,
                       s.color, s.colored, s.drop, latch_set);
@@ -297,6 +355,7 @@ module tb_hm_meter;
         end
       end
       OP_SWEEP: begin
+        track_rows(s.op.index, 1'b0, 1'b0, 2'b00);
         if (state_poisoned[s.op.index]) begin
           model.ecc_reinit(s.op.index, s.op.time_ns);
           state_poisoned[s.op.index] = 1'b0;
@@ -343,6 +402,7 @@ module tb_hm_meter;
         cfg = cmd.wdata[$bits(meter_cfg_t)-1:0];
         rsp_err = hm_ref_meter::commit_err(cfg);
         if (rsp_err == CERR_NONE) begin
+          track_rows(m, 1'b1, 1'b1, cmd.inject);
           model.commit(m, cfg, cmd.wdata[COMMIT_REFILL_BIT], s.op.time_ns);
           note_inject(TBL_METER_CFG, m);
           note_inject(TBL_METER_ST, m);
@@ -359,6 +419,7 @@ module tb_hm_meter;
       {
         TBL_METER_ST, CMD_CLEAR
       } : begin
+        track_rows(m, 1'b1, 1'b0, cmd.inject);
         model.clear_latch(m);
         note_inject(TBL_METER_ST, m);
       end
@@ -451,7 +512,10 @@ module tb_hm_meter;
         end
       end
       ring[out_slot].valid = 1'b0;
-      if (ecc.corr || ecc.uncorr) ecc_event();
+      if (ecc.corr || ecc.uncorr) begin
+        ecc_event();
+        count_event();
+      end
       if (evt_mark_red) mark_red_seen++;
 
       // The host interface changes the bus at the edge that ends the
@@ -1198,6 +1262,135 @@ module tb_hm_meter;
     end
   endtask
 
+  // Injected code bits on a clear or a commit, then frames of the same meter
+  // one per cycle after a gap of 0 to 9 cycles, so that every frame gets
+  // the row by forwarding or from the RAM. Every event is counted.
+  task automatic test_ecc_forward();
+    commit_all(1'b1);
+    idle(OUT_DELAY + 4);
+    foreach (state_flips[m]) begin
+      state_flips[m] = 2'b00;
+      cfg_flips[m]   = 2'b00;
+    end
+    ecc_exact = 1'b1;
+    for (int round = 0; round < 80; round++) begin
+      int unsigned m;
+      int unsigned gap;
+      bit on_commit;
+      m = round % 8;
+      gap = (round / 4) % 10;
+      on_commit = (round / 2) % 2 == 1;
+      if (round % 2 == 1) inject_bits = 2'b11;
+      else inject_bits = gap % 2 == 0 ? 2'b01 : 2'b10;
+      now_ns += 5_000;
+      if (on_commit) commit(m, rand_cfg(), 1'b1);
+      else start_cmd(CMD_CLEAR, TBL_METER_ST, m);
+      inject_bits = 2'b00;
+      idle(gap);
+      for (int n = 0; n < 4; n++) begin
+        now_ns += $urandom_range(40);
+        frame(m, now_ns - $urandom_range(300), rand_length(), $urandom_range(1));
+      end
+      wait_cmd();
+
+      // a clean commit rewrites the configuration row
+      if (on_commit) begin
+        now_ns += 1_000;
+        commit(m, rand_cfg(), 1'b1);
+        wait_cmd();
+        for (int n = 0; n < 2; n++) begin
+          now_ns += 1_000;
+          frame(m, now_ns - $urandom_range(300), rand_length(), $urandom_range(1));
+        end
+      end
+      idle(OUT_DELAY + 4);
+    end
+    check_event_counts();
+    ecc_exact = 1'b0;
+  endtask
+
+  function automatic longint unsigned rand_upto(longint unsigned limit);
+    longint unsigned value;
+    value = {$urandom, $urandom};
+    return limit == 64'hFFFF_FFFF_FFFF_FFFF ? value : value % (limit + 1);
+  endfunction
+
+  // Coupled CIR/EIR meter whose committed overflow takes the excess bucket
+  // to EBS less one nano-bit, to EBS and one past it. The buckets are first
+  // drained by a green and a yellow frame, then a refill over span ns brings
+  // in exactly the drained bits plus the offset. A yellow frame charging
+  // exactly EBS then shows whether the bucket is full.
+  task automatic test_excess_boundary();
+    localparam longint unsigned NB_PER_OCTET = 64'd8_000_000_000;
+    localparam int unsigned MAX_LENGTH = (1 << LEN_W) - 1;
+    for (int round = 0; round < 150; round++) begin
+      meter_cfg_t cfg;
+      int unsigned m;
+      int signed offset;
+      longint unsigned span;
+      longint unsigned octets;
+      longint unsigned total;
+      longint unsigned rate;
+      longint unsigned cir_low;
+      longint unsigned cir_high;
+      int unsigned from_c;
+      int unsigned from_e;
+      int unsigned c_room;
+      longint unsigned t0;
+
+      m = round % 4;
+      offset = round % 3 - 1;
+
+      // span coprime with 8 x 10^9, so some drain meets every offset
+      if (round < 30) begin
+        span = 1;
+      end else begin
+        span = 3 + 2 * $urandom_range(498);
+        if (span % 5 == 0) span += 2;
+      end
+      octets = 2 + rand_upto(8 * span - 2);
+      forever begin
+        total = octets * NB_PER_OCTET + longint'(offset);
+        if (total % span == 0) break;
+        octets++;
+      end
+      rate = total / span;
+
+      // the committed bucket must overflow, so CIR alone covers its drain
+      c_room = 5 * span - 1;
+      from_c = $urandom_range(octets - 1 < c_room ? octets - 1 : c_room);
+      from_e = octets - from_c;
+      cir_low = (longint'(from_c) * NB_PER_OCTET + span - 1) / span;
+      if (rate > RATE_MAX && rate - RATE_MAX > cir_low) cir_low = rate - RATE_MAX;
+      cir_high = rate < RATE_MAX ? rate : RATE_MAX;
+
+      cfg = '0;
+      cfg.mode = MODE_MEF;
+      cfg.coupling = 1'b1;
+      cfg.color_aware = 1'b1;
+      cfg.drop_yellow = $urandom_range(1);
+      cfg.cir = cir_low + rand_upto(cir_high - cir_low);
+      cfg.eir = rate - cfg.cir;
+      cfg.cbs = from_c + ($urandom_range(1) ? $urandom_range(3000) : rand_upto(BURST_MAX - from_c));
+      if (cfg.cbs == 0) cfg.cbs = 1;
+      cfg.ebs = from_e + $urandom_range(MAX_LENGTH - from_e);
+
+      now_ns += 20_000;
+      commit(m, cfg, 1'b1);
+      t0 = now_ns - LAG;
+      if (from_c > 0) frame(m, t0, from_c, 1'b0);
+      frame(m, t0, from_e, 1'b1);
+      if (round % 2 == 0) begin
+        frame(m, t0 + span, cfg.ebs, 1'b1);
+      end else begin
+        frame(m, t0 + span, rand_length(), 1'b1, 1'b0);
+        frame(m, t0 + span, cfg.ebs, 1'b1);
+      end
+      read_state(m);
+      cover_hit($sformatf("excess overflow offset %0d", offset));
+    end
+  endtask
+
   // FINISH
   function automatic void finish();
     if (checks > 0 && errors == 0) begin
@@ -1218,6 +1411,9 @@ module tb_hm_meter;
     model = new(meters);
     cfg_poisoned = new[meters];
     state_poisoned = new[meters];
+    state_flips = new[meters];
+    cfg_flips = new[meters];
+    ecc_exact = 1'b0;
     checks = 0;
     errors = 0;
     cyc = 0;
@@ -1265,6 +1461,8 @@ module tb_hm_meter;
       "reset_traffic": test_reset_traffic();
       "full_size": test_full_size();
       "scrub_interleave": test_scrub_interleave();
+      "ecc_forward": test_ecc_forward();
+      "excess_boundary": test_excess_boundary();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -1,0 +1,115 @@
+// Miter of hm_meter and a copy with one planted fault, for equivalence proofs.
+module eq_meter
+  import hm_pkg::*;
+#(
+    parameter int unsigned METERS = 2
+) (
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_init_busy,
+    input logic      [INDEX_W-1:0] i_init_idx,
+    input op_t                     i_op,
+    input sid_res_t                i_sid,
+    input flt_res_t                i_flt,
+    input gate_res_t               i_gate,
+    input cmd_t                    i_cmd
+);
+
+  // ORIGINAL
+  op_t       gold_op;
+  sid_res_t  gold_sid;
+  flt_res_t  gold_flt;
+  gate_res_t gold_gate;
+  mtr_res_t  gold_mtr;
+  cmd_rsp_t  gold_rsp;
+  ecc_evt_t  gold_ecc;
+  logic      gold_mark_red;
+
+  hm_meter #(
+      .METERS(METERS)
+  ) gold (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init_busy   (i_init_busy),
+      .i_init_idx    (i_init_idx),
+      .i_op          (i_op),
+      .i_sid         (i_sid),
+      .i_flt         (i_flt),
+      .i_gate        (i_gate),
+      .i_cmd         (i_cmd),
+      .o_op          (gold_op),
+      .o_sid         (gold_sid),
+      .o_flt         (gold_flt),
+      .o_gate        (gold_gate),
+      .o_mtr         (gold_mtr),
+      .o_rsp         (gold_rsp),
+      .o_ecc         (gold_ecc),
+      .o_evt_mark_red(gold_mark_red)
+  );
+
+  // FAULTY COPY
+  op_t       mutant_op;
+  sid_res_t  mutant_sid;
+  flt_res_t  mutant_flt;
+  gate_res_t mutant_gate;
+  mtr_res_t  mutant_mtr;
+  cmd_rsp_t  mutant_rsp;
+  ecc_evt_t  mutant_ecc;
+  logic      mutant_mark_red;
+
+  hm_meter_mut #(
+      .METERS(METERS)
+  ) mutant (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init_busy   (i_init_busy),
+      .i_init_idx    (i_init_idx),
+      .i_op          (i_op),
+      .i_sid         (i_sid),
+      .i_flt         (i_flt),
+      .i_gate        (i_gate),
+      .i_cmd         (i_cmd),
+      .o_op          (mutant_op),
+      .o_sid         (mutant_sid),
+      .o_flt         (mutant_flt),
+      .o_gate        (mutant_gate),
+      .o_mtr         (mutant_mtr),
+      .o_rsp         (mutant_rsp),
+      .o_ecc         (mutant_ecc),
+      .o_evt_mark_red(mutant_mark_red)
+  );
+
+  // ENVIRONMENT
+  logic first = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    first <= 1'b0;
+  end
+
+  // Both copies power up in the same arbitrary state. The equalities are
+  // generated from the register list of hm_meter when the proof is built,
+  // because a copy with its own free start state would differ in rows and
+  // pipeline data that no reset touches.
+  always_comb begin
+    if (first) begin
+      assume (!i_rst_n);
+      `include "eq_ties.svh"
+    end
+    if (i_init_busy) begin
+      assume (!i_op.valid);
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    assert (gold_op == mutant_op);
+    assert (gold_sid == mutant_sid);
+    assert (gold_flt == mutant_flt);
+    assert (gold_gate == mutant_gate);
+    assert (gold_mtr == mutant_mtr);
+    assert (gold_rsp == mutant_rsp);
+    assert (gold_ecc == mutant_ecc);
+    assert (gold_mark_red == mutant_mark_red);
+  end
+
+endmodule
