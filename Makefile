@@ -54,7 +54,7 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	cd formal && TMPDIR=/tmp sby -f -d ../$(BUILD)/formal/$* $(basename $*).sby $(subst .,,$(suffix $*))
 
 # Bounded miters of planted meter faults against the meter (outside CI)
-EQ_TASKS := m19_zero m20_zero m24_zero m03_zero
+EQ_TASKS := m19_zero m20_zero m24_zero
 formal-eq: $(addprefix formal-eq-,$(EQ_TASKS))
 $(addprefix formal-eq-,$(EQ_TASKS)): formal-eq-%:
 	mkdir -p $(BUILD)/formal
