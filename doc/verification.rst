@@ -1,0 +1,1252 @@
+Homam-PSFP verification
+=======================
+
+We verify the block against one transaction-level reference model in
+SystemVerilog (``dv/model``), written from the interface specification by
+engineers who did not read the RTL. It keeps exact wide integers for time and
+buckets. The top-level testbench drives ``hm_psfp`` at its ports, and the meter
+and the gate, the two hardest units, have testbenches of their own that use
+the same model classes. Expected values always come from the model.
+
+Every test runs in the simulator from a random two-state start of the design
+under test with assertions on (``make test``), and the same testbenches build
+and run in Verilator, which also measures line and branch coverage
+(``make vlt``, ``make coverage``). SymbiYosys proves the ordering, exactly-once
+and progress properties of the ingress and the counter forwarding of the
+statistics at small sizes (``make formal``). Planted one-line faults check that
+the tests can fail (``make mutants``, table ``dv/mutants.tsv``).
+
+Top-level verification
+----------------------
+
+The top-level testbench ``tb_top`` drives the full-size ``hm_psfp`` through
+its ports only and checks every result against the transaction-level model in
+``dv/model``. The model was written from the interface specification without
+reading the RTL. Expected values come from the model, never from the design.
+
+Testbench
+~~~~~~~~~
+
+The testbench contains the following parts.
+
+- Twelve port models. Ports 0 to 3 run at 10 Gb/s and ports 4 to 11 at
+  1 Gb/s. A frame of 64 to 1,522 octets ends one wire time (length plus
+  20 octets) after the previous one at the earliest, is stamped with the PTP
+  time at that instant and is offered after a lag that wanders between 0 and
+  3.98 us. Two offers of a port are never closer than the wire time of the
+  later frame, measured on intended times, so that rounding to the clock does
+  not add up to extra lag.
+- A PTP source that adds 10.417 ns per cycle in whole nanoseconds and can
+  step by any signed amount, with the strobe in the first cycle that shows
+  the new time.
+- An AXI4-Lite host that issues address and data together and takes each
+  response in its cycle, so back-to-back writes run at the slave's rate.
+- The model (``hm_ref_top_pkg``), which processes descriptors in dispatch
+  order. The monitor pops the oldest accepted descriptor of ``o_disp_port``
+  whenever ``o_disp_valid`` is high and runs it through the model with the
+  local time sampled in that cycle.
+- A second instance of the block built with ``SCRUB_PERIOD`` = 4. Only one
+  of the two is clocked, chosen by the test name, and its outputs drive the
+  testbench. The ``scrub_*`` tests run on it.
+- A scoreboard that compares every field of every result in dispatch order
+  and requires exactly one result per descriptor, exactly 28 cycles after
+  its dispatch.
+
+Host commands are applied to the model when their completion is seen, which
+is when a read of ``DATA[0]`` issued after ``CMD`` returns (the holding
+rule). The testbench cannot see when a command is dispatched, so tests change
+a table only while no traffic depends on the row, or check the effect on
+descriptors dispatched after completion, or use the order rules of the
+specification:
+
+- A latch clear is taken by the model at issue. A frame of the cleared stream
+  that is dispatched while the clear is in flight may still show the latch,
+  but once one such frame came back clear, every later one must.
+- A read-and-clear of a counter must return a value between the model's
+  count at issue and at completion, and the value read plus the count read
+  at the end must equal the model's total.
+- A commit without refill is issued only where its exact time cannot change
+  the buckets: right after a frame of the meter (the commit time then lies
+  before that frame's time) or while the bucket is full under both rates.
+- Gate list and configuration writes are not ordered with descriptors. A
+  test sends frames that depend on an unscheduled gate's admin state only two
+  engine rounds (``2 x GATES + 32`` cycles) after the write completes.
+
+Sweep refreshes cannot be seen at the ports and are not modelled. This rests
+on the neutrality rule of the specification. Every meter state read back
+through ``TBL_METER_ST`` is compared after refilling the older of the model
+state and the read-back up to the newer ``t_last``, so the read-back checks
+neutrality wherever a refresh landed.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - Every result field against the model, in dispatch order
+     - scoreboard, every test
+   * - Exactly one result per descriptor, ``L`` = 28 from dispatch
+     - scoreboard, every test
+   * - Dispatch at most 4.4 us after the timestamp (ports keeping line rate,
+       no step in between)
+     - monitor, every test
+   * - Ready never low after initialization for a port keeping its line rate
+     - monitor, every test
+   * - Green octets in any window of effective meter time within
+       CBS + CIR x window
+     - meter model, every test with meters
+   * - Bucket state, ``t_last`` and mark-all-red latch read back
+     - ``meter_state_check``
+   * - Every counter read back against the model
+     - ``check_all_counters``
+   * - Command errors and read data against the model
+     - every host command
+   * - Direct gate commands complete within ``GATES + 16`` cycles (plus 8
+       for the host's read)
+     - every gate list, configuration and status command
+   * - AXI response stability, valid held until ready on every port, ready
+       low and no result in the cycle after reset, known control outputs
+     - concurrent assertions in ``tb_top``
+
+Tests
+~~~~~
+
+Each test runs with ``+TEST=<name>`` and ends with one line,
+``TEST PASSED <name> checks=<n>`` or ``TEST FAILED <name> errors=<n>``
+followed by ``$fatal``. A watchdog (``+TIMEOUT``, default 2,000,000 cycles)
+ends a hung test as a failure. Measurements are printed on ``MEASURE``
+lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``basic``
+     - Twelve streams (plain, IPv4, IPv6) with meters in both modes, random
+       lengths and idle times on every port.
+   * - ``line_rate``
+     - Minimum-size frames at line rate on all twelve ports while the host
+       rewrites filter-index rows back to back. Measures the sustained rate
+       over 100,000 cycles (``+CYCLES``) and requires more than 71.0 Mpps.
+   * - ``random_traffic``
+     - 48 streams placed by the hashes (ways, pairs, CAM), random SDU limits
+       and block enables, 24 meters with random mode, rates, bursts,
+       coupling, color awareness, drop-on-yellow, mark-all-red and overhead,
+       shared between streams, and eight gates with random lists changed
+       with base times in the past and in the future. Random DEI.
+   * - ``sid_capacity``
+     - 4,096 identities with every eighth one IPv6 (``+IPV6_EVERY``),
+       placed through the host in identifier order. A key whose rows are
+       taken first moves narrow occupants to free rows of their own, then
+       goes to the CAM. Every identity is then looked up by a frame.
+   * - ``sid_ipv6_halves``
+     - Two IPv6 entries in one way pair, and a third key built from A's low
+       half and B's high half that hashes onto A's even row and B's odd row.
+       The third key must miss.
+   * - ``sid_moves``
+     - Misses with and without a default handle, a port mask, a key in a way
+       and the CAM with different handles (first match and
+       ``MULTI_HIT_COUNT``), host lookups of hits, misses and the multi-hit
+       on every port, and copy-then-delete moves (way to CAM to another way)
+       under traffic on every port, with no miss.
+   * - ``malformed``
+     - Each malformed kind and descriptors behind and ahead of the range on a
+       metered stream. Checks the counters, the causes, the interrupt line
+       and its clear.
+   * - ``sdu_block``
+     - Frames around the maximum SDU with and without block enable, the
+       blocked latch read back, its clear and the counters.
+   * - ``latch_clear``
+     - Stream blocked, mark-all-red and gate invalid-receive latches cleared
+       under continuous traffic.
+   * - ``stats_clear``
+     - Four ports send one stream back to back; all nine counters of its
+       filter and meter are read and cleared mid-burst.
+   * - ``ecc_inject``
+     - A single-bit error in a filter row (frames unaffected, corrected count,
+       ``ECC_LAST``) and a double-bit error in a filter-index row (frames
+       dropped with ``REASON_ECC``, uncorrectable count), then a repair.
+   * - ``cmd_hold``
+     - A ``DATA[0]`` write issued while a command runs must not be answered
+       before the command completes, and the command uses the old data.
+   * - ``cmd_errors``
+     - Every static command error and their order, counter indexes beyond
+       the six filter and three meter counters, commit and gate ranges,
+       cancel with nothing pending, unmapped and read-only accesses.
+   * - ``reset_traffic``
+     - Reset for three cycles under traffic on all ports, an ``ID`` read and
+       a descriptor in the first cycle after reset, a table command issued
+       during initialization, no ECC error logged after it, then the tables
+       set up again.
+   * - ``meter_cases``
+     - A gate-closed frame between two frames of one meter (the second must
+       be green), frames exactly equal to the bucket in both modes, CIR
+       rewrites with frames of the meter in flight, a commit right after a
+       frame of a draining meter, and two ports on one meter with
+       out-of-order timestamps.
+   * - ``ptp_step``
+     - Steps of +2 s and -2 s under traffic from two ports on one meter, one
+       of them lagging; range count, step cause and the green bound.
+   * - ``gate_timing``
+     - Frames 1 ns before and exactly at every boundary of four gates: base
+       time in the future, base time in the past, a second change inside the
+       cycle-time extension and a second change that truncates a cycle.
+   * - ``gate_admin``
+     - Admin state and IPV of gates without an operational configuration,
+       enabled and disabled.
+   * - ``gate_step``
+     - A change pending on all 128 gates, then a step of +1 s. Frames probe
+       every gate 1 ns before and at its recomputed change time and its first
+       transition. Direct gate reads afterwards must complete within
+       ``GATES + 16`` cycles.
+   * - ``gate_octets``
+     - Two 1,600-octet frames in one interval with a 3,000-octet maximum,
+       with and without the octets-exceeded latch, and the latch read back.
+
+   * - ``reset_values``
+     - Every register of the map read from the cycle in which reset ends,
+       again after initialization (``STATUS`` = 1, ``INT_STATUS`` = 0, the
+       interrupt line low), and the same after a reset that follows writes
+       of every writable register and raised causes.
+   * - ``ecc_tables``
+     - Single and double errors in a SID way row, a filter-index entry, a
+       filter row and the meter configuration and state rows, each read by
+       bursts of frames from the four fast ports. Exact rises of both ECC
+       counters and ``ECC_LAST`` per case, frames dropped with
+       ``REASON_ECC`` on double errors, a commit over a bad configuration row counted once, and a
+       filter-index entry and filter row both bad so that the filter unit
+       reports events in consecutive cycles.
+   * - ``filter_reads_under_traffic``
+     - Minimum-size frames on all ports while the host writes and reads back
+       200 random filter-index entries and filter rows and reads entries that
+       the traffic uses.
+   * - ``scrub_correct``
+     - Single-bit errors in a SID way row, a filter-index entry, a filter
+       row, meter configuration and state rows, a filter and a meter counter
+       row (injected during read-and-clear) and a gate list entry. After one
+       pass ``ECC_CORR_COUNT`` rose by exactly 8 with ``ECC_LAST`` and the
+       cause, nothing more on the next pass, and host reads and frames find
+       the right values with no error.
+   * - ``scrub_double``
+     - The same rows with double-bit errors. The uncorrectable count,
+       ``ECC_LAST`` and the cause, the meter state found empty with
+       ``t_last`` at a time after the injection, counter rows read back zero
+       without an error, one report per host read of every other row with
+       ``ECC_LAST`` naming it, these rows reported again on the next pass,
+       and frames dropped with ``REASON_ECC``.
+   * - ``scrub_race``
+     - 1,200 pairs of host writes, each with a single-bit error, on SID way,
+       filter-index and filter rows just ahead of the scrubber. A marker row
+       12 rows earlier in SID way 1 also gets an error. Once ``ECC_LAST``
+       names the marker, the second write of the pair is issued after a
+       delay swept over 32 cycles, so that many land between the scrub read
+       of the target row and its write-back. Every row is read back right
+       after its second write and must hold it.
+
+Expected ECC counts are computed by the tests, because the model carries
+only the poisoned rows. We take these rules where the specification is
+silent:
+
+- A full scrub pass is taken as ``SCRUB_PERIOD x 8,192`` cycles, the
+  specification's bound. The scrubber may walk fewer rows and pass more
+  often in that time, so a row that keeps its error is checked for at least
+  one report per pass, and a row that is corrected or rewritten for exactly
+  one.
+- ``ECC_LAST`` reports a filter-index error with the command index
+  (``handle x 8 + pcp``) and a gate list error with ``gate x GATE_LIST_LEN +
+  entry``.
+- A commit reads the old configuration row, so a bad row there is reported
+  once by the commit. A meter state read may also read the configuration
+  row.
+- A frame dropped on a bad meter configuration row may or may not read the
+  state row (one report or none).
+
+Cover points
+~~~~~~~~~~~~
+
+``cg_result`` covers every drop reason, crossed with fast and slow ports, DE
+and identification. ``cg_command`` covers every op, table and command error
+seen at the host. ``cg_ecc`` covers the table named by ``ECC_LAST`` crossed
+with the error kind, sampled whenever a test checks ``ECC_LAST``. The
+counter tables and the meter state are not reached by it, because their
+reports are never the last one checked. Both are read from the simulator's coverage data, not
+from the testbench.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measurement
+   * - Sustained rate with the host writing at full rate, no descriptor lost
+     - ``line_rate``: dispatched descriptors over the measurement window at
+       96 MHz (``rate_mpps``), offered minus returned (``lost``), ready low
+       counted as an error
+   * - Latency at most 40 with zero variation
+     - every test: ``latency_min`` and ``latency_max``
+   * - No bucket or color mismatch across random rates
+     - ``mismatches`` and ``bucket_mismatches`` of every test, in
+       particular ``random_traffic`` on three seeds
+   * - Gate transitions 1 ns before and at, with config changes
+     - ``gate_timing``
+
+Unit verification of the meter and the gate
+-------------------------------------------
+
+``hm_meter`` and ``hm_gate`` each have a testbench of their own
+(``tb_hm_meter``, ``tb_hm_gate``) that drives the unit at its ports as they
+are connected in ``hm_psfp`` and compares every output with the
+transaction-level model in ``dv/model`` (``hm_ref_meter``, ``hm_ref_gate``).
+The model classes are the same ones that the top-level scoreboard calls. They
+were written from the interface specification without reading the RTL, and
+expected values always come from them.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``hm_ref_meter`` keeps the configuration, both buckets in nano-bits,
+``t_last`` and the mark-all-red latch of every meter. Products and sums use
+128-bit vectors, so the time step, refill, coupling overflow, clamp and
+charge are exact. Its operations are ``commit``, ``refresh``, ``frame``,
+``clear_latch`` and ``ecc_reinit``, applied in dispatch order.
+
+The model also checks the green-bytes bound. Every green frame is placed at
+its effective meter time (``t_last`` after its time step), and the charged
+green bits in every window ``[a, b]`` must stay within
+``CBS x 8 x 10^9 + CIR x (b - a)``. A running minimum over the window starts
+makes this one compare per green frame. The bound restarts at every commit,
+rebase and ECC reinitialization, because each of these starts a new epoch of
+the bucket.
+
+``hm_ref_gate`` is analytical. A gate's schedule is a list of epochs (a hold
+of the admin state, or a run of a list from a start time with its cycle time,
+and the cycle that a config change ends). The entry in force at any ``t`` is
+computed from the epoch, the cycle start and the interval sums. The model
+never steps a clock. The same schedule gives the next boundary after any
+time, which the gate testbench uses to aim frames at transitions. Octet
+counts are kept per entry run, keyed by the run's start time within its
+epoch, so a run that starts later always counts from zero.
+
+The model also knows when a pending change is taken into the schedule. The
+earliest take is the later of ``ConfigChangeTime - 2^17 + 1`` and the third
+boundary of the current schedule before ``ConfigChangeTime``, since from
+there at most two other boundaries come first. The engine visits the gate
+within one round of ``GATES + 16`` cycles after that, so a take, a cancel or
+a step inside that round has two correct outcomes. The model answers
+``TAKE_NO``, ``TAKE_YES`` or ``TAKE_OPEN`` for any time.
+
+- A cancel is refused once the take is certain. In the open round the
+  testbench follows the unit's answer.
+- Reads of the operational list and configuration return the new ones once
+  the take is certain, and either in the open round.
+- A step recomputes every change not yet taken from the step reference time.
+  A taken change keeps its time, and after a forward step it completes at
+  once and the gate resynchronizes on the new schedule. For a gate whose
+  take was open at the step, the testbench reads the status and calls
+  ``resolve_step``, which redoes that gate's step with the unit's outcome
+  (no pending change after a forward step, or the old ``ConfigChangeTime``
+  after a backward one, means taken).
+
+Testbenches
+~~~~~~~~~~~
+
+Both testbenches run one test selected by ``+TEST=<name>``, reset the unit,
+run the init sweep over every row, and drive inputs on the falling clock edge
+only. Reset and the init sweep are driven from the same process as the ops, so
+a test can reset the unit in mid-traffic and queue an op or a command for the
+first cycle after init. Each testbench holds the unit at the reduced size and
+at the full size. The instance a test does not use is reset and then left
+without a clock. One op enters stage 16 per cycle. The host command bus is
+held from one cycle before the command's op (or the direct pulse) until the
+cycle after the response, as ``hm_csr`` does. A watchdog ends a hung test as a
+failure. Each run ends with ``TEST PASSED <name> checks=<n>`` or ``TEST FAILED
+<name> errors=<n>`` and a non-zero exit.
+
+``tb_hm_meter`` uses ``METERS = 16``, and 1,024 for ``full_size``. The gate
+result of each op is driven seven cycles after its stage-16 inputs. Ten cycles
+after its inputs every op is checked: ``o_op``, ``o_sid``, ``o_flt`` and
+``o_gate`` must equal what was driven, and for a descriptor ``o_mtr`` must
+match the model. A state or configuration read returns the model's row
+exactly. Meter time is free in this testbench, so tests move the local time by
+anything from nanoseconds to seconds between ops.
+
+``tb_hm_gate`` uses ``GATES = 16`` and ``LIST_LEN = 16``, and 128 gates of
+64 entries for ``full_size`` and ``change_all_step``. ``i_local_ns``
+advances by 10.417 ns per cycle in whole nanoseconds, and a descriptor carries
+the local time of its dispatch 16 cycles earlier. The result is checked seven
+cycles after the inputs. Probes send a frame 1 ns before and one exactly at
+every boundary of the gates under test, with a port lag drawn from 0 to 4 us,
+and filler frames go to random gates in between.
+
+Tests
+~~~~~
+
+.. list-table:: ``tb_hm_meter``
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``random_modes``
+     - Random configurations on all meters (rates 1 kb/s to 40 Gb/s, bursts up
+       to 2^24 octets, every mode and flag, signed overhead), frames with lags
+       up to 4.4 us, refreshes, state reads and commits under traffic
+     - Color, drop and metered flag of every frame, every state read, green
+       bound
+   * - ``modes_each``
+     - Every combination of mode, coupling, color awareness, drop-on-yellow
+       and mark-all-red on one meter, one op per cycle
+     - As above, latch clear and read-back
+   * - ``back_to_back``
+     - One meter, one op per cycle for 6,000 cycles, with refreshes, reads,
+       commits and gate drops interleaved
+     - Forwarding between every pair of ops in flight
+   * - ``commit_in_flight``
+     - Frame, commit and two frames of one meter in consecutive cycles
+     - Old configuration for the first frame, new for the later ones
+   * - ``exact_bucket``
+     - CIR of 8 Gb/s (one octet per nanosecond), frames equal to the full
+       bucket and to an exact refill, then one octet more and exactly the rest
+     - The frame equal to the contents is green and leaves zero
+   * - ``shared_ooo``
+     - Two ports on one meter, one stamped near the local time and one 3 to
+       4 us late, interleaved
+     - Zero elapsed time for older frames, green bound
+   * - ``out_of_range``
+     - Frames outside the range window, by microseconds and by seconds
+     - Zero elapsed time, ``t_last`` kept
+   * - ``rebase``
+     - Local time stepped back by 2 s and by 2^19 ns, forward by 2 s, and
+       frames exactly at and one past ``t_last - 2^20`` and at the elapsed
+       limit
+     - Rebase only beyond 2^20 ns, elapsed saturating at 2^27 - 1
+   * - ``gate_drop_chain``
+     - Gate-dropped frame followed in the next cycle by a frame of the same
+       meter (CIR 1 Gb/s, 125 octets after 1,500 ns), then random gate drops
+     - The dropped frame still refills
+   * - ``sweep_interleave``
+     - Refreshes between frames of the same meter at one op per cycle
+     - Refresh neutrality through every later decision and read
+   * - ``mark_red``
+     - Mark-all-red meters driven into red, clears under traffic
+     - Latch in the state read, one ``o_evt_mark_red`` per set
+   * - ``commit_range``
+     - Commits above 40 Gb/s or 2^24 octets, and at the limits
+     - ``CERR_RANGE``, configuration and buckets unchanged
+   * - ``cmd_errors``
+     - Write, clear or read-and-clear on the wrong table, index beyond the
+       table
+     - ``CERR_OP`` and ``CERR_INDEX``, nothing changed
+   * - ``ecc_inject``
+     - One code bit injected on commits and clears, then traffic. Two bits
+       on a clear (state row), read first by a frame or a refresh. Two bits
+       on a commit (both rows), then a clean commit with refill
+     - Results unchanged after one bit. Empty buckets and ``t_last`` equal
+       to the op's time after two, ``o_mtr.ecc_err`` on every frame that
+       read a bad row, ``o_ecc`` kind, table and index
+   * - ``reset_traffic``
+     - Reset with frames, refreshes and a commit or read in flight, a frame
+       in the first cycle after init
+     - No output from the ops in flight, every meter back to its empty row
+   * - ``full_size``
+     - 1,024 meters committed, random traffic over all of them, back-to-back
+       frames on the first, middle and last meter
+     - As ``random_modes``, every row read at the end
+   * - ``scrub_interleave``
+     - Scrub ops between frames, refreshes and commits of the same meters at
+       one op per cycle, two meters with a corrected error in both rows
+     - A scrub changes no result and no state read
+
+.. list-table:: ``tb_hm_gate``
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``transitions``
+     - Random lists on every gate, base times in the past and future, then a
+       second round of changes
+     - Probes at every boundary, read-back of lists and configuration
+   * - ``cycle_cut``
+     - Lists whose last running entry is cut to 1 ns at the cycle end, and
+       lists whose last entry holds
+     - Probes at every boundary
+   * - ``octets``
+     - Back-to-back frames crossing a 3,000-octet maximum, one round filling
+       it exactly, with and without the latch enable
+     - ``REASON_OCTETS``, latch, clears
+   * - ``latches``
+     - Both latch enables, frames at 60% load, clears of random gates
+     - ``REASON_GATE_LATCH`` after a set, the clear order, ``o_evt_latch``
+   * - ``disabled``
+     - Gates with ``enable`` clear, and gates with no operational
+       configuration
+     - Admin state and IPV, no octet maximum
+   * - ``change_timing``
+     - ConfigChangeTime inside the current cycle, inside the extension, beyond
+       it and on a cycle end
+     - Probes around the change, the truncated or extended cycle
+   * - ``pending``
+     - Admin writes and a second change while a change is pending, cancel,
+       write after the cancel, cancel 2.5 us before the change
+     - ``CERR_PENDING``, ``CERR_TOO_LATE``, the cancelled schedule unchanged
+   * - ``change_step``
+     - Change on every gate, then PTP steps of +2 s and -100 us
+     - Status after the step, probes through the hold and the change
+   * - ``step_known``
+     - Forward step while every gate has a known ConfigChangeTime, half of the
+       gates without an operational configuration
+     - Recomputed change time in phase with the admin base time
+   * - ``step_near_change``
+     - Forward step 5 to 20 us before the pending changes
+     - Changes already taken complete at the step, the others are
+       recomputed
+   * - ``all_gates``
+     - Every gate on a 16 us cycle of eight 2 us intervals, one frame per
+       cycle, stamped up to 4.4 us late or 1 us ahead
+     - Every decision against the model
+   * - ``tag_reuse``
+     - Octet-limited entries, frames after pauses of up to 400 us
+     - The count of a new run starts from zero
+   * - ``ecc_inject``
+     - One code bit on admin list and configuration writes, then a change
+       and probes. Two bits, then host reads and a clean rewrite
+     - Decisions and reads unchanged after one bit, ``o_ecc`` kind, table
+       and index on every injected row, reads right after the rewrite
+   * - ``reset_traffic``
+     - Reset with frames and a status read in flight. A status read in the
+       first cycle after init and a frame at the first stage-16 slot a
+       descriptor dispatched after init can reach
+     - No response to the lost command, every gate back to its empty
+       configuration
+   * - ``step_back``
+     - Steps of -2 s, -100 us and +1 s under traffic, half of the filler
+       stamped on the timeline before the step
+     - Out-of-range frames resolved at the local time, through the hold and
+       after the restart
+   * - ``host_traffic``
+     - Every gate on 2 us entries with a frame every cycle, while the host
+       issues list writes and reads, configuration and status reads and
+       occasional changes back to back
+     - Every response and decision
+   * - ``full_size``
+     - 128 gates of 64 entries, the last two running all 64 entries
+     - Probes, read-back of the last gate
+   * - ``change_all_step``
+     - 128 gates, ``CMD_CHANGE`` on every gate and a +2 s step right after
+       the last one
+     - Every gate's first boundaries after the step probed at -1 ns and 0,
+       status of every gate
+   * - ``cmd_errors``
+     - Short intervals and cycles, list lengths of 0 and above the size,
+       wrong ops and tables, indexes beyond the table, a change of a
+       configuration never written, a cancel with nothing pending
+     - ``CERR_RANGE``, ``CERR_OP``, ``CERR_INDEX``, ``CERR_TOO_LATE``,
+       nothing changed
+   * - ``step_take_window``
+     - Changes on every gate, a forward step inside the round in which one
+       gate may take its change
+     - The outcome read from the status, then probes through the hold and
+       the change
+
+Cover points
+~~~~~~~~~~~~
+
+Verilator returns no covergroup hits to the testbench, so each testbench
+also counts the same bins itself and prints them as ``COVER`` lines at the
+end of a run. Every reachable bin is hit by at least one listed test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Hit by
+   * - ``tb_hm_meter.cg_frame``
+     - mode x color awareness x color (12), coupling x color (6), drop (2)
+     - ``random_modes``, ``modes_each``, ``commit_in_flight``
+   * - ``tb_hm_gate.cg_decision``
+     - pass, closed and octets, each with and without a probe
+     - ``transitions``, ``cycle_cut``, ``change_timing``
+   * - ``tb_hm_gate.cg_decision``
+     - latch with and without a probe
+     - ``latches``
+   * - ``tb_hm_gate.cg_decision``
+     - octet-limited entry
+     - ``transitions``, ``octets``
+   * - ``tb_hm_gate.cg_command``
+     - read, write, change and clear against none
+     - ``transitions``, ``latches``
+   * - ``tb_hm_gate.cg_command``
+     - write and change against pending, cancel against none and too late
+     - ``pending``
+   * - ``tb_hm_gate.cg_command``
+     - write and change against range
+     - ``cmd_errors``
+
+The other crosses of ``cg_command`` cannot occur: a read or a clear is never
+refused for a pending change, and only a cancel gets ``CERR_TOO_LATE``.
+
+Each test also prints its counts of colors or reasons, so a test that drifts
+into one outcome is visible in its log. A gate test that steps the time also
+prints how many pending changes were taken, not taken or open at the step.
+
+Rules where the specification is open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests stay clear of the following windows, or accept either outcome.
+
+- A change is accepted in some cycle between the direct pulse and the
+  response. Base times in the past are chosen so that no cycle start of the
+  admin schedule falls within that window plus 2^18 ns.
+- The take of a change, a cancel and a step within one engine round of the
+  earliest take accept both outcomes, as described for the model.
+- A gate with an enable that is clear has no boundaries for the take rule.
+- A ``CMD_CHANGE`` whose admin configuration is outside the ranges of
+  ``CERR_RANGE`` (for instance one never written) is refused with
+  ``CERR_RANGE``.
+- Admin list reads are not compared from the take of a change to the end of
+  its copy-back, because the admin bank then still holds the old operational
+  list.
+- The status may show a change as pending, and ``oper_valid`` clear, for up
+  to one round after ``ConfigChangeTime``. A ``CMD_CHANGE`` in that round or
+  while the copy-back runs may be refused with ``CERR_PENDING``.
+- After a backward step a taken change keeps its time, and the new list runs
+  from ``ConfigChangeTime`` once the local time reaches it. No test steps
+  backward while a change is taken.
+- Admin configuration writes are not ordered with descriptors. A frame that
+  sees the admin state and is stamped less than 6 us after such a write is
+  not sent, and neither is a frame resolved at a time before a PTP step or
+  within 6 us after it. The testbench reads the status of every gate two
+  engine rounds after a step.
+- A gate that never had an operational configuration holds the admin
+  configuration as written. After a PTP step a gate holds the admin state and
+  IPV of its operational configuration.
+- The enables of the latches come from the operational configuration while a
+  list runs.
+- Lists that overrun their cycle are given no extension, because which entry
+  holds through an extension is then open. Extended lists end within their
+  cycle, so the last entry holds.
+- The first boundary after a step counts cycles of the operational schedule
+  from ``OperBaseTime`` in both directions. Backward steps are kept small
+  enough, or base times far enough in the past, that this boundary lies
+  after the base time.
+- Admin and operational list entries are compared up to the list length of
+  their configuration only, since the copy-back may leave other entries.
+- ``o_mtr.metered`` is set exactly for a frame that is colored, and a host
+  state read makes no time step. Neither does a scrub op, which the model
+  treats as no op at all.
+- ``cmd.inject`` reaches the state row of a meter through a commit and
+  through a latch clear. A frame that reads a bad meter row is only checked
+  for ``ecc_err``. While a meter's configuration row is bad its state is not
+  compared, and the following clean commit refills both buckets, so later
+  results do not depend on how the bad row was handled.
+- A gate admin row with two injected bits is only read by the host until it
+  is rewritten. Its read data are not compared.
+- At the unit level a descriptor reaches ``hm_gate`` at the earliest
+  ``ST_FLT_OUT`` cycles after a dispatch, so the gate gets no frame in the
+  first cycles after init. The meter test sends one in the first cycle.
+
+Faults that survived the first mutant run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Five meter rows of the mutant table were not caught by the tests above. Two
+of them change behaviour at the ports and now have a test of their own.
+
+.. list-table:: ``tb_hm_meter``, tests added for surviving faults
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``ecc_forward``
+     - A clear or a commit with one or two injected code bits, then four
+       frames of the same meter in consecutive cycles after a gap of 0 to 9
+       cycles, so that each frame gets the row by forwarding or from the
+       RAM. A commit with injected bits is followed by a clean commit.
+     - Every frame result as in the other tests, and the number of ECC
+       events per table, row and kind. A row written with flipped bits is
+       reported once by the next op that reads it (every op, for a
+       configuration row, until the next commit), and a row rewritten by a
+       frame is reported no more.
+   * - ``excess_boundary``
+     - Coupled CIR/EIR meters drained by a green and a yellow frame, then
+       refilled over a span coprime with 8 x 10^9 so that the committed
+       overflow takes the excess bucket to one nano-bit short of EBS, exactly
+       to EBS and one nano-bit past it. A yellow frame charging exactly EBS
+       follows, either on the refilling frame or on the next one.
+     - Color of the frame equal to EBS (yellow only when the bucket is full)
+       and the state read back exactly
+
+The other three rows move a reset value of a register that is written in
+every cycle outside reset (``ovr_cfg_r`` of ``hm_meter_fwd``, ``commit_r``
+of ``hm_meter_bucket`` and ``hold_r`` of ``hm_meter``). We check them for
+equivalence with a miter in ``formal/eq_meter.sv``. It holds ``hm_meter`` and
+a copy with the fault, renamed ``hm_meter_mut``, both at ``METERS = 2``, with
+the same inputs and every output compared by an immediate assertion. The unit
+is held in reset in the first cycle and no op is sent while ``i_init_busy``
+is set. The faulty copy is made by ``sed`` when the proof is built, so no
+second copy of the RTL is kept.
+
+Both copies must also start from the same state, because rows and pipeline
+data are not reset and two free start states would differ at the outputs
+for reasons that have nothing to do with the fault. The build lists every
+register of ``hm_meter`` and turns the list into first-cycle assumptions
+that tie each register of one copy to the same register of the other. The
+start state itself stays free.
+
+Run one task from ``formal`` with ``TMPDIR=/tmp``, for example
+``sby -f -d ../build/formal/eq_m19 eq_meter.sby m19_pdr``. The task
+``m03_zero`` plants the forwarding fault of the ECC report, which is not
+equivalent, and must end in FAIL. It shows that the miter can fail.
+
+.. list-table:: Equivalence runs
+   :header-rows: 1
+
+   * - Fault
+     - Start state
+     - Kind, depth
+     - Result
+     - Time
+   * - ``ovr_cfg_r`` reset to 1
+     - Free, tied
+     - BMC, 5 cycles (SMT and ABC engines). PDR
+     - No difference. PDR undecided
+     - BMC stopped in cycle 6 after 4 to 6 min. PDR stopped after 27 min
+   * - ``ovr_cfg_r`` reset to 1
+     - All zero
+     - BMC, 11 cycles
+     - No difference
+     - 2 min, cycle 12 still open after 19 min
+   * - ``commit_r`` reset to 1
+     - Free, tied
+     - BMC, 5 cycles. PDR
+     - No difference. PDR undecided
+     - BMC stopped in cycle 6 after 3 min. PDR stopped after 27 min
+   * - ``commit_r`` reset to 1
+     - All zero
+     - BMC, 11 cycles
+     - No difference
+     - 2 min, cycle 12 still open after 19 min
+   * - ``hold_r`` reset to 1
+     - Free, tied
+     - BMC, 5 cycles. PDR
+     - No difference. PDR undecided
+     - BMC stopped in cycle 6 after 3 min. PDR stopped after 27 min
+   * - ``hold_r`` reset to 1
+     - All zero
+     - BMC, 11 cycles
+     - No difference
+     - 2 min, cycle 12 still open after 19 min
+   * - ECC report of a forwarded row (``m03_zero``)
+     - All zero
+     - BMC
+     - FAIL at cycle 7, as intended
+     - 100 s
+
+None of the three is proved, so they stay survivors. We expect them to be
+equivalent, because each register is written again in the first cycle after
+reset and its value is used only together with op flags that reset clears.
+The BMC runs show no difference in the cycles where the faulty reset value
+could act, from a free start state for five cycles and from an all-zero one
+for eleven. Eleven cycles cover every cycle in which a faulty reset value
+is still held (six at most, for the ``hold_r`` chain) and the output register
+after it, but not a difference kept longer in unreset data. The solvers slow down sharply at the cycle where the first op
+reaches the bucket step, because the two copies of the multipliers and ECC
+decoders must then be shown equal. A proof will probably need
+register-correspondence lemmas (every register equal once the reset has
+passed through the pipeline) rather than a plain miter.
+
+Formal verification
+-------------------
+
+We prove with SymbiYosys the properties that random simulation is most likely
+to miss: ordering, exactly-once delivery, one op per cycle, bounded waits and
+counter updates that meet a read-and-clear. The units are proved at reduced
+sizes through wrappers in ``formal/``, and ``make formal`` runs every task.
+The list of properties with their results and run times is in
+``formal/README.rst``.
+
+What is proved
+~~~~~~~~~~~~~~
+
+Dispatch arbiter, at full size (15 requesters, 32-slot calendar), by
+k-induction of depth 34:
+
+- At most one grant per cycle, only to a requester, none while disabled, and
+  a grant whenever someone requests.
+- A requester that keeps its request is granted within 32 cycles. A cover
+  shows a 1GbE port granted after 31 waiting cycles, so the bound is reached.
+
+Port FIFO, at depths 2, 3 and 4, unbounded (PDR):
+
+- Descriptors leave in acceptance order, each exactly once, the occupancy
+  never exceeds the depth, and ready is high exactly when the FIFO will have
+  room after initialization.
+
+Ingress, with all 12 ports and FIFO depths 2 and 4, by k-induction of depth 4
+with proof lemmas:
+
+- Every port's descriptors are dispatched in acceptance order, exactly once,
+  with the port's own number.
+- At most one op enters the pipeline per cycle, and the op kind in stage 0 is
+  that of the grant.
+- A port holding a descriptor sees a dispatch after at most 32 waiting
+  cycles, and the host, sweep and scrubber are granted within 32 cycles. A
+  cover reaches the 32 cycles.
+- Ready stays low after reset until initialization has ended, and nothing is
+  granted before.
+
+Statistics, at 2 and 4 rows of filter and meter counters, bounded:
+
+- A read or read-and-clear of a counter returns exactly the number of
+  increments since the last clear, with updates on the same row in every
+  cycle before and after the command. Commands with a bad index or op return
+  the specified error and no data, every command is answered within 8
+  cycles, and no ECC event is raised without error injection.
+
+The descriptors in the ingress proof carry only their acceptance number and
+port. The other fields are zero and the local time is tied to zero, because no
+property above depends on them. Every proof starts in reset and leaves the
+reset free afterwards, so a reset in mid-traffic is covered.
+
+Depths
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Kind
+     - Depth
+   * - ``hm_arbiter``
+     - full
+     - k-induction (unbounded)
+     - 34
+   * - ``hm_ingress_fifo``
+     - depth 2, 3, 4
+     - PDR (unbounded)
+     - none
+   * - ``hm_ingress``
+     - 12 ports, FIFO depth 2 and 4
+     - k-induction (unbounded)
+     - 4
+   * - ``hm_stats``
+     - 2 rows
+     - bounded
+     - 15 cycles from reset
+   * - ``hm_stats``
+     - 4 rows
+     - bounded
+     - 13 cycles from reset
+
+The statistics proofs are bounded, and the bounds are short. Initialization
+takes the first 3 cycles at 2 rows and 5 at 4 rows, and a command is answered
+6 cycles after it is issued. At 2 rows the 15 cycles hold two commands with
+updates in the cycles around them, so a read-and-clear followed by a read of the
+same counter is checked (the cover ``c_read_after_clear`` reaches it in the
+last cycle). At 4 rows the 13 cycles hold one command after up to five
+updates. A single run at 4 rows and 17 cycles, which holds two commands, also
+passed, but it took about 5 minutes, so it is not part of ``make formal``.
+
+We wrote lemmas that tie the counter RAM and the pipeline registers to the
+shadow counter (``fv_hm_stats``), to make the statistics proof unbounded. The
+base case of 6 cycles passes, but the induction step was still undecided
+after 8 minutes with Yices, Bitwuzla and Boolector and after 10 minutes with
+PDR. The solvers have to show that two separately built SECDED encoders agree
+over free row data, which CDCL solvers handle badly. The lemmas hold in
+simulation, and the task (``hm_stats.sby``, ``rows2_prove``) stays available
+to run by hand.
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+- The property that ready is low in every reset cycle fails. Ready is a
+  register with a synchronous reset, so in the first cycle of a reset it
+  still shows its value from before, and a port can complete a transfer that
+  the reset then drops. The task ``hm_ingress.reset_ready`` keeps this check,
+  and it fails until the design or the specification changes.
+- The local time, linearization, range window and malformed checks of the
+  ingress, and the data fields of a descriptor other than its port.
+- Counter wrap at 2^48, error injection and correction, and reads during
+  initialization (the host interface holds commands until it ends).
+- ``hm_meter`` forwarding and ``hm_gate`` octet count forwarding have no
+  proof yet.
+- The full-size ingress FIFOs (depth 4) are proved, but the statistics only at
+  2 and 4 rows, against 1,024 in the default build. The pipeline and
+  forwarding logic do not depend on the row count.
+
+Simulation of the same properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every property is also written as a concurrent assertion in its wrapper.
+``formal/tb_fv.sv`` drives all four wrappers with random traffic at a load
+that changes every 1,000 cycles, a mid-run reset every 3,000 cycles and
+commands aimed half of the time at the tracked counter. We ran it in the
+simulator for 20,000 cycles with seeds 1 to 4, with no assertion failure.
+With ``FV_RESET_READY`` defined the simulator reports the reset ready check
+failing at every mid-run reset, as the proof does.
+
+To check that the proofs can fail, we ran them once on copies of the RTL with
+one line changed. With the forwarding from stage 6 of ``hm_stats_rmw``
+removed, the statistics check failed at step 10 on the lemma
+``f_stage_is_shadow``, and ``a_read_value`` failed in simulation. With the
+FIFO non-empty flag taken from the old count, the ingress induction failed,
+and a bounded check failed at step 6 on the lemma ``f_fifo_state``.
+
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured with Verilator, because the
+simulator counts none. ``make coverage`` builds every testbench of the test
+lists a second time with Verilator's line and user coverage, runs every listed
+test once with its own seed, merges the data of all runs and checks the result
+against the targets. ``make vlt`` runs the same build without coverage, to
+show that every test also passes in Verilator.
+
+Builds and runs
+~~~~~~~~~~~~~~~
+
+Both targets build each testbench once, with the options below, and start its
+tests as soon as its build is done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Purpose
+   * - ``--binary --timing --assert``
+     - Testbench timing and every concurrent assertion of the RTL
+   * - ``--timescale 1ns/1ps``
+     - The same default time unit as the simulator
+   * - ``--x-assign unique --x-initial unique``
+     - Random values for X assignments and initial state
+   * - ``-Wno-fatal``
+     - Warnings are listed in the build log, and those of ``rtl/`` are
+       counted in the script's output
+   * - ``lint_off WIDTHEXPAND, WIDTHTRUNC`` for ``dv/*``
+     - The model and the testbenches mix ``int``, ``longint`` and narrow
+       fields on purpose. The RTL keeps every warning.
+   * - ``coverage_off`` for ``dv/*`` (coverage build only)
+     - Coverage is counted on ``rtl/`` only. Cover groups are still recorded.
+   * - C++ at ``-O0``, Verilator's runtime library at ``-O1``
+     - See the build time below
+   * - ``+verilator+seed+<seed> +verilator+rand+reset+2``
+     - Run options: the seed of the test list and a random initial state
+
+A test passes when it prints ``TEST PASSED <name>``, prints no
+``TEST FAILED`` and exits with 0.
+
+Note that Verilator and the simulator draw different random streams from the
+same seed, so a random test sees different stimulus in the two. Verilator
+also starts the whole testbench from random values, not the design alone.
+
+Counting
+~~~~~~~~
+
+Verilator writes one coverage point per block of statements (type ``line``,
+comment ``block``), per arm of an ``if``, ``else if`` chain or ``case`` and
+per arm of a conditional operator (type ``branch``, comments ``cond_then``,
+``cond_else``). Depending on the form of the statement, an arm of an ``if``
+or ``case`` has type ``line`` with comment ``if``, ``elsif``, ``else`` or
+``case``, or type ``branch`` with comment ``if`` or ``else``. Each point names its first line and the source lines it spans.
+``verilator_coverage --annotate-points`` shows the type and comment of every
+point. We count as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Counted items
+     - Covered when
+   * - Lines
+     - Every source line of ``rtl/`` that lies in the span of a point other
+       than ``cond_then`` and ``cond_else``
+     - At least one of those points, in any instance and any test, has a
+       count above zero
+   * - Branches
+     - Every point of type ``branch``, and every point of type ``line`` whose
+       comment is not ``block``, told apart by file, line, column and comment
+     - Its count, summed over all instances and tests, is above zero
+
+Instances of one module, and the parameter sets of one module, are merged, so
+a line counts once however often it is instantiated. Lines and branches under
+``dv/`` are not counted.
+
+The run fails when any of the following holds:
+
+- line coverage or branch coverage of ``rtl/`` is below 90% after waivers,
+- a testbench does not build, a test fails or a test leaves no data,
+- ``verilator_coverage`` fails to merge or annotate,
+- a module of the RTL file list has no coverage point, because no testbench
+  elaborates it,
+- a waiver has no reason, or matches no point or bin,
+- a bin of a test plan cover group is neither hit nor waived.
+
+The cover properties of the RTL are listed in the report but not checked.
+
+Outputs
+~~~~~~~
+
+All outputs are placed in ``build/coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``report.txt``
+     - Figures per file, every missed line and arm with its source text,
+       waived points, RTL cover properties and cover group bins
+   * - ``annotated/``
+     - Sources annotated by ``verilator_coverage`` with every point
+   * - ``merged.dat``, ``merged.info``
+     - Merged data, and the same in lcov format
+   * - ``data/``, ``logs/``
+     - Data file and log of every test
+
+``scripts/coverage.py --reuse`` recomputes the figures from the data files of
+the last run without building or running, for example after a waiver is
+changed.
+
+Waivers
+~~~~~~~
+
+``dv/coverage_waivers.txt`` holds one waiver a line: a file pattern, the lines
+and a reason. Lines are given as a range (``118-120``), a ``/pattern/`` that
+selects matching source lines, or ``/start/../end/`` that selects each region
+from a line matching the first pattern to the next line matching the second.
+For a cover group bin the ``/pattern/`` is matched against the bin name
+(``cg_command.x_op_err.read_x_pending``). Patterns hold no spaces (``\s`` is
+used instead).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Waived
+     - Reason
+   * - ``hm_ecc_enc``, ``hm_ecc_dec``
+     - ``pos_table`` and ``check_mask``
+     - Constant functions that only set localparams. Verilator evaluates them
+       while elaborating, so their lines never run.
+   * - ``hm_sid_hash``
+     - ``shift_zero``, ``key_masks`` and ``seed_share``
+     - As above, for the hash masks and seed
+   * - ``hm_ram_1p``, ``hm_ram_2p``
+     - ``pick_shape``
+     - As above, for the macro tiling
+   * - ``hm_gate_div``, ``hm_gate_host``
+     - Default arm of the state update
+     - The state register is reset and only loaded with enum values.
+   * - ``tb_hm_gate.cg_command``
+     - Crosses of read, clear and cancel with ``CERR_PENDING``, of every op
+       but cancel with ``CERR_TOO_LATE``, and of read, cancel and clear with
+       ``CERR_RANGE``
+     - The interface specification (command errors) gives these errors to
+       no such command.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover groups of the test plan are read from the merged data, since
+Verilator returns no hits to the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover group
+     - Bins
+     - Hit
+     - Waived
+   * - ``tb_hm_meter.cg_frame``
+     - 29
+     - 29
+     - 0
+   * - ``tb_hm_gate.cg_decision``
+     - 16
+     - 16
+     - 0
+   * - ``tb_hm_gate.cg_command``
+     - 29
+     - 19
+     - 10
+   * - ``tb_top.cg_result``
+     - 36
+     - 33
+     - 0
+   * - ``tb_top.cg_command``
+     - 28
+     - 27
+     - 0
+
+The four bins that are missed, and the tests that would hit them:
+
+- ``cg_command.cp_err`` ``CERR_PENDING``: ``gate_admin`` with an admin list
+  write while a change is pending.
+- ``cg_result`` ``REASON_MALFORMED`` and ``REASON_ECC`` on a fast port:
+  ``malformed`` and ``ecc_inject`` with their traffic on ports 0 to 3 as well.
+- ``cg_result`` ``REASON_OCTETS`` on a slow port: ``gate_octets`` with an
+  octet-limited stream on ports 4 to 11.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from the last complete run of ``scripts/coverage.py``
+on the design and test lists as they stood, 61 tests, with the waivers above
+applied. Two tests failed in Verilator and left no data (see below), so the
+run itself failed. The RTL was being edited while the tests ran, so a few
+lines of the report may point at moved text.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``hm_filter_scrub``
+     - 86.1% (31/36)
+     - 85.7% (12/14)
+   * - ``hm_sid``
+     - 96.5% (222/230)
+     - 89.1% (57/64)
+   * - ``hm_filter``
+     - 91.8% (178/194)
+     - 90.4% (75/83)
+   * - ``hm_csr``
+     - 96.7% (118/122)
+     - 91.3% (42/46)
+   * - ``hm_gate_sequence``
+     - 93.5% (116/124)
+     - 91.7% (55/60)
+   * - ``hm_sweep``
+     - 100% (21/21)
+     - 91.7% (11/12)
+   * - ``hm_stats``
+     - 94.5% (86/91)
+     - 92.3% (24/26)
+   * - ``hm_gate_decide``
+     - 95.9% (186/194)
+     - 93.3% (56/60)
+   * - ``hm_gate_div``
+     - 100% (53/53)
+     - 93.3% (28/30)
+   * - ``hm_axil_slave``
+     - 100% (70/70)
+     - 94.1% (32/34)
+   * - ``hm_gate_boundary``
+     - 97.1% (165/170)
+     - 95.0% (57/60)
+   * - ``hm_gate_scrub``
+     - 97.0% (64/66)
+     - 96.8% (30/31)
+   * - ``hm_sid_key``
+     - 91.7% (33/36)
+     - 97.0% (32/33)
+   * - ``hm_gate_engine``
+     - 100% (123/123)
+     - 97.7% (43/44)
+   * - ``hm_cmd_ctrl``
+     - 100% (132/132)
+     - 98.6% (68/69)
+   * - ``hm_meter``
+     - 100% (252/252)
+     - 98.8% (84/85)
+   * - Every other file
+     - 100%
+     - 100%
+   * - Total
+     - 97.7% (2736/2800)
+     - 95.8% (1040/1086)
+
+Most of the missed lines and arms fall into a few groups, each of which a
+directed test would close:
+
+- ECC events of single tables: a correctable or uncorrectable error found by
+  the filter index scrubber (``hm_filter_scrub``) and its fix write
+  (``hm_filter``), a correctable error alone on a SID way row (``hm_sid``),
+  errors on the gate list, window and counter RAMs (``hm_gate_boundary``,
+  ``hm_gate_decide``). ``ecc_inject`` in ``tb_top`` and in ``tb_hm_gate``
+  would need one case per table.
+- Command errors on the filter tables (``CERR_OP``, ``CERR_INDEX``,
+  ``CERR_RANGE`` in ``hm_filter``) and ``CERR_OP`` for ops that a gate table
+  does not take (``hm_gate_sequence``), in ``cmd_errors``.
+- Host read-back of the SID CAM and way rows (``hm_sid``) and of the
+  ``CMD``, ``CMD_INDEX``, ``ECC_INJECT`` and port configuration registers
+  (``hm_csr``).
+- A change taken into the schedule and then rewound by a backward step
+  (``hm_gate_sequence``).
+- AXI4-Lite responses held by ``bready`` or ``rready`` low
+  (``hm_axil_slave``). The host model of ``tb_top`` always takes them.
+- Octet count saturation (``hm_gate_decide``).
+
+The cover property ``c_event_lost`` of ``hm_ecc_join`` (two ECC events in
+one cycle while one is held) was not hit.
+
+Run time
+~~~~~~~~
+
+On the 8-core machine, shared with other jobs at a load that fell from about
+30 to 5 during the run, that run took 14 minutes and 2,260 CPU seconds:
+79 s and 101 s to build the unit testbenches, 732 s to build ``tb_top``, and
+the rest for the tests, which start as soon as their testbench is built. An
+earlier run at a load of 30 to 36 took 25 minutes, 1,141 s of it for the
+``tb_top`` build. The target of about 10 minutes is missed because of the
+``tb_top`` build. Verilator inlines every task of the testbench into the one
+coroutine of the test process (``host_cmd`` alone at 485 call sites), which
+gives one C++ function of about 600,000 lines and 42 MB. gcc takes 10 to 17
+minutes, depending on load, and 6 GB over it at ``-O0`` and did not finish within 23 minutes at
+the default ``-Os``. clang 14 ran out of memory at 15 GB. Verilator cannot be
+told to keep these tasks apart from the command line: ``no_inline`` is not
+supported for tasks in a configuration file, and the source pragma gives
+``IMPURE`` because the tasks use module variables. Class methods are never
+inlined, so moving the host and command tasks into a class, or sending
+commands through one process, is what would shorten the build.
+
+Known problems
+~~~~~~~~~~~~~~
+
+``hm_ram_1p_tile`` and ``hm_ram_2p_tile``, and the macro branch of
+``hm_ram_1p`` and ``hm_ram_2p``, are elaborated only under ``SYNTHESIS`` or
+``HM_RAM_TILES``. No listed test defines ``HM_RAM_TILES`` or brings macro
+models, so the memory path that is synthesized is never simulated, and its
+lines are missing from the figures above. The check fails on the two tile
+files until a testbench build with macro models is listed.
+
+The tests below failed in Verilator in the runs described above. In a
+later run every unit test passed, including ``change_step`` and
+``change_all_step``, while ``tb_top`` did not build because its sources were
+being changed (a missing include file).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result in Verilator
+     - Result in the simulator
+   * - ``tb_hm_gate.change_step`` seed 1
+     - Assertion ``a_boundary_ahead`` (``hm_gate``) fails at 767,715 ns,
+       after a step of +2,000,000,341 ns that takes two pending changes.
+       The same happens from an all-zero initial state, and seed 5 passes.
+     - Passes, with a different first step (+2,000,000,732 ns, one change
+       taken)
+   * - ``tb_hm_gate.change_all_step`` seed 1
+     - Gate decisions differ from the model (closed instead of open)
+     - Failed the same way at that time
+   * - ``tb_top.ptp_step`` seed 1
+     - ``port 0 dispatched 2000000027 ns after its timestamp`` in the first
+       coverage run, passes in the second
+     - Passes
+
+None of these failures comes from a construct that Verilator rejects, and
+the three testbenches build without a warning apart from the waived width
+warnings of ``dv/``. ``change_step`` failed on a case that the simulator's
+random stream for seed 1 does not reach, so a second seed of it in the test
+list would keep that case in the simulator's runs too.
