@@ -72,7 +72,7 @@ First review, serious
      - The reference time carries an allowance of 2^18 ns, enough for 256
        divisions and one engine round, and a step recomputes the pending
        changes with post-step references.
-     - ``tb_hm_gate.change_step``
+     - ``tb_hm_gate.change_step``, ``tb_hm_gate.change_all_step``
    * - The window RAM has the pipeline on its read port, but the engine needs
        the old row to shift it. The free read slots fall far short of the
        shift rate.

@@ -65,7 +65,11 @@ Verification
   rebases ``t_last`` before a meter's next frame can give that frame tokens
   the model does not expect, with an estimated chance of about 1 in 10,000 per
   step.
-- Mutant m18 is waived as equivalent on the strength of a bound assertion in
-  simulation, not a proof (``dv/mutants.tsv``).
+- Two planted faults survive every test and are listed in ``dv/mutants.tsv``
+  (``in_ci`` = listed): m18, argued equivalent at the ports with a bound
+  assertion in simulation, and m24, a reset value that is overwritten before
+  any op can reach the meter. Two more (m19, m20) are waived as equivalent on
+  a structural argument and an 11-cycle bounded miter (``make formal-eq``);
+  their unbounded proofs did not close.
 - A backward PTP step that rewinds a change already taken is built but not
   reached by any test.

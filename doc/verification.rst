@@ -1250,3 +1250,25 @@ the three testbenches build without a warning apart from the waived width
 warnings of ``dv/``. ``change_step`` failed on a case that the simulator's
 random stream for seed 1 does not reach, so a second seed of it in the test
 list would keep that case in the simulator's runs too.
+
+Mutants
+-------
+
+``scripts/mutants.py draw`` drew 30 one-line faults once with ``shuf`` from a
+fixed seed, 15 on control lines and 15 on data lines across the units, and
+picked each fault from a fixed list of operators. The table
+``dv/mutants.tsv`` was committed before the first run and names the test that
+catches each row. ``make mutants`` applies each row to a copy of ``rtl/`` and
+runs its test, and a row counts as caught only when the test fails at run
+time (a build error is no catch).
+
+The first run caught 13 of the 29 rows then in CI with the tests first
+assigned (the gate row joined later). A search of the existing tests found
+catching tests for six more (the gate ``latches`` test among them), and seven
+were caught by new tests (``scrub_correct``, ``filter_reads_under_traffic``,
+``scrub_race``, ``ecc_tables``, ``reset_values``, ``ecc_forward`` and
+``excess_boundary``). Of the other four, m19 and m20 are waived as equivalent
+(a reset value of a register that is loaded every cycle before any op can
+arrive, with an 11-cycle bounded miter), and m18 and m24 remain listed
+survivors, with the reasons in the table.
+
