@@ -77,7 +77,7 @@ versions, are listed in `tools/README.rst`.
 | Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,900 descriptors, 0 lost, ready never low | `make test` (`tb_top.line_rate`) |
 | Latency from dispatch | at most 40 cycles, no variation | 28 cycles in every test, min = max | `make test` (every `tb_top` test) |
 | Bucket and color mismatches against the model | 0 | 0 | `make test` (`tb_hm_meter.*`, `tb_top.*`) |
-| Frames 1 ns before and at every gate transition | old and new state | as specified | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`) |
+| Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`) |
 | Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6, 11 in the CAM | `make test` (`tb_top.sid_capacity`) |
 | Clock at the slow corner (1.08 V, 125 C), full size | 96 MHz | met by +0.18 ns on the layout estimate of synthesis, 358,682 cells, 34.96 mm² of which 28.45 mm² in 135 SRAM macros | `make synth` |
 | Planted one-line faults caught | 30, at most two waived | 26 caught, 2 waived as equivalent, 2 survivors listed | `make mutants` (`dv/mutants.tsv`) |
