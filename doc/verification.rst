@@ -246,6 +246,14 @@ lines.
        delay swept over 32 cycles, so that many land between the scrub read
        of the target row and its write-back. Every row is read back right
        after its second write and must hold it.
+   * - ``cover_gaps``
+     - A gate admin list write, a configuration write and a second
+       ``CMD_CHANGE`` while a change is pending, each refused with
+       ``CERR_PENDING`` and leaving the admin bank unchanged, then accepted
+       after a cancel. Malformed descriptors and a double-bit filter-index
+       error on the fast ports, and 1,200-octet frames against a 1,000-octet
+       maximum on the slow ports. The test fails unless each of these drops
+       is seen on its port class.
 
 Expected ECC counts are computed by the tests, because the model carries
 only the poisoned rows. We take these rules where the specification is

@@ -27,6 +27,7 @@ task automatic run_test(string name);
     "scrub_correct":              test_scrub_correct();
     "scrub_double":               test_scrub_double();
     "scrub_race":                 test_scrub_race();
+    "cover_gaps":                 test_cover_gaps();
     default:                      fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1236,4 +1237,161 @@ task automatic test_gate_step();
   for (int g = 0; g < GATES; g += 17) begin
     table_read(TBL_GATE_OPER, g * GATE_LIST, $bits(gate_entry_t), rdata);
   end
+endtask
+
+// COVER GAPS
+// Command errors while a change is pending, malformed and ECC drops on the
+// fast ports and octet drops on the slow ports, each result against the model
+int unsigned gap_malformed_fast;
+int unsigned gap_ecc_fast;
+int unsigned gap_octets_slow;
+bit gap_watch;
+
+task automatic gap_monitor();
+  gap_watch = 1;
+  while (gap_watch) begin
+    @(posedge clk);
+    if (res_valid && rst_n) begin
+      if (res_port < FAST_PORTS && res_reason == REASON_MALFORMED) gap_malformed_fast++;
+      if (res_port < FAST_PORTS && res_reason == REASON_ECC) gap_ecc_fast++;
+      if (res_port >= FAST_PORTS && res_reason == REASON_OCTETS) gap_octets_slow++;
+    end
+  end
+endtask
+
+task automatic test_cover_gaps();
+  gate_cfg_t                    gcfg;
+  gate_cfg_t                    accepted_cfg;
+  gate_cfg_t                    readback;
+  gate_entry_t                  entry;
+  cmd_err_e                     err;
+  logic            [DATA_W-1:0] rdata;
+  logic            [      31:0] value;
+  longint unsigned              now;
+  longint unsigned              t;
+  desc_t                        d;
+  int unsigned                  refused;
+  start_block();
+  gap_malformed_fast = 0;
+  gap_ecc_fast = 0;
+  gap_octets_slow = 0;
+  fork
+    gap_monitor();
+  join_none
+
+  // Pending change on gate 0
+  // The base time lies 2 ms ahead, so the change cannot be taken before
+  // the cancel below and every refusal is certain.
+  refused = 0;
+  gate_entry_write(0, 0, gate_entry(1, 2, 8_000, 0));
+  gate_entry_write(0, 1, gate_entry(0, -1, 8_000, 0));
+  gcfg = '0;
+  gcfg.enable = 1;
+  gcfg.list_len = 2;
+  gcfg.cycle_time = 16_000;
+  gcfg.base_time = ptp_now() + (1 << GATE_REF_ALLOW_LOG2) + 2_000_000;
+  gate_cfg_write(0, gcfg);
+  accepted_cfg = gcfg;
+  host_cmd(CMD_CHANGE, TBL_GATE_CFG, 0, '0, 0, err, rdata);
+  check(err == CERR_NONE, $sformatf("first change on gate 0 gave %s", err.name()));
+
+  entry = gate_entry(0, 5, 4_000, 0);
+  host_cmd(CMD_WRITE, TBL_GATE_ADMIN, 0, DATA_W'(entry), words_of($bits(gate_entry_t)), err, rdata);
+  check(err == CERR_PENDING, $sformatf("admin list write while pending gave %s", err.name()));
+  refused += err == CERR_PENDING;
+  gcfg.cycle_time = 24_000;
+  host_cmd(CMD_WRITE, TBL_GATE_CFG, 0, DATA_W'(gcfg), words_of($bits(gate_cfg_t)), err, rdata);
+  check(err == CERR_PENDING, $sformatf("admin config write while pending gave %s", err.name()));
+  refused += err == CERR_PENDING;
+  host_cmd(CMD_CHANGE, TBL_GATE_CFG, 0, '0, 0, err, rdata);
+  check(err == CERR_PENDING, $sformatf("second change while pending gave %s", err.name()));
+  refused += err == CERR_PENDING;
+
+  // Refused writes leave the admin bank as it was
+  table_read(TBL_GATE_ADMIN, 0, $bits(gate_entry_t), rdata);
+  check(gate_entry_t'(rdata[$bits(gate_entry_t)-1:0]) == gate_entry(1, 2, 8_000, 0),
+        "admin entry 0 changed by a refused write");
+  table_read(TBL_GATE_CFG, 0, $bits(gate_cfg_t), rdata);
+  readback = rdata[$bits(gate_cfg_t)-1:0];
+  check(readback == accepted_cfg, "admin configuration changed by a refused write");
+
+  // After the cancel the same writes go through
+  simple_cmd(CMD_CANCEL, TBL_GATE_CFG, 0, '0, 0, CERR_NONE);
+  gate_entry_write(0, 0, entry);
+  gate_cfg_write(0, gcfg);
+  check(refused == 3, $sformatf("%0d of 3 commands refused with CERR_PENDING", refused));
+
+  // Malformed descriptors on the fast ports
+  stream_setup(0, 1, filter_cfg(0, 0, -1, -1));
+  for (int round = 0; round < 2; round++) begin
+    now = ptp_now();
+    for (int p = 0; p < FAST_PORTS; p++) begin
+      send(p, stream_desc(0, 1), now, 100);
+      send(p, stream_desc(0, 1), now, 100);
+      case (p)
+        0: ports[p].queue[$].desc.port = 7;
+        1: ports[p].queue[$].desc.ts_ns = NS_PER_SEC + round;
+        2: ports[p].queue[$].desc.ts_sec = (48'd1 << SEC_LIMIT_W) + round;
+        default: ports[p].queue[$].desc.length = 0;
+      endcase
+    end
+    run_cycles(300);
+  end
+  drain();
+  reg_expect(REG_MALFORMED_COUNT, model.malformed_count, "MALFORMED_COUNT");
+
+  // Double-bit error in a filter-index row, read from the fast ports
+  stream_setup(1, 1, filter_cfg(0, 0, -1, -1));
+  reg_write(REG_ECC_INJECT, 32'd3);
+  filter_idx_write(1, 3, 1);
+  reg_write(REG_ECC_INJECT, 32'd0);
+  for (int round = 0; round < 2; round++) begin
+    for (int p = 0; p < FAST_PORTS; p++) begin
+      d = stream_desc(1, 1);
+      d.pcp = 3 + (p + round) % 2;
+      send(p, d, ptp_now(), 200);
+    end
+    run_cycles(200);
+  end
+  drain();
+  reg_read(REG_ECC_UNCORR_COUNT, value);
+  check(value >= 4, $sformatf("ECC_UNCORR_COUNT %0d after four frames on the bad row", value));
+  reg_read(REG_ECC_LAST, value);
+  check(value[31] && value[19:16] == TBL_FILTER_IDX && value[15:0] == 1 * NUM_PRIOS + 3, $sformatf(
+        "ECC_LAST 0x%08h after the bad filter-index row", value));
+  filter_idx_write(1, 3, 1);
+
+  // Octet maximum of 1,000 on gate 2, slow ports
+  // One frame per port and round, because a second frame queued behind a
+  // 1,200-octet one on a 1 Gb/s port arrives too late for the octet check.
+  stream_setup(2, 1, filter_cfg(0, 0, 2, -1));
+  gate_entry_write(2, 0, gate_entry(1, -1, 16_000, 1_000));
+  gcfg = '0;
+  gcfg.enable = 1;
+  gcfg.admin_state = 1;
+  gcfg.list_len = 1;
+  gcfg.cycle_time = 16_000;
+  gcfg.base_time = ptp_now() + (1 << GATE_REF_ALLOW_LOG2) + 20_000;
+  gate_cfg_write(2, gcfg);
+  host_cmd(CMD_CHANGE, TBL_GATE_CFG, 2, '0, 0, err, rdata);
+  check(err == CERR_NONE, $sformatf("change on gate 2 gave %s", err.name()));
+  wait_gate_time(model.gate.change_time(2) + 5_000);
+  for (int round = 0; round < 3; round++) begin
+    t = model.gate.next_boundary(2, ptp_now() + 1_000);
+    for (int p = FAST_PORTS; p < NUM_PORTS; p++) begin
+      d = stream_desc(2, 1);
+      d.length = (p + round) % 2 ? 1_200 : 100;
+      send(p, d, t + 100 + 10 * p, 300);
+    end
+    wait_gate_time(t + 20_000);
+  end
+  drain();
+  check_all_counters(3, 0);
+
+  gap_watch = 0;
+  check(gap_malformed_fast > 0, "no malformed result on a fast port");
+  check(gap_ecc_fast > 0, "no ECC drop on a fast port");
+  check(gap_octets_slow > 0, "no octet drop on a slow port");
+  $display("MEASURE %s malformed_fast=%0d ecc_fast=%0d octets_slow=%0d pending_refusals=%0d",
+           test_name, gap_malformed_fast, gap_ecc_fast, gap_octets_slow, refused);
 endtask
