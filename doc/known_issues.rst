@@ -19,10 +19,10 @@ Sign-off steps not yet run
 - ``make coverage`` is not part of CI. The Verilator build of the top-level
   testbench takes 12 to 19 minutes because the host tasks are inlined into one
   coroutine, which would push CI past its half hour. Its last full run gave
-  97.7% of lines and 95.8% of branches, but four top-level cover bins were
-  missed (a ``CERR_PENDING`` command, malformed and ECC drops on a 10GbE port,
-  an octet drop on a 1GbE port), and the macro tiling of the RAM wrappers is
-  simulated by no test, so the target reports a failure.
+  97.7% of lines and 95.8% of branches. It missed four top-level cover bins,
+  which the later test ``tb_top.cover_gaps`` reaches, but the coverage run has
+  not been repeated since. The macro tiling of the RAM wrappers is simulated by
+  no test, so the target reports a failure.
 - The statistics proofs are bounded (15 steps at 2 rows, 13 at 4 rows). Their
   induction did not close. The meter and gate forwarding have no formal proof.
 

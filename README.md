@@ -82,7 +82,7 @@ versions, are listed in `tools/README.rst`.
 | Clock at the slow corner (1.08 V, 125 C), full size | 96 MHz | met by +0.18 ns on the layout estimate of synthesis, 358,682 cells, 34.96 mm² of which 28.45 mm² in 135 SRAM macros | `make synth` |
 | Planted one-line faults caught | 30, at most two waived | 26 caught, 2 waived as equivalent, 2 survivors listed | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties (order, exactly once, bounded wait, counters) | proved at small sizes | ingress and arbiter unbounded, statistics bounded to 13 and 15 steps | `make formal` |
-| Line and branch coverage of the RTL | 90% each | 97.7% lines, 95.8% branches (four top-level cover bins missed) | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 97.7% lines, 95.8% branches (before the last top-level test was added; the RAM macro tiling is not simulated) | `make coverage` |
 
 ## Known issues
 
