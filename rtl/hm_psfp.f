@@ -1,5 +1,6 @@
 rtl/hm_pkg.sv
 rtl/hm_gate_pkg.sv
+rtl/hm_ram_read.sv
 rtl/hm_ram_1p_tile.sv
 rtl/hm_ram_1p.sv
 rtl/hm_ram_2p_tile.sv

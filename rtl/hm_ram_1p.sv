@@ -85,10 +85,7 @@ module hm_ram_1p #(
       logic [       PAD_W-1:0] wdata_pad;
       logic [       PAD_W-1:0] wmask_pad;
       logic [       PAD_W-1:0] dout       [TILES_D];
-      logic [       PAD_W-1:0] dout_r     [TILES_D];
       logic [      BANK_W-1:0] bank;
-      logic [      BANK_W-1:0] bank_d1_r;
-      logic [      BANK_W-1:0] bank_d2_r;
       logic [       EXT_W-1:0] addr_ext;
       logic [MACRO_ADDR_W-1:0] macro_addr;
 
@@ -122,30 +119,19 @@ module hm_ram_1p #(
               .o_dout(dout[d][w*MACRO_BITS+:MACRO_BITS])
           );
         end
-
-        // The macro output goes straight into this register with no logic in
-        // front, because the macro's clock-to-output leaves no room for any.
-        always_ff @(posedge i_clk) begin
-          dout_r[d] <= dout[d];
-        end
       end
 
-      always_ff @(posedge i_clk) begin
-        if (i_re) begin
-          bank_d1_r <= bank;
-        end
-        bank_d2_r <= bank_d1_r;
-      end
-
-      // Bank select after the output registers
-      always_comb begin
-        logic [PAD_W-1:0] selected;
-        selected = '0;
-        for (int d = 0; d < TILES_D; d++) begin
-          selected = selected | ((bank_d2_r == BANK_W'(d)) ? dout_r[d] : '0);
-        end
-        o_rdata = selected[WIDTH-1:0];
-      end
+      hm_ram_read #(
+          .TILES_D(TILES_D),
+          .PAD_W  (PAD_W),
+          .WIDTH  (WIDTH)
+      ) u_read (
+          .i_clk  (i_clk),
+          .i_re   (i_re),
+          .i_bank (bank),
+          .i_dout (dout),
+          .o_rdata(o_rdata)
+      );
     end else begin : g_array
       logic [WIDTH-1:0] mem     [DEPTH];
       logic [WIDTH-1:0] q_r;
