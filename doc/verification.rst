@@ -1041,10 +1041,10 @@ used instead).
    * - Files
      - Waived
      - Reason
-   * - ``hm_ecc_enc``, ``hm_ecc_dec``
-     - ``pos_table`` and ``check_mask``
-     - Constant functions that only set localparams. Verilator evaluates them
-       while elaborating, so their lines never run.
+   * - ``hm_ecc_enc``
+     - ``check_mask``
+     - Constant function that only sets a localparam. Verilator evaluates it
+       while elaborating, so its lines never run.
    * - ``hm_sid_hash``
      - ``shift_zero``, ``key_masks`` and ``seed_share``
      - As above, for the hash masks and seed

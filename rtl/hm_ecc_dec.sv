@@ -27,23 +27,6 @@ module hm_ecc_dec #(
       .o_code(code_calc)
   );
 
-  // Data bit positions, as in hm_ecc_enc
-  function automatic logic [DATA_W*HAM_W-1:0] pos_table();
-    logic [DATA_W*HAM_W-1:0] table_v;
-    int unsigned pos;
-    pos = 2;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      pos++;
-      while ((pos & (pos - 1)) == 0) begin
-        pos++;
-      end
-      table_v[i*HAM_W+:HAM_W] = HAM_W'(pos);
-    end
-    return table_v;
-  endfunction
-
-  localparam logic [DATA_W*HAM_W-1:0] POS_TABLE = pos_table();
-
   // SYNDROME
   assign syndrome = code_calc[HAM_W-1:0] ^ i_code[HAM_W-1:0];
   // Overall parity of the stored word
@@ -54,7 +37,7 @@ module hm_ecc_dec #(
 
   // CORRECTION
   for (genvar i = 0; i < DATA_W; i++) begin : g_flip
-    localparam logic [HAM_W-1:0] POS = POS_TABLE[i*HAM_W+:HAM_W];
+    localparam logic [HAM_W-1:0] POS = HAM_W'(hm_pkg::ecc_data_pos(i));
     assign flip[i] = parity_err && (syndrome == POS);
   end
 

@@ -9,28 +9,11 @@ module hm_ecc_enc #(
 
   localparam int unsigned HAM_W = CODE_W - 1;
 
-  // Data bit positions, skipping powers of two
-  function automatic logic [DATA_W*HAM_W-1:0] pos_table();
-    logic [DATA_W*HAM_W-1:0] table_v;
-    int unsigned pos;
-    pos = 2;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      pos++;
-      while ((pos & (pos - 1)) == 0) begin
-        pos++;
-      end
-      table_v[i*HAM_W+:HAM_W] = HAM_W'(pos);
-    end
-    return table_v;
-  endfunction
-
-  localparam logic [DATA_W*HAM_W-1:0] POS_TABLE = pos_table();
-
   // Data bits covered by check bit j
   function automatic logic [DATA_W-1:0] check_mask(int unsigned j);
     logic [DATA_W-1:0] mask;
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      mask[i] = POS_TABLE[i*HAM_W+j];
+      mask[i] = ((hm_pkg::ecc_data_pos(i) >> j) & 1) != 0;
     end
     return mask;
   endfunction

@@ -428,6 +428,14 @@ package hm_pkg;
     return r + 1;
   endfunction
 
+  // Code position of data bit index, skipping the powers of two
+  function automatic int unsigned ecc_data_pos(int unsigned index);
+    int unsigned r;
+    r = 0;
+    while ((1 << r) <= index + 1 + r) r++;
+    return index + 1 + r;
+  endfunction
+
   typedef struct packed {
     logic               corr;
     logic               uncorr;
