@@ -1,0 +1,36 @@
+[tasks]
+bmc
+result
+cover
+
+[options]
+timeout 600
+bmc: mode bmc
+bmc: depth 24
+result: mode bmc
+result: depth 12
+cover: mode cover
+cover: depth 20
+
+[engines]
+bmc: abc bmc3
+result: abc bmc3
+cover: smtbmc yices
+
+[script]
+bmc: read_slang --no-implicit-memories -D FORMAL -D FV_SAMPLED --top fv_hm_gate_octets -G GATES=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_gate_decide.sv fv_hm_gate_octets.sv
+cover: read_slang --no-implicit-memories -D FORMAL --top fv_hm_gate_octets -G GATES=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_gate_decide.sv fv_hm_gate_octets.sv
+result: read_slang --no-implicit-memories -D FORMAL -D FV_RESULT --top fv_hm_gate_octets -G GATES=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_gate_decide.sv fv_hm_gate_octets.sv
+bmc: select -assert-count 1 w:u_dut.count_sum
+bmc: cutpoint w:u_dut.count_sum
+prep -top fv_hm_gate_octets
+
+[files]
+../rtl/hm_pkg.sv
+../rtl/hm_ram_2p.sv
+abstract/hm_ecc_enc.sv
+abstract/hm_ecc_dec.sv
+../rtl/hm_ecc_join.sv
+../rtl/hm_init.sv
+../rtl/hm_gate_decide.sv
+fv_hm_gate_octets.sv
