@@ -139,6 +139,18 @@ Ports
      - out
      - 4
      - Its port
+   * - ``o_disp_op_valid``
+     - out
+     - 1
+     - A host command, refresh or scrub op was dispatched this cycle
+   * - ``o_disp_op_kind``
+     - out
+     - 2
+     - Its kind: 1 host command, 2 sweep refresh, 3 scrub
+   * - ``o_disp_op_index``
+     - out
+     - 16
+     - The meter of a refresh or the row of a scrub, zero for a command
    * - ``o_irq``
      - out
      - 1
@@ -248,6 +260,14 @@ command, a meter refresh of the sweep or a scrub access. ``o_disp_valid``
 is high with ``o_disp_port`` in the cycle a descriptor leaves its port FIFO.
 The result of that descriptor is presented exactly ``L = 28`` cycles later.
 Nothing stalls the pipeline after dispatch.
+
+Every other op shows on ``o_disp_op_valid`` in the cycle it enters the
+pipeline, with its kind and index, and never in the same cycle as a
+descriptor. A pipeline host command, a refresh and a scrub take effect between
+the descriptors dispatched before them and those dispatched after them, so the
+dispatch outputs give the exact order of every op on a row. Direct gate
+commands and commands refused by a static check are not dispatched and do not
+show there.
 
 Dispatch follows a 32-slot calendar. Ports 0 to 3 own five slots each, ports
 4 to 11 one slot each, the host two slots, the sweep one and the scrubber one.
@@ -640,7 +660,13 @@ Sweep
 The sweep issues one refresh every ``SWEEP_PERIOD`` cycles, visiting the
 meters round robin. Every meter is refreshed at least every 2^26 ns when
 ``METERS x SWEEP_PERIOD`` cycles take less than that (the default takes
-10.9 ms). A refresh is neutral: it never creates or loses a token.
+10.9 ms). A refresh makes the time step of the previous section at
+``T_local - 2^13``, so in normal operation it never creates or loses a token.
+Across a PTP step it follows the same rules as any op: after a backward step a
+refresh more than 2^20 ns behind ``t_last`` rebases ``t_last``, and after a
+forward step the first op on a meter gets at most ``2^27 - 1`` ns of elapsed
+time. The outcome then depends on where the refreshes fall among the
+descriptors, which ``o_disp_op_valid`` shows.
 
 Statistics
 ----------

@@ -29,10 +29,13 @@ module hm_ingress
     output logic               o_scrub_gnt,
 
     // Stage 0
-    output logic                  o_disp_valid,
-    output logic     [PORT_W-1:0] o_disp_port,
-    output op_kind_e              o_key_kind,
-    output desc_t                 o_key_desc,
+    output logic                   o_disp_valid,
+    output logic     [ PORT_W-1:0] o_disp_port,
+    output logic                   o_disp_op_valid,
+    output op_kind_e               o_disp_op_kind,
+    output logic     [INDEX_W-1:0] o_disp_op_index,
+    output op_kind_e               o_key_kind,
+    output desc_t                  o_key_desc,
 
     // Stage 2
     output op_t               o_op,
@@ -192,6 +195,9 @@ module hm_ingress
 
   assign o_disp_valid = s0_disp_r;
   assign o_disp_port = s0_port_r;
+  assign o_disp_op_valid = s0_valid_r && (s0_kind_r != OP_DESC);
+  assign o_disp_op_kind = s0_kind_r;
+  assign o_disp_op_index = s0_index_r;
   assign o_key_kind = s0_kind_r;
   assign o_key_desc = s0_desc_r;
 
@@ -343,6 +349,8 @@ module hm_ingress
   a_disp_is_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s0_disp_r |-> (s0_valid_r && s0_kind_r == OP_DESC));
+  a_disp_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_disp_valid && o_disp_op_valid));
   a_events_with_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_evt_malformed || o_evt_range) |-> (o_op.valid && o_op.kind == OP_DESC));

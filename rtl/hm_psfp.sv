@@ -59,6 +59,9 @@ module hm_psfp
   // Dispatch
   output logic                 o_disp_valid,
   output logic [PORT_W-1:0]    o_disp_port,
+  output logic                 o_disp_op_valid,
+  output op_kind_e             o_disp_op_kind,
+  output logic [INDEX_W-1:0]   o_disp_op_index,
 
   output logic                 o_irq
 );
@@ -158,6 +161,9 @@ module hm_psfp
     .o_scrub_gnt    (scrub_gnt),
     .o_disp_valid   (o_disp_valid),
     .o_disp_port    (o_disp_port),
+    .o_disp_op_valid(o_disp_op_valid),
+    .o_disp_op_kind (o_disp_op_kind),
+    .o_disp_op_index(o_disp_op_index),
     .o_key_kind     (key_kind),
     .o_key_desc     (key_desc),
     .o_op           (op_lin),
