@@ -970,7 +970,10 @@ Every RAM row carries a SECDED code. A single-bit error is corrected on the
 fly, counted in ``ECC_CORR_COUNT``, logged in ``ECC_LAST`` and raises
 ``IRQ_ECC_CORR``. A double-bit error is counted in ``ECC_UNCORR_COUNT``, logged
 and raises ``IRQ_ECC_UNCORR``. A frame that read such a row is dropped with
-``REASON_ECC``. A meter state row that cannot be corrected is rewritten with
+``REASON_ECC``. Every row found in error is counted, also when one op reads
+several bad rows (the four SID ways) or several tables report in the same
+cycle. ``ECC_LAST`` then logs one of the rows of that cycle, and which one is
+free. A meter state row that cannot be corrected is rewritten with
 empty buckets and ``t_last`` equal to the op's time. A counter row that cannot
 be corrected is cleared. Other rows keep their contents until the host
 rewrites them. ``ECC_INJECT`` flips the given low code bits on every table

@@ -22,7 +22,7 @@ module eq_meter
   gate_res_t gold_gate;
   mtr_res_t  gold_mtr;
   cmd_rsp_t  gold_rsp;
-  ecc_evt_t  gold_ecc;
+  ecc_rep_t  gold_ecc;
   logic      gold_mark_red;
 
   hm_meter #(
@@ -54,7 +54,7 @@ module eq_meter
   gate_res_t mutant_gate;
   mtr_res_t  mutant_mtr;
   cmd_rsp_t  mutant_rsp;
-  ecc_evt_t  mutant_ecc;
+  ecc_rep_t  mutant_ecc;
   logic      mutant_mark_red;
 
   hm_meter_mut #(

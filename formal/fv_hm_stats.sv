@@ -40,7 +40,7 @@ module fv_hm_stats
   op_t                        op;
   cmd_t                       cmd;
   cmd_rsp_t                   rsp;
-  ecc_evt_t                   ecc;
+  ecc_rep_t                   ecc;
 
   // STIMULUS
   logic                       issue_cmd;
@@ -328,7 +328,7 @@ module fv_hm_stats
       f_error_no_data : assert (!rsp.valid || rsp.err == CERR_NONE || rsp.rdata == '0);
       f_rsp_for_cmd : assert (!rsp.valid || cmd_busy_r);
       f_rsp_in_time : assert (32'(cmd_age_r) < RSP_LIMIT);
-      f_no_ecc_event : assert (!ecc.corr && !ecc.uncorr);
+      f_no_ecc_event : assert (ecc.corr == '0 && ecc.uncorr == '0);
 `ifndef FV_NO_LEMMAS
       f_init_state : assert (init_ok);
       f_cmd_state : assert (cmd_state_ok);
@@ -371,7 +371,7 @@ module fv_hm_stats
   a_rsp_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_cmd |-> ##[1:RSP_LIMIT] rsp.valid);
   a_no_ecc_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ecc.corr && !ecc.uncorr);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ecc.corr == '0 && ecc.uncorr == '0);
   a_init_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_ok);
   a_cmd_state :

@@ -1,76 +1,58 @@
-// Merges two ECC event sources onto one event port.
+// Adds the error reports of two sources into one report port.
 module hm_ecc_join
   import hm_pkg::*;
 (
     input  logic     i_clk,
     input  logic     i_rst_n,
-    input  ecc_evt_t i_evt_a,
-    input  ecc_evt_t i_evt_b,
-    output ecc_evt_t o_evt
+    input  ecc_rep_t i_evt_a,
+    input  ecc_rep_t i_evt_b,
+    output ecc_rep_t o_evt
 );
 
   logic     a_valid;
   logic     b_valid;
   logic     keep_b;
-  ecc_evt_t out_nxt;
-  ecc_evt_t out_r;
-  ecc_evt_t hold_nxt;
-  ecc_evt_t hold_r;
-  logic     hold_valid_nxt;
-  logic     hold_valid_r;
-  logic     lost;
+  ecc_rep_t out_nxt;
+  ecc_rep_t out_r;
 
-  assign a_valid = i_evt_a.corr | i_evt_a.uncorr;
-  assign b_valid = i_evt_b.corr | i_evt_b.uncorr;
+  assign a_valid = (i_evt_a.corr != '0) || (i_evt_a.uncorr != '0);
+  assign b_valid = (i_evt_b.corr != '0) || (i_evt_b.uncorr != '0);
 
-  // When the hold is full and both sources report, one event is lost.
-  // The uncorrectable one is kept.
-  assign keep_b  = b_valid && (!a_valid || (i_evt_b.uncorr && !i_evt_a.uncorr));
+  // The log keeps an uncorrectable row ahead of a corrected one
+  assign keep_b = b_valid && (!a_valid || (i_evt_b.uncorr != '0 && i_evt_a.uncorr == '0));
 
-  // ARBITRATION
+  // COUNTS
   always_comb begin
-    out_nxt = '0;
-    hold_nxt = hold_r;
-    hold_valid_nxt = hold_valid_r;
-    lost = 1'b0;
-    if (hold_valid_r) begin
-      out_nxt = hold_r;
-      hold_valid_nxt = a_valid || b_valid;
-      hold_nxt = keep_b ? i_evt_b : i_evt_a;
-      lost = a_valid && b_valid;
-    end else if (a_valid) begin
-      out_nxt = i_evt_a;
-      hold_valid_nxt = b_valid;
-      hold_nxt = i_evt_b;
-    end else if (b_valid) begin
-      out_nxt = i_evt_b;
+    out_nxt.corr = i_evt_a.corr + i_evt_b.corr;
+    out_nxt.uncorr = i_evt_a.uncorr + i_evt_b.uncorr;
+    out_nxt.last = keep_b ? i_evt_b.last : i_evt_a.last;
+    if (!a_valid && !b_valid) begin
+      out_nxt.last = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_r <= '0;
-      hold_valid_r <= 1'b0;
     end else begin
       out_r <= out_nxt;
-      hold_valid_r <= hold_valid_nxt;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    hold_r <= hold_nxt;
   end
 
   assign o_evt = out_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_source_a_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_evt_a.corr && i_evt_a.uncorr));
-  a_source_b_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_evt_b.corr && i_evt_b.uncorr));
-  c_event_lost :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) lost);
+  a_no_count_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({1'b0, i_evt_a.corr} + {1'b0, i_evt_b.corr} <= (ECC_COUNT_W + 1)'(2 ** ECC_COUNT_W - 1))
+    && ({1'b0, i_evt_a.uncorr} + {1'b0, i_evt_b.uncorr}
+        <= (ECC_COUNT_W + 1)'(2 ** ECC_COUNT_W - 1)));
+  a_last_with_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_evt.corr != '0 || o_evt.uncorr != '0) == (o_evt.last.corr || o_evt.last.uncorr));
+  c_both_report :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) a_valid && b_valid);
 `endif
 
 endmodule

@@ -6,13 +6,13 @@ module hm_ecc_log
 ) (
     input  logic            i_clk,
     input  logic            i_rst_n,
-    input  ecc_evt_t        i_evt         [SOURCES],
+    input  ecc_rep_t        i_evt         [SOURCES],
     output logic     [31:0] o_corr_count,
     output logic     [31:0] o_uncorr_count,
     output ecc_evt_t        o_last
 );
 
-  localparam int unsigned CNT_INC_W = $clog2(SOURCES + 1);
+  localparam int unsigned CNT_INC_W = ECC_COUNT_W + $clog2(SOURCES + 1);
 
   logic     [CNT_INC_W-1:0] corr_inc;
   logic     [CNT_INC_W-1:0] uncorr_inc;
@@ -22,7 +22,7 @@ module hm_ecc_log
   logic     [         31:0] uncorr_count_r;
   ecc_evt_t                 last_r;
 
-  // Count the flags, lowest source wins
+  // Add the counts, lowest source logged
   always_comb begin
     corr_inc = '0;
     uncorr_inc = '0;
@@ -31,9 +31,9 @@ module hm_ecc_log
     for (int i = SOURCES - 1; i >= 0; i--) begin
       corr_inc   = corr_inc + CNT_INC_W'(i_evt[i].corr);
       uncorr_inc = uncorr_inc + CNT_INC_W'(i_evt[i].uncorr);
-      if (i_evt[i].corr || i_evt[i].uncorr) begin
+      if (i_evt[i].corr != '0 || i_evt[i].uncorr != '0) begin
         any_evt   = 1'b1;
-        first_evt = i_evt[i];
+        first_evt = i_evt[i].last;
       end
     end
   end
@@ -62,6 +62,8 @@ module hm_ecc_log
   a_last_is_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (last_r == '0) || last_r.corr || last_r.uncorr);
+  a_last_is_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(last_r.corr && last_r.uncorr));
 `endif
 
 endmodule

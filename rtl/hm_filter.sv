@@ -18,7 +18,7 @@ module hm_filter
     output sid_res_t               o_sid,
     output flt_res_t               o_flt,
     output cmd_rsp_t               o_rsp,
-    output ecc_evt_t               o_ecc,
+    output ecc_rep_t               o_ecc,
     output logic                   o_evt_blocked
 );
 
@@ -573,8 +573,8 @@ module hm_filter
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_evt_a(idx_evt_r),
-      .i_evt_b(cfg_evt_r),
+      .i_evt_a(ecc_rep_of(idx_evt_r)),
+      .i_evt_b(ecc_rep_of(cfg_evt_r)),
       .o_evt  (o_ecc)
   );
 

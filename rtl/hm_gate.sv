@@ -20,7 +20,7 @@ module hm_gate
     input  logic                    i_cmd_direct,
     output gate_res_t               o_gate,
     output cmd_rsp_t                o_rsp,
-    output ecc_evt_t                o_ecc,
+    output ecc_rep_t                o_ecc,
     output logic                    o_evt_latch,
     output logic                    o_evt_change
 );
@@ -78,7 +78,7 @@ module hm_gate
   logic     [      GATES-1:0] running;
   logic     [      GATES-1:0] inv_rx_latched;
   logic     [      GATES-1:0] octets_latched;
-  ecc_evt_t                   engine_ecc;
+  ecc_rep_t                   engine_ecc;
 
   hm_gate_engine #(
       .GATES   (GATES),
@@ -279,7 +279,7 @@ module hm_gate
 
   // DECISION
   cmd_rsp_t clear_rsp;
-  ecc_evt_t decide_ecc;
+  ecc_rep_t decide_ecc;
 
   hm_gate_decide #(
       .GATES(GATES)
@@ -312,7 +312,7 @@ module hm_gate
   );
 
   // RESPONSES AND ECC EVENTS
-  ecc_evt_t side_ecc;
+  ecc_rep_t side_ecc;
 
   assign o_rsp = host_rsp | clear_rsp;
 
@@ -320,7 +320,7 @@ module hm_gate
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_evt_a(engine_ecc),
-      .i_evt_b(host_side_ecc),
+      .i_evt_b(ecc_rep_of(host_side_ecc)),
       .o_evt  (side_ecc)
   );
 

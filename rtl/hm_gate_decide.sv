@@ -39,7 +39,7 @@ module hm_gate_decide
 
     output gate_res_t             o_gate,
     output cmd_rsp_t              o_rsp,
-    output ecc_evt_t              o_ecc,
+    output ecc_rep_t              o_ecc,
     output logic                  o_evt_latch,
     output logic      [GATES-1:0] o_inv_rx_latched,
     output logic      [GATES-1:0] o_octets_latched
@@ -469,8 +469,8 @@ module hm_gate_decide
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_evt_a(win_evt_r),
-      .i_evt_b(cnt_evt_r),
+      .i_evt_a(ecc_rep_of(win_evt_r)),
+      .i_evt_b(ecc_rep_of(cnt_evt_r)),
       .o_evt  (o_ecc)
   );
 

@@ -52,7 +52,7 @@ module hm_gate_engine
     output logic [GATES-1:0] o_admin_locked,
     output logic [GATES-1:0] o_running,       // list running, next boundary near
 
-    output ecc_evt_t o_ecc,
+    output ecc_rep_t o_ecc,
     output logic     o_evt_change
 );
   /* verilator lint_on VARHIDDEN */
@@ -520,8 +520,8 @@ module hm_gate_engine
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_evt_a(dec_evt_r),
-      .i_evt_b(list_evt),
+      .i_evt_a(ecc_rep_of(dec_evt_r)),
+      .i_evt_b(ecc_rep_of(list_evt)),
       .o_evt  (o_ecc)
   );
 

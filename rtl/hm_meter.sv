@@ -19,7 +19,7 @@ module hm_meter
     output gate_res_t               o_gate,
     output mtr_res_t                o_mtr,
     output cmd_rsp_t                o_rsp,
-    output ecc_evt_t                o_ecc,
+    output ecc_rep_t                o_ecc,
     output logic                    o_evt_mark_red
 );
 
@@ -497,8 +497,8 @@ module hm_meter
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_evt_a(st_evt_r),
-      .i_evt_b(cfg_evt_r),
+      .i_evt_a(ecc_rep_of(st_evt_r)),
+      .i_evt_b(ecc_rep_of(cfg_evt_r)),
       .o_evt  (o_ecc)
   );
 

@@ -443,4 +443,21 @@ package hm_pkg;
     logic [INDEX_W-1:0] index;
   } ecc_evt_t;
 
+  // Error rows of one cycle, with one of them kept for the log
+  localparam int unsigned ECC_COUNT_W = 4;
+
+  typedef struct packed {
+    logic [ECC_COUNT_W-1:0] corr;
+    logic [ECC_COUNT_W-1:0] uncorr;
+    ecc_evt_t               last;
+  } ecc_rep_t;
+
+  function automatic ecc_rep_t ecc_rep_of(ecc_evt_t evt);
+    ecc_rep_t rep;
+    rep.corr = ECC_COUNT_W'(evt.corr);
+    rep.uncorr = ECC_COUNT_W'(evt.uncorr);
+    rep.last = evt;
+    return rep;
+  endfunction
+
 endpackage

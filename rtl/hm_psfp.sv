@@ -117,7 +117,7 @@ module hm_psfp
   logic               cmd_direct;
   port_cfg_t          port_cfg  [NUM_PORTS];
   cmd_rsp_t           rsp       [NUM_RSP];
-  ecc_evt_t           ecc_evt   [NUM_ECC_SRC];
+  ecc_rep_t           ecc_evt   [NUM_ECC_SRC];
   logic [NUM_IRQ-1:0] irq_evt;
   logic               evt_multi_hit;
   logic               evt_blocked;
@@ -338,8 +338,8 @@ module hm_psfp
     irq_evt[IRQ_GATE_CHANGE] = evt_gate_change;
     irq_evt[IRQ_PTP_STEP] = ptp_step;
     for (int i = 0; i < NUM_ECC_SRC; i++) begin
-      irq_evt[IRQ_ECC_CORR] |= ecc_evt[i].corr;
-      irq_evt[IRQ_ECC_UNCORR] |= ecc_evt[i].uncorr;
+      irq_evt[IRQ_ECC_CORR] |= (ecc_evt[i].corr != '0);
+      irq_evt[IRQ_ECC_UNCORR] |= (ecc_evt[i].uncorr != '0);
     end
   end
 

@@ -17,7 +17,7 @@ module hm_sid
     output op_t                     o_op,
     output sid_res_t                o_sid,
     output cmd_rsp_t                o_rsp,
-    output ecc_evt_t                o_ecc,
+    output ecc_rep_t                o_ecc,
     output logic                    o_evt_multi_hit
 );
 
@@ -153,6 +153,8 @@ module hm_sid
   logic [HANDLE_W-1:0] way_handle_r[SID_WAYS];
   logic ecc_err_r[S_MATCH:S_SEL];
   ecc_evt_t ecc_nxt;
+  logic [ECC_COUNT_W-1:0] ecc_count_corr;
+  logic [ECC_COUNT_W-1:0] ecc_count_uncorr;
 
   // SELECT
   logic [NUM_CAND-1:0] cand_hit;
@@ -489,10 +491,16 @@ module hm_sid
   end
 
   // ECC EVENT
-  // One event per op: an uncorrectable row ahead of a corrected one, then the
-  // lowest way.
+  // Every bad row is counted. The log keeps an uncorrectable row ahead of a
+  // corrected one, then the lowest way.
   always_comb begin
     ecc_nxt = '0;
+    ecc_count_corr = '0;
+    ecc_count_uncorr = '0;
+    for (int w = 0; w < SID_WAYS; w++) begin
+      ecc_count_corr = ecc_count_corr + ECC_COUNT_W'(corr_r[w]);
+      ecc_count_uncorr = ecc_count_uncorr + ECC_COUNT_W'(uncorr_r[w]);
+    end
     for (int w = SID_WAYS - 1; w >= 0; w--) begin
       if (corr_r[w] && !(|uncorr_r)) begin
         ecc_nxt.corr   = 1'b1;
@@ -516,7 +524,9 @@ module hm_sid
     if (!i_rst_n) begin
       o_ecc <= '0;
     end else begin
-      o_ecc <= ecc_nxt;
+      o_ecc.corr <= ecc_count_corr;
+      o_ecc.uncorr <= ecc_count_uncorr;
+      o_ecc.last <= ecc_nxt;
     end
   end
 

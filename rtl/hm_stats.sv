@@ -13,7 +13,7 @@ module hm_stats
     input  op_t                      i_op,
     input  cmd_t                     i_cmd,
     output cmd_rsp_t                 o_rsp,
-    output ecc_evt_t                 o_ecc
+    output ecc_rep_t                 o_ecc
 );
 
   localparam int unsigned F_ROW_W = (FILTERS > 1) ? $clog2(FILTERS) : 1;
@@ -254,8 +254,8 @@ module hm_stats
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_evt_a(f_evt),
-      .i_evt_b(m_evt),
+      .i_evt_a(ecc_rep_of(f_evt)),
+      .i_evt_b(ecc_rep_of(m_evt)),
       .o_evt  (o_ecc)
   );
 

@@ -50,6 +50,7 @@ module tb_hm_gate;
   logic cmd_direct;
   gate_res_t gate_out;
   cmd_rsp_t rsp;
+  ecc_rep_t ecc_rep;
   ecc_evt_t ecc;
   logic evt_latch;
   logic evt_change;
@@ -69,8 +70,8 @@ module tb_hm_gate;
   gate_res_t gate_full;
   cmd_rsp_t rsp_small;
   cmd_rsp_t rsp_full;
-  ecc_evt_t ecc_small;
-  ecc_evt_t ecc_full;
+  ecc_rep_t ecc_small;
+  ecc_rep_t ecc_full;
   logic evt_latch_small;
   logic evt_latch_full;
   logic evt_change_small;
@@ -82,7 +83,8 @@ module tb_hm_gate;
   assign rst_full_n = rst_n && full_size;
   assign gate_out = full_size ? gate_full : gate_small;
   assign rsp = full_size ? rsp_full : rsp_small;
-  assign ecc = full_size ? ecc_full : ecc_small;
+  assign ecc_rep = full_size ? ecc_full : ecc_small;
+  assign ecc = ecc_rep.last;
   assign evt_latch = full_size ? evt_latch_full : evt_latch_small;
   assign evt_change = full_size ? evt_change_full : evt_change_small;
 
@@ -607,7 +609,7 @@ module tb_hm_gate;
         check(!gate_out.ecc_err, "o_gate.ecc_err set without an error");
       end
       ring[out_slot].valid = 1'b0;
-      if (ecc.corr || ecc.uncorr) ecc_event();
+      if (ecc_rep.corr != '0 || ecc_rep.uncorr != '0) ecc_event();
       if (evt_latch) latch_seen++;
       if (evt_change) change_seen++;
 

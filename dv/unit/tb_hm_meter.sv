@@ -50,6 +50,7 @@ module tb_hm_meter;
   gate_res_t gate_out;
   mtr_res_t mtr_out;
   cmd_rsp_t rsp;
+  ecc_rep_t ecc_rep;
   ecc_evt_t ecc;
   logic evt_mark_red;
 
@@ -76,8 +77,8 @@ module tb_hm_meter;
   mtr_res_t mtr_full;
   cmd_rsp_t rsp_small;
   cmd_rsp_t rsp_full;
-  ecc_evt_t ecc_small;
-  ecc_evt_t ecc_full;
+  ecc_rep_t ecc_small;
+  ecc_rep_t ecc_full;
   logic mark_red_small;
   logic mark_red_full;
 
@@ -91,7 +92,8 @@ module tb_hm_meter;
   assign gate_out = full_size ? gate_full : gate_small;
   assign mtr_out = full_size ? mtr_full : mtr_small;
   assign rsp = full_size ? rsp_full : rsp_small;
-  assign ecc = full_size ? ecc_full : ecc_small;
+  assign ecc_rep = full_size ? ecc_full : ecc_small;
+  assign ecc = ecc_rep.last;
   assign evt_mark_red = full_size ? mark_red_full : mark_red_small;
 
   hm_meter #(
@@ -282,12 +284,27 @@ module tb_hm_meter;
     if (cfg_write) cfg_flips[m] = inject;
   endfunction
 
-  function automatic void count_event();
-    string key;
-    if (!ecc_exact) return;
-    key = event_key(ecc.tbl, ecc.index, ecc.corr, ecc.uncorr);
+  function automatic void report_key(string key);
     if (!ecc_reported.exists(key)) ecc_reported[key] = 0;
     ecc_reported[key]++;
+  endfunction
+
+  // Both rows of one op can report in one cycle. The log names one of them,
+  // an uncorrectable one first, and the other is the second table of the
+  // same meter.
+  function automatic void count_event();
+    table_e other_tbl;
+    bit other_uncorr;
+    if (!ecc_exact) return;
+    check(ecc_rep.corr + ecc_rep.uncorr <= 2, $sformatf(
+          "%0d/%0d ECC rows in one report, a meter op reads two", ecc_rep.corr, ecc_rep.uncorr));
+    check(!(ecc.corr && ecc_rep.uncorr != '0), "logged a corrected row ahead of an uncorrectable one");
+    report_key(event_key(ecc.tbl, ecc.index, ecc.corr, ecc.uncorr));
+    if (ecc_rep.corr + ecc_rep.uncorr == 2) begin
+      other_tbl = (ecc.tbl == TBL_METER_ST) ? TBL_METER_CFG : TBL_METER_ST;
+      other_uncorr = ecc.uncorr ? (ecc_rep.uncorr == 2) : 1'b0;
+      report_key(event_key(other_tbl, ecc.index, !other_uncorr, other_uncorr));
+    end
   endfunction
 
   function automatic void check_event_counts();
@@ -512,7 +529,7 @@ module tb_hm_meter;
         end
       end
       ring[out_slot].valid = 1'b0;
-      if (ecc.corr || ecc.uncorr) begin
+      if (ecc_rep.corr != '0 || ecc_rep.uncorr != '0) begin
         ecc_event();
         count_event();
       end
