@@ -396,4 +396,79 @@ module hm_psfp
   assign o_res_handle_valid = result.handle_valid;
   assign o_res_handle = result.handle;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic              check_valid_r[1:LATENCY];
+  logic [PORT_W-1:0] check_port_r [1:LATENCY];
+
+  // Dispatch delayed by L, which the result must match
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 1; s <= LATENCY; s++) begin
+        check_valid_r[s] <= 1'b0;
+        check_port_r[s]  <= '0;
+      end
+    end else begin
+      check_valid_r[1] <= o_disp_valid;
+      check_port_r[1]  <= o_disp_port;
+      for (int s = 2; s <= LATENCY; s++) begin
+        check_valid_r[s] <= check_valid_r[s-1];
+        check_port_r[s]  <= check_port_r[s-1];
+      end
+    end
+  end
+
+  a_result_after_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid == check_valid_r[LATENCY]);
+  a_result_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_res_valid |-> (o_res_port == check_port_r[LATENCY]));
+  a_dispatch_kinds_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_disp_valid && o_disp_op_valid));
+  a_dispatch_port_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_disp_valid |-> (o_disp_port < PORT_W'(NUM_PORTS)));
+
+  // Descriptor ports: valid and descriptor held until ready
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    desc_t desc;
+    assign desc = i_desc[p];
+
+    a_desc_valid_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_desc_valid[p] && !o_desc_ready[p]) |=> i_desc_valid[p]);
+    a_desc_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_desc_valid[p] && !o_desc_ready[p]) |=> $stable(desc));
+    a_no_ready_in_reset :
+    assert property (@(posedge i_clk) !i_rst_n |-> !o_desc_ready[p]);
+  end
+
+  // AXI4-Lite: every channel holds valid and payload until ready
+  a_axi_aw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_axi_awvalid && !o_axi_awready) |=> (i_axi_awvalid && $stable(i_axi_awaddr)
+      && $stable(i_axi_awprot)));
+  a_axi_w_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_axi_wvalid && !o_axi_wready) |=> (i_axi_wvalid && $stable(i_axi_wdata)
+      && $stable(i_axi_wstrb)));
+  a_axi_ar_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_axi_arvalid && !o_axi_arready) |=> (i_axi_arvalid && $stable(i_axi_araddr)
+      && $stable(i_axi_arprot)));
+  a_axi_b_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_bvalid && !i_axi_bready) |=> (o_axi_bvalid && $stable(o_axi_bresp)));
+  a_axi_r_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_rvalid && !i_axi_rready) |=> (o_axi_rvalid && $stable(o_axi_rdata)
+      && $stable(o_axi_rresp)));
+  a_axi_ready_low_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !(o_axi_awready || o_axi_wready || o_axi_arready));
+  a_axi_no_response_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !(o_axi_bvalid || o_axi_rvalid));
+`endif
+
 endmodule
