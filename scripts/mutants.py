@@ -124,15 +124,19 @@ def draw(args):
     pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
     keys = {f"{c[0]}:{c[1]}": c for c in pool}
     rows = list(existing)
-    for kind in ("control", "data"):
+    # Ids continue after the highest one, because rows whose line is gone leave
+    next_id = max([int(r["id"][1:]) for r in existing] or [0]) + 1
+    kinds = (args.kind,) if args.kind else ("control", "data")
+    for kind in kinds:
         names = sorted(k for k, c in keys.items() if c[2] == kind)
-        for key in shuf(names, args.count // 2, args.seed):
+        for key in shuf(names, args.count // len(kinds), args.seed):
             path, number, _, text = keys[key]
             new = mutate(text)
-            rows.append({"id": f"m{len(rows) + 1:02d}", "unit": unit_of(path), "file": path,
+            rows.append({"id": f"m{next_id:02d}", "unit": unit_of(path), "file": path,
                          "line": str(number), "class": kind, "old": text.strip(),
                          "new": new.strip(), "test": args.default_test, "in_ci": "no",
                          "note": ""})
+            next_id += 1
     write_table(table, rows)
 
 
@@ -213,6 +217,7 @@ def main():
     draw_p.add_argument("--count", type=int, default=30)
     draw_p.add_argument("--seed", default="homam")
     draw_p.add_argument("--default-test", default="tb_top:smoke:1")
+    draw_p.add_argument("--kind", choices=("control", "data"), default="")
     run_p = sub.add_parser("run")
     run_p.add_argument("--table", required=True)
     run_p.add_argument("--template", required=True)
