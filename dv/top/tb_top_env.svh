@@ -28,6 +28,7 @@ endtask
 // Default port setup: null identification for plain frames and IP
 // identification on every field for IPv4 and IPv6
 function automatic port_cfg_t default_port_cfg();
+  /*verilator no_inline_task*/
   port_cfg_t cfg;
   cfg = '0;
   cfg.fn_other = SID_FN_NULL;
@@ -48,6 +49,7 @@ endtask
 // many bits as real addresses do; the hashes are linear and would fold
 // keys that differ only in a counter onto few rows.
 function automatic logic [31:0] scramble(int unsigned id, int unsigned salt);
+  /*verilator no_inline_task*/
   logic [31:0] x;
   x = 32'(id) * 32'h9E37_79B1 + 32'(salt) * 32'h85EB_CA6B;
   x = x ^ (x >> 15);
@@ -57,6 +59,7 @@ endfunction
 
 // Distinct keys from an identifier; kind 0 plain, 1 IPv4, 2 IPv6
 function automatic desc_t stream_desc(int unsigned id, int unsigned kind);
+  /*verilator no_inline_task*/
   desc_t d;
   d = '0;
   d.length = MIN_FRAME;
@@ -208,6 +211,7 @@ task automatic filter_write(int unsigned f, filter_cfg_t cfg);
 endtask
 
 function automatic filter_cfg_t filter_cfg(int unsigned max_sdu, bit block_en, int gate, int meter);
+  /*verilator no_inline_task*/
   filter_cfg_t cfg;
   cfg = '0;
   cfg.max_sdu = LEN_W'(max_sdu);
@@ -221,6 +225,7 @@ endfunction
 
 function automatic meter_cfg_t meter_cfg(meter_mode_e mode, longint unsigned cir, int unsigned cbs,
                                          longint unsigned eir, int unsigned ebs);
+  /*verilator no_inline_task*/
   meter_cfg_t cfg;
   cfg = '0;
   cfg.mode = mode;
@@ -257,6 +262,7 @@ endtask
 
 function automatic gate_entry_t gate_entry(bit open, int ipv, int unsigned interval,
                                            int unsigned octet_max);
+  /*verilator no_inline_task*/
   gate_entry_t e;
   e.state = open;
   e.ipv_valid = ipv >= 0;

@@ -36,7 +36,7 @@ task automatic axi_read(input logic [15:0] addr, output logic [31:0] data, outpu
   resp = axi_rresp;
 endtask
 
-task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+task automatic host_write_reg(input logic [15:0] addr, input logic [31:0] data);
   logic [1:0] resp;
   axi_write(addr, data, resp);
   check(resp == RESP_OKAY, $sformatf("write of 0x%04h answered %0d", addr, resp));
@@ -45,7 +45,7 @@ task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
   if (addr == REG_ECC_INJECT) model.ecc_inject = data[1:0];
 endtask
 
-task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+task automatic host_read_reg(input logic [15:0] addr, output logic [31:0] data);
   logic [1:0] resp;
   axi_read(addr, data, resp);
   check(resp == RESP_OKAY, $sformatf("read of 0x%04h answered %0d", addr, resp));
@@ -68,9 +68,9 @@ longint unsigned gate_cmd_max;
 
 // The command is applied to the model when its completion is seen, which is
 // when a held read of DATA[0] returns.
-task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned index,
-                        input logic [DATA_W-1:0] wdata, input int unsigned words,
-                        output cmd_err_e err, output logic [DATA_W-1:0] rdata);
+task automatic host_run_cmd(input cmd_op_e op, input table_e tbl, input int unsigned index,
+                            input logic [DATA_W-1:0] wdata, input int unsigned words,
+                            output cmd_err_e err, output logic [DATA_W-1:0] rdata);
   cmd_t                         cmd;
   cmd_err_e                     exp_err;
   logic            [DATA_W-1:0] exp_data;
@@ -87,12 +87,12 @@ task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned
   cmd.wdata = wdata;
   if (skip_counter_compare && op == CMD_READ_CLEAR) cmd.op = CMD_READ;
   if (op inside {CMD_WRITE, CMD_COMMIT, CMD_LOOKUP}) begin
-    for (int k = 0; k < words; k++) reg_write(REG_DATA + 16'(4 * k), wdata[32*k+:32]);
+    for (int k = 0; k < words; k++) host_write_reg(REG_DATA + 16'(4 * k), wdata[32*k+:32]);
   end
-  reg_write(REG_CMD_INDEX, 32'(index));
-  reg_write(REG_CMD, {20'd0, 4'(tbl), 4'd0, 4'(op)});
+  host_write_reg(REG_CMD_INDEX, 32'(index));
+  host_write_reg(REG_CMD, {20'd0, 4'(tbl), 4'd0, 4'(op)});
   issued = cycle;
-  reg_read(REG_DATA, word);
+  host_read_reg(REG_DATA, word);
 
   // Direct gate commands complete within GATES + 16 cycles, plus the host's
   // own read of the held register.
@@ -104,7 +104,7 @@ task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned
   exp_err = model.command(cmd, ptp_now(), exp_data, data_valid);
   host_commands++;
 
-  reg_read(REG_CMD_STATUS, status);
+  host_read_reg(REG_CMD_STATUS, status);
   err = cmd_err_e'(status[6:4]);
   command_cover.sample(op, tbl, err);
   check(!status[0], "command still busy after its held read");
@@ -120,7 +120,7 @@ task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned
   rdata[31:0] = word;
   if (op inside {CMD_READ, CMD_READ_CLEAR, CMD_LOOKUP} && err == CERR_NONE) begin
     for (int k = 1; k < words; k++) begin
-      reg_read(REG_DATA + 16'(4 * k), word);
+      host_read_reg(REG_DATA + 16'(4 * k), word);
       rdata[32*k+:32] = word;
     end
 
@@ -142,7 +142,100 @@ task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned
   end
 endtask
 
+// HOST DRIVER
+// Every register access and table command of the tests runs in this one
+// process. Calls only queue a request and wait for its reply, which keeps
+// the host code out of every call site when tasks are inlined.
+host_request_t host_queue[$];
+host_reply_t host_replies[int unsigned];
+int unsigned host_issued = 0;
+int unsigned host_served = 0;
+
+task automatic host_request(input host_request_t request, output host_reply_t reply);
+  int unsigned ticket;
+  ticket = host_issued;
+  host_issued++;
+  host_queue.push_back(request);
+  wait (host_served > ticket);
+  reply = host_replies[ticket];
+  host_replies.delete(ticket);
+endtask
+
+initial begin : host_driver
+  host_request_t request;
+  host_reply_t   reply;
+  forever begin
+    wait (host_served != host_issued);
+    request     = host_queue.pop_front();
+    reply.data  = '0;
+    reply.err   = CERR_NONE;
+    reply.rdata = '0;
+    case (request.kind)
+      HOST_WRITE: host_write_reg(request.addr, request.data);
+      HOST_READ:  host_read_reg(request.addr, reply.data);
+      default: begin
+        host_run_cmd(request.op, request.tbl, request.index, request.wdata, request.words,
+                     reply.err, reply.rdata);
+      end
+    endcase
+    host_replies[host_served] = reply;
+    host_served++;
+  end
+end
+
+function automatic host_request_t blank_request();
+  /*verilator no_inline_task*/
+  host_request_t request;
+  request.kind  = HOST_READ;
+  request.addr  = '0;
+  request.data  = '0;
+  request.op    = CMD_READ;
+  request.tbl   = TBL_SID_WAY;
+  request.index = 0;
+  request.wdata = '0;
+  request.words = 0;
+  return request;
+endfunction
+
+task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+  host_request_t request;
+  host_reply_t   reply;
+  request      = blank_request();
+  request.kind = HOST_WRITE;
+  request.addr = addr;
+  request.data = data;
+  host_request(request, reply);
+endtask
+
+task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+  host_request_t request;
+  host_reply_t   reply;
+  request      = blank_request();
+  request.kind = HOST_READ;
+  request.addr = addr;
+  host_request(request, reply);
+  data = reply.data;
+endtask
+
+task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned index,
+                        input logic [DATA_W-1:0] wdata, input int unsigned words,
+                        output cmd_err_e err, output logic [DATA_W-1:0] rdata);
+  host_request_t request;
+  host_reply_t   reply;
+  request       = blank_request();
+  request.kind  = HOST_CMD;
+  request.op    = op;
+  request.tbl   = tbl;
+  request.index = index;
+  request.wdata = wdata;
+  request.words = words;
+  host_request(request, reply);
+  err   = reply.err;
+  rdata = reply.rdata;
+endtask
+
 function automatic int unsigned words_of(int unsigned bits);
+  /*verilator no_inline_task*/
   return (bits + 31) / 32;
 endfunction
 

@@ -39,6 +39,30 @@ package tb_top_pkg;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
+  // HOST REQUESTS
+  typedef enum logic [1:0] {
+    HOST_WRITE,
+    HOST_READ,
+    HOST_CMD
+  } host_kind_e;
+
+  typedef struct {
+    host_kind_e        kind;
+    logic [15:0]       addr;
+    logic [31:0]       data;
+    cmd_op_e           op;
+    table_e            tbl;
+    int unsigned       index;
+    logic [DATA_W-1:0] wdata;
+    int unsigned       words;
+  } host_request_t;
+
+  typedef struct {
+    logic [31:0]       data;
+    cmd_err_e          err;
+    logic [DATA_W-1:0] rdata;
+  } host_reply_t;
+
   // FRAMES
   typedef struct {
     desc_t           desc;

@@ -59,6 +59,7 @@ endtask
 
 // RESET VALUES
 function automatic void register_map(ref tb_reg_t regs[$]);
+  /*verilator no_inline_task*/
   regs.delete();
   regs.push_back('{REG_ID, "ID"});
   regs.push_back('{REG_STATUS, "STATUS"});

@@ -1,35 +1,39 @@
 // TEST SELECTION
+// Each test runs as a process of its own, so that Verilator builds it as a
+// coroutine of its own instead of inlining every test into one.
 task automatic run_test(string name);
+  // verilog_format: off
   case (name)
-    "basic":                      test_basic();
-    "line_rate":                  test_line_rate();
-    "random_traffic":             test_random_traffic();
-    "sid_capacity":               test_sid_capacity();
-    "sid_ipv6_halves":            test_sid_ipv6_halves();
-    "sid_moves":                  test_sid_moves();
-    "malformed":                  test_malformed();
-    "sdu_block":                  test_sdu_block();
-    "latch_clear":                test_latch_clear();
-    "stats_clear":                test_stats_clear();
-    "ecc_inject":                 test_ecc_inject();
-    "cmd_hold":                   test_cmd_hold();
-    "cmd_errors":                 test_cmd_errors();
-    "reset_traffic":              test_reset_traffic();
-    "meter_cases":                test_meter_cases();
-    "ptp_step":                   test_ptp_step();
-    "gate_timing":                test_gate_timing();
-    "gate_octets":                test_gate_octets();
-    "gate_admin":                 test_gate_admin();
-    "gate_step":                  test_gate_step();
-    "reset_values":               test_reset_values();
-    "ecc_tables":                 test_ecc_tables();
-    "filter_reads_under_traffic": test_filter_reads_under_traffic();
-    "scrub_correct":              test_scrub_correct();
-    "scrub_double":               test_scrub_double();
-    "scrub_race":                 test_scrub_race();
-    "cover_gaps":                 test_cover_gaps();
+    "basic":                      fork test_basic(); join
+    "line_rate":                  fork test_line_rate(); join
+    "random_traffic":             fork test_random_traffic(); join
+    "sid_capacity":               fork test_sid_capacity(); join
+    "sid_ipv6_halves":            fork test_sid_ipv6_halves(); join
+    "sid_moves":                  fork test_sid_moves(); join
+    "malformed":                  fork test_malformed(); join
+    "sdu_block":                  fork test_sdu_block(); join
+    "latch_clear":                fork test_latch_clear(); join
+    "stats_clear":                fork test_stats_clear(); join
+    "ecc_inject":                 fork test_ecc_inject(); join
+    "cmd_hold":                   fork test_cmd_hold(); join
+    "cmd_errors":                 fork test_cmd_errors(); join
+    "reset_traffic":              fork test_reset_traffic(); join
+    "meter_cases":                fork test_meter_cases(); join
+    "ptp_step":                   fork test_ptp_step(); join
+    "gate_timing":                fork test_gate_timing(); join
+    "gate_octets":                fork test_gate_octets(); join
+    "gate_admin":                 fork test_gate_admin(); join
+    "gate_step":                  fork test_gate_step(); join
+    "reset_values":               fork test_reset_values(); join
+    "ecc_tables":                 fork test_ecc_tables(); join
+    "filter_reads_under_traffic": fork test_filter_reads_under_traffic(); join
+    "scrub_correct":              fork test_scrub_correct(); join
+    "scrub_double":               fork test_scrub_double(); join
+    "scrub_race":                 fork test_scrub_race(); join
+    "cover_gaps":                 fork test_cover_gaps(); join
     default:                      fail($sformatf("unknown test %s", name));
   endcase
+  // verilog_format: on
 endtask
 
 // SHARED SETUP
@@ -44,6 +48,7 @@ task automatic stream_setup(int unsigned s, int unsigned kind, filter_cfg_t fcfg
 endtask
 
 function automatic meter_cfg_t random_meter_cfg();
+  /*verilator no_inline_task*/
   meter_cfg_t cfg;
   cfg = '0;
   cfg.mode = meter_mode_e'($urandom_range(1));
