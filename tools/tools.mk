@@ -4,8 +4,9 @@
 SIM ?= poppy
 SYNTH_TOOL ?= gatesyn
 
-# Test run template, filled in per test by scripts/run_tests.py
-SIM_TEMPLATE = $(SIM) sim --timescale 1ns/1ps -f {rtl_f} -f {tb_f} --top {tb} --seed {seed} --two-state=random:{seed} --two-state-module {dut} +TEST={test}
+# Test run template, filled in per test by scripts/run_tests.py. {libs} names
+# the macro models of a tiled build as library files (-v).
+SIM_TEMPLATE = $(SIM) sim --timescale 1ns/1ps -f {rtl_f} -f {tb_f} {libs} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} +TEST={test}
 
 # SRAM macros of the default build, shared by the elaboration check and
 # synthesis. A macro that the RTL uses and this list lacks stops the check.
