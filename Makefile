@@ -1,7 +1,7 @@
 include tools/tools.mk
 
 RTL_F := rtl/hm_psfp.f
-TEST_LISTS := dv/tests_unit.list dv/tests_top.list
+TEST_LISTS := dv/tests_unit.list dv/tests_top.list dv/tests_tiles.list
 BUILD := build
 JOBS ?= $(shell nproc)
 
@@ -21,7 +21,8 @@ lint-slang:
 
 test:
 	python3 scripts/run_tests.py --template '$(SIM_TEMPLATE)' --rtl $(RTL_F) \
-	  --lists $(TEST_LISTS) --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+	  --lists $(TEST_LISTS) --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
+	  --sram-models '$(SRAM_MODELS)'
 
 elab:
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set: the elaboration check needs the SRAM macro models"; exit 1; }
@@ -36,7 +37,8 @@ mutants-draw:
 
 # Verilator build of every testbench, one run of each
 vlt:
-	python3 scripts/vlt_build.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/vlt --jobs $(JOBS)
+	python3 scripts/vlt_build.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/vlt --jobs $(JOBS) \
+	  $(if $(ONLY),--only $(ONLY)) --sram-models '$(SRAM_MODELS)'
 
 # Formal proofs at small sizes; a task that ends in FAIL or UNKNOWN fails make
 FORMAL_TASKS := \
@@ -67,7 +69,7 @@ formal-sim:
 # Line and branch coverage of the RTL over every listed test
 coverage:
 	python3 scripts/coverage.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/coverage \
-	  --waivers dv/coverage_waivers.txt --jobs $(JOBS)
+	  --waivers dv/coverage_waivers.txt --jobs $(JOBS) --sram-models '$(SRAM_MODELS)'
 
 synth:
 	mkdir -p $(BUILD)/synth

@@ -36,7 +36,15 @@ module hm_ram_1p_tile #(
     );
 
   // MACRO
+  // Simulation takes the PDK's macro models in place of the behavioral one
+  // when HM_RAM_MACROS is defined.
 `ifdef SYNTHESIS
+  `define HM_RAM_1P_PDK
+`elsif HM_RAM_MACROS
+  `define HM_RAM_1P_PDK
+`endif
+
+`ifdef HM_RAM_1P_PDK
   localparam int unsigned SHAPE = WORDS * 1000 + BITS;
 
   generate
@@ -118,5 +126,6 @@ module hm_ram_1p_tile #(
 `endif
 
   `undef HM_RAM_1P_MACRO
+  `undef HM_RAM_1P_PDK
 
 endmodule

@@ -55,7 +55,15 @@ module hm_ram_2p_tile #(
     );
 
   // MACRO
+  // Simulation takes the PDK's macro models in place of the behavioral one
+  // when HM_RAM_MACROS is defined.
 `ifdef SYNTHESIS
+  `define HM_RAM_2P_PDK
+`elsif HM_RAM_MACROS
+  `define HM_RAM_2P_PDK
+`endif
+
+`ifdef HM_RAM_2P_PDK
   localparam int unsigned SHAPE = WORDS * 1000 + BITS;
 
   generate
@@ -112,5 +120,6 @@ module hm_ram_2p_tile #(
 `endif
 
   `undef HM_RAM_2P_MACRO
+  `undef HM_RAM_2P_PDK
 
 endmodule

@@ -166,7 +166,8 @@ def run_row(row, template, rtl_f, out, timeout):
     tb, test, seed = row["test"].split(":")
     tb_f = "dv/top/tb_top.f" if tb == "tb_top" else f"dv/unit/{tb}.f"
     dut = "hm_psfp" if tb == "tb_top" else tb[3:]
-    cmd = template.format(rtl_f=mutated_f, tb_f=tb_f, tb=tb, dut=dut, seed=seed, test=test)
+    cmd = template.format(rtl_f=mutated_f, tb_f=tb_f, tb=tb, top=tb, libs="", dut=dut, seed=seed,
+                          test=test)
     try:
         proc = subprocess.run(cmd, shell=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, errors="replace", timeout=timeout)

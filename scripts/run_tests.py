@@ -18,19 +18,54 @@ def read_list(path):
     return rows
 
 
+# A testbench name ending in this suffix is the same testbench built with the
+# RAM wrappers tiled from the PDK's SRAM macro models.
+TILED_SUFFIX = "_tiles"
+SRAM_MODEL_GLOB = "RM_IHPSG13_*bm_bist*.v"
+
+
+def top_of(tb):
+    return tb[:-len(TILED_SUFFIX)] if tb.endswith(TILED_SUFFIX) else tb
+
+
 def tb_file_list(tb):
-    if tb == "tb_top":
-        return "dv/top/tb_top.f"
+    if top_of(tb) == "tb_top":
+        return f"dv/top/{tb}.f"
     return f"dv/unit/{tb}.f"
 
 
 def dut_of(tb):
-    return "hm_psfp" if tb == "tb_top" else tb[len("tb_"):]
+    top = top_of(tb)
+    return "hm_psfp" if top == "tb_top" else top[len("tb_"):]
 
 
-def run_one(template, rtl_f, tb, test, seed, out_dir, timeout):
+def library_files(tb, sram_models):
+    """Macro models a tiled build reads as libraries; an empty list is an error for it."""
+    if not tb.endswith(TILED_SUFFIX):
+        return []
+    if not sram_models:
+        return []
+    return sorted(str(path) for path in pathlib.Path(sram_models).glob(SRAM_MODEL_GLOB))
+
+
+def library_options(files):
+    return " ".join(f"-v {path}" for path in files)
+
+
+def missing_models(tb, sram_models):
+    if tb.endswith(TILED_SUFFIX) and not library_files(tb, sram_models):
+        return f"no SRAM macro models ({SRAM_MODEL_GLOB}) in '{sram_models or ''}'; is PDK_ROOT set?"
+    return ""
+
+
+def run_one(template, rtl_f, tb, test, seed, out_dir, timeout, sram_models=""):
     log = out_dir / f"{tb}.{test}.{seed}.log"
-    cmd = template.format(rtl_f=rtl_f, tb_f=tb_file_list(tb), tb=tb,
+    problem = missing_models(tb, sram_models)
+    if problem:
+        log.write_text(problem + "\n")
+        return False, 0.0, log, problem
+    cmd = template.format(rtl_f=rtl_f, tb_f=tb_file_list(tb), tb=tb, top=top_of(tb),
+                          libs=library_options(library_files(tb, sram_models)),
                           dut=dut_of(tb), seed=seed, test=test)
     start = time.time()
     try:
@@ -59,6 +94,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
+    parser.add_argument("--sram-models", default="",
+                        help="folder of the PDK's SRAM macro models, for the tiled builds")
     args = parser.parse_args()
 
     out_dir = pathlib.Path(args.out)
@@ -78,7 +115,7 @@ def main():
     counts = {"passed": 0, "failed": 0, "known": 0}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         jobs = {pool.submit(run_one, args.template, args.rtl, tb, test, seed,
-                            out_dir, args.timeout): (tb, test, seed)
+                            out_dir, args.timeout, args.sram_models): (tb, test, seed)
                 for tb, test, seed in rows}
         for job in concurrent.futures.as_completed(jobs):
             tb, test, seed = jobs[job]

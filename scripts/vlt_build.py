@@ -9,7 +9,7 @@ import subprocess
 import sys
 import time
 
-from run_tests import read_list, tb_file_list
+from run_tests import library_files, missing_models, read_list, tb_file_list, top_of
 
 # Random initial state
 RUN_OPTIONS = ["+verilator+rand+reset+2"]
@@ -42,32 +42,42 @@ def write_control(path, extra=()):
     path.write_text("\n".join(lines) + "\n")
 
 
-def verilator_command(tb, rtl_f, obj_dir, control, jobs, extra_args=(), cxx_opt=CXX_OPT):
+def verilator_command(tb, rtl_f, obj_dir, control, jobs, extra_args=(), cxx_opt=CXX_OPT,
+                      sram_models=""):
     # Same default timescale as the simulator template
+    libraries = []
+    for path in library_files(tb, sram_models):
+        libraries += ["-v", path]
     return [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
         "--timescale", "1ns/1ps",
         "--x-assign", "unique", "--x-initial", "unique",
-        "--top-module", tb,
+        "--top-module", top_of(tb),
         *extra_args,
         str(control),
-        "-f", rtl_f, "-f", tb_file_list(tb),
+        "-f", rtl_f, "-f", tb_file_list(tb), *libraries,
         "--Mdir", str(obj_dir),
         "-j", str(jobs),
         "-MAKEFLAGS", f"OPT_FAST={cxx_opt} OPT_SLOW={cxx_opt} OPT_GLOBAL={RUNTIME_OPT}",
     ]
 
 
-def build(tb, rtl_f, out_dir, control, jobs, extra_args=(), cxx_opt=CXX_OPT):
+def build(tb, rtl_f, out_dir, control, jobs, extra_args=(), cxx_opt=CXX_OPT, sram_models=""):
     obj_dir = out_dir / tb
     obj_dir.mkdir(parents=True, exist_ok=True)
     log = out_dir / f"{tb}.build.log"
-    cmd = verilator_command(tb, rtl_f, obj_dir, control, jobs, extra_args, cxx_opt)
+    binary = obj_dir / f"V{top_of(tb)}"
     start = time.time()
+    problem = missing_models(tb, sram_models)
+    if problem:
+        log.write_text(problem + "\n")
+        return False, 0.0, log, binary, problem
+    cmd = verilator_command(tb, rtl_f, obj_dir, control, jobs, extra_args, cxx_opt, sram_models)
+    if binary.exists():
+        binary.unlink()
     proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True, errors="replace")
     log.write_text(" ".join(cmd) + "\n" + proc.stdout)
-    binary = obj_dir / f"V{tb}"
     ok = proc.returncode == 0 and binary.exists()
     return ok, time.time() - start, log, binary, proc.stdout
 
@@ -134,15 +144,19 @@ def report_build(tb, ok, seconds, log, text):
 
 
 def build_and_run(rows, rtl_f, out_dir, control, jobs, timeout, extra_args=(), plusargs_of=None,
-                  ref_dir=None, cxx_opt=CXX_OPT):
+                  ref_dir=None, cxx_opt=CXX_OPT, sram_models=""):
     """Build every testbench at once and start its tests as soon as it is built."""
     log_dir = out_dir / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     result = {"passed": 0, "failed": 0, "failures": [], "unbuilt": [], "build_seconds": {}}
     names = testbenches(rows)
+    # The builds share the job count, so that their compilers do not
+    # overrun the memory of a small machine.
+    build_jobs = max(1, -(-jobs // len(names)))
     builders = concurrent.futures.ThreadPoolExecutor(len(names))
     runners = concurrent.futures.ThreadPoolExecutor(jobs)
-    pending = {builders.submit(build, tb, rtl_f, out_dir, control, jobs, extra_args, cxx_opt): ("build", tb)
+    pending = {builders.submit(build, tb, rtl_f, out_dir, control, build_jobs, extra_args, cxx_opt,
+                               sram_models): ("build", tb)
                for tb in names}
     while pending:
         done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -195,6 +209,8 @@ def main():
     parser.add_argument("--reference", default="build/test",
                         help="folder of the simulator's test logs to compare failures with")
     parser.add_argument("--cxx-opt", default=CXX_OPT)
+    parser.add_argument("--sram-models", default="",
+                        help="folder of the PDK's SRAM macro models, for the tiled builds")
     args = parser.parse_args()
 
     out_dir = pathlib.Path(args.out)
@@ -212,7 +228,8 @@ def main():
     write_control(control)
     start = time.time()
     result = build_and_run(rows, args.rtl, out_dir, control, args.jobs, args.timeout,
-                           ref_dir=args.reference, cxx_opt=args.cxx_opt)
+                           ref_dir=args.reference, cxx_opt=args.cxx_opt,
+                           sram_models=args.sram_models)
 
     if result["failures"]:
         print("failing under Verilator:")
