@@ -285,6 +285,10 @@ module tb_fv_fwd;
     now   = TIME_W'(1) << 40;
     m_cmd = '0;
     g_cmd = '0;
+    e_st = '0;
+    e_cfg = '0;
+    e_count = '0;
+    e_flip = '0;
     for (int unsigned c = 0; c < CYCLES; c++) begin
       @(negedge clk);
       rst_n = (c >= RESET_CYCLES) && ((c % RESET_PERIOD) != RESET_PERIOD - 1);
