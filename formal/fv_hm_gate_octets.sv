@@ -290,7 +290,6 @@ module fv_hm_gate_octets
   // after its decision, when every older op has written. A slot rewrite
   // lands between the decisions of its own cycle and the next, so it is
   // applied here one cycle late, after the write of the op decided with it.
-  logic [    COUNT_W-1:0] slot_mask;
   logic                   cnt_we;
   logic [ GATE_IDX_W-1:0] cnt_waddr;
   logic [(8*COUNT_W)-1:0] cnt_wdata;
@@ -361,6 +360,10 @@ module fv_hm_gate_octets
   // CHECK TERMS
   logic result_ok;
   logic stray_write;
+  logic forwarded;  // a decision on the slot the previous decision is writing
+
+  assign forwarded = cnt_we && !init_wr && age_decide_r[AT_DEC] && found_r
+      && (dec_gate == age_gate_r[AT_WR]) && (slot_r == wr_slot_r);
 
   assign stray_write = cnt_we && !init_wr && !(own_write && wrote_own_slot);
 
@@ -384,9 +387,7 @@ module fv_hm_gate_octets
     if (rst_n) begin
       c_octets_drop :
       cover (age_decide_r[RETIRE] && (res.reason == REASON_OCTETS) && age_decide_r[RETIRE-1]);
-      c_back_to_back :
-      cover (want_count_wr && age_decide_r[AT_DEC-1]
-                              && (age_gate_r[AT_DEC-1] == dec_gate) && (dec_count != '0));
+      c_back_to_back : cover (forwarded);
     end
   end
 `else

@@ -122,8 +122,7 @@ module tb_fv_fwd;
       if (u_gate.age_decide_r[u_gate.RETIRE] && (u_gate.res.reason == REASON_OCTETS)) begin
         n_gate_octets++;
       end
-      if (u_gate.want_count_wr && u_gate.age_decide_r[u_gate.AT_DEC-1]
-          && (u_gate.age_gate_r[u_gate.AT_DEC-1] == u_gate.dec_gate)) begin
+      if (u_gate.forwarded) begin
         n_gate_back_to_back++;
       end
     end
@@ -253,17 +252,20 @@ module tb_fv_fwd;
       g_cmd.op = 1'($urandom) ? CMD_CLEAR : CMD_READ;
       g_cmd.index = INDEX_W'($urandom_range(GATES));
     end
-    // Boundaries around the op times, octet maxima of a few frames
-    for (int s = 0; s < 8; s++) begin
-      g_win_time[s] = now + TIME_W'($urandom_range(8000)) - TIME_W'(6000);
-      g_win_state[s] = 7'($urandom);
-      g_win_state[s][4] = ($urandom_range(4) != 0);
-      g_win_state[s][6] = ($urandom_range(9) == 0);
-      g_win_state[s][5] = ($urandom_range(9) == 0);
-      g_win_octet_max[s] = ($urandom_range(3) == 0) ? '0 : OCTET_W'($urandom_range(20000));
-      g_win_before[s] = 7'($urandom);
+    // Boundaries around the op times and octet maxima of a few frames. The
+    // window mostly stays put, so that frames in a row share a slot.
+    if ($urandom_range(31) == 0) begin
+      for (int s = 0; s < 8; s++) begin
+        g_win_time[s] = now + TIME_W'($urandom_range(8000)) - TIME_W'(6000);
+        g_win_state[s] = 7'($urandom);
+        g_win_state[s][4] = ($urandom_range(4) != 0);
+        g_win_state[s][6] = ($urandom_range(9) == 0);
+        g_win_state[s][5] = ($urandom_range(9) == 0);
+        g_win_octet_max[s] = ($urandom_range(3) == 0) ? '0 : OCTET_W'($urandom_range(20000));
+        g_win_before[s] = 7'($urandom);
+      end
+      g_win_oldest = 3'($urandom);
     end
-    g_win_oldest = 3'($urandom);
     g_win_corr = ($urandom_range(49) == 0);
     g_win_uncorr = ($urandom_range(99) == 0);
     g_push = ($urandom_range(19) == 0);
@@ -285,6 +287,13 @@ module tb_fv_fwd;
     now   = TIME_W'(1) << 40;
     m_cmd = '0;
     g_cmd = '0;
+    for (int s = 0; s < 8; s++) begin
+      g_win_time[s] = now;
+      g_win_state[s] = 7'h10;
+      g_win_octet_max[s] = '0;
+      g_win_before[s] = '0;
+    end
+    g_win_oldest = '0;
     e_st = '0;
     e_cfg = '0;
     e_count = '0;
