@@ -47,8 +47,8 @@ FORMAL_TASKS := \
   hm_ingress_fifo.d4_cover \
   hm_ingress.d2_prove hm_ingress.d4_prove hm_ingress.cover hm_ingress.reset_ready \
   hm_stats.rows2_bmc hm_stats.rows4_bmc hm_stats.rows2_cover hm_stats.rows4_cover
-FORMAL_TASKS += hm_meter.bmc hm_meter.full hm_meter.cover
-FORMAL_TASKS += hm_gate_octets.bmc hm_gate_octets.result hm_gate_octets.cover
+FORMAL_TASKS += hm_meter.prove hm_meter.bmc hm_meter.full hm_meter.cover
+FORMAL_TASKS += hm_gate_octets.prove hm_gate_octets.bmc hm_gate_octets.result hm_gate_octets.cover
 FORMAL_TASKS += hm_ecc.prove
 
 formal: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim

@@ -423,11 +423,14 @@ module fv_hm_meter
       f_write_back : assert (!ret_st || ret_wrote_own);
       f_no_stray_write : assert (!stray_st_write);
       f_commit_write : assert (!age_commit_r[AT_WB] || cfg_written);
+      f_latch_from_last : assert (!ret_st || latch_ok);
+      // Left out of the unbounded task, where PDR does not close them
+`ifndef FV_NO_DATA
       f_time_from_last : assert (!ret_st || t_ok);
       f_buckets_from_last : assert (!ret_st || buckets_ok);
-      f_latch_from_last : assert (!ret_st || latch_ok);
       f_cfg_from_last : assert (!ret_st || cfg_ok);
       f_cfg_read : assert (!age_cfg_read_r[RETIRE] || rsp_cfg_ok);
+`endif
       f_rsp : assert (rsp_ok);
     end
   end

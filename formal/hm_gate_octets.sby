@@ -1,5 +1,6 @@
 [tasks]
 bmc
+prove
 result
 cover
 
@@ -7,6 +8,7 @@ cover
 timeout 600
 bmc: mode bmc
 bmc: depth 24
+prove: mode prove
 result: mode bmc
 result: depth 12
 cover: mode cover
@@ -15,11 +17,13 @@ cover: depth 20
 [engines]
 bmc: abc bmc3
 result: abc bmc3
+prove: abc pdr
 cover: smtbmc yices
 
 [script]
 bmc: read_slang --no-implicit-memories -D FORMAL -D FV_SAMPLED --top fv_hm_gate_octets -G GATES=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_gate_decide.sv fv_hm_gate_octets.sv
 cover: read_slang --no-implicit-memories -D FORMAL --top fv_hm_gate_octets -G GATES=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_gate_decide.sv fv_hm_gate_octets.sv
+prove: read_slang --no-implicit-memories -D FORMAL -D FV_NO_DATA --top fv_hm_gate_octets -G GATES=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_gate_decide.sv fv_hm_gate_octets.sv
 result: read_slang --no-implicit-memories -D FORMAL -D FV_RESULT --top fv_hm_gate_octets -G GATES=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_gate_decide.sv fv_hm_gate_octets.sv
 bmc: select -assert-count 1 w:u_dut.count_sum
 bmc: cutpoint w:u_dut.count_sum

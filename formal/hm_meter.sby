@@ -1,5 +1,6 @@
 [tasks]
 bmc
+prove
 full
 cover
 
@@ -7,6 +8,7 @@ cover
 timeout 600
 bmc: mode bmc
 bmc: depth 30
+prove: mode prove
 full: mode bmc
 full: depth 18
 cover: mode cover
@@ -15,11 +17,13 @@ cover: depth 24
 [engines]
 bmc: abc bmc3
 full: abc bmc3
+prove: abc pdr
 cover: smtbmc yices
 
 [script]
 bmc: read_slang --no-implicit-memories -D FORMAL -D FV_SAMPLED --top fv_hm_meter -G METERS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter.sv fv_hm_meter.sv
 full: read_slang --no-implicit-memories -D FORMAL --top fv_hm_meter -G METERS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter.sv fv_hm_meter.sv
+prove: read_slang --no-implicit-memories -D FORMAL -D FV_NO_DATA --top fv_hm_meter -G METERS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter.sv fv_hm_meter.sv
 cover: read_slang --no-implicit-memories -D FORMAL --top fv_hm_meter -G METERS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter.sv fv_hm_meter.sv
 select -assert-count 13 w:u_dut.u_mul.o_* w:u_dut.cmt_*_nb_r w:u_dut.u_bucket.?_fin w:u_dut.u_bucket.?_ge_t w:u_dut.u_time.*_nxt
 cutpoint w:u_dut.u_mul.o_* w:u_dut.cmt_*_nb_r w:u_dut.u_bucket.?_fin w:u_dut.u_bucket.?_ge_t w:u_dut.u_time.*_nxt
