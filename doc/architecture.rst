@@ -1276,17 +1276,34 @@ back ten stages later. One op enters per cycle and nothing stalls. Ops on the
 same meter in consecutive cycles see each other's results exactly, because
 every older op that has not yet written back is forwarded.
 
-The unit is split into five files:
+The unit is split into nine modules. Stage numbers and row widths are shared
+through ``hm_meter_pkg``, and each module keeps the stage flags that only it
+uses.
 
-- ``hm_meter``: op classes, RAMs, ECC, stage registers, write-back, host
-  responses, mark-all-red latches and the pass-through of the op.
+- ``hm_meter``: the state and configuration RAMs with their decoders, the
+  registers of the merged row at the time step, and the connections between
+  the modules below.
+- ``hm_meter_stage``: op classes and host command checks at the read stage,
+  the shared stage flags and meter index, the command in flight (commit
+  configuration, refill flag and new limits), the op time, length and DEI,
+  and the pass-through of the op to stage 26.
 - ``hm_meter_fwd``: the merge of the RAM rows with the older ops at the decode
   stage.
+- ``hm_meter_ecc``: the injection flags of host writes, the error flags of the
+  state row the op really reads (forwarded or from the RAM), the two error
+  reports joined by ``hm_ecc_join``, the reinitialization and hold flags, and
+  the request to write back a corrected configuration row for a scrub.
 - ``hm_meter_time``: the time step, a one-cycle recurrence.
+- ``hm_meter_carry``: the buckets and the mode flags from the time step to the
+  bucket step, renewed from the write-back bus, and ``t_last`` up to the
+  write-back.
 - ``hm_meter_mul``: the refill products (36 x 27 bits, three register stages,
   saturated), the bucket limits and the frame charge.
 - ``hm_meter_bucket``: threshold precompute and the bucket step, the second
   one-cycle recurrence.
+- ``hm_meter_wb``: the write-back of both rows with their codes and injected
+  bits, the init writes, the mark-all-red latches, the host and result flags,
+  the command response and the frame result.
 
 Stages
 ~~~~~~

@@ -163,4 +163,39 @@ module hm_meter_fwd
   assign o_cfg_corr = cfg_new ? inj_corr : i_dec_cfg_corr;
   assign o_cfg_uncorr = cfg_new ? inj_uncorr : i_dec_cfg_uncorr;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [OLDER:0] commit_any;
+  logic [OLDER:0] commit_here;
+
+  always_comb begin
+    for (int k = 0; k < OLDER; k++) begin
+      commit_any[k]  = i_older_commit[k];
+      commit_here[k] = i_older_commit[k] && (i_older_meter[k] == i_meter);
+    end
+    commit_any[OLDER]  = ovr_cfg_r;
+    commit_here[OLDER] = ovr_cfg_r;
+  end
+
+  // One register holds the command, so one commit at most may be in flight
+  a_one_commit_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(commit_any));
+  a_cfg_from_one_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_new |-> $onehot(commit_here));
+  a_commit_writes_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_older_commit[WB] |-> i_older_st_op[WB]);
+  a_inj_is_state_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_older_inj[0] |-> i_older_st_op[0]) and (i_older_inj[WB] |-> i_older_st_op[WB]));
+  a_state_reads_cfg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rd_st_op |-> i_rd_cfg_op) and (i_st_op |-> i_cfg_op));
+
+  c_snoop_and_ovr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) snoop && ovr_st_r);
+  c_two_time_sources :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !$onehot0(t_match));
+`endif
+
 endmodule

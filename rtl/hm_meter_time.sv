@@ -3,6 +3,7 @@ module hm_meter_time
   import hm_pkg::*;
 (
     input  logic                 i_clk,
+    input  logic                 i_rst_n,
     input  logic                 i_step,    // op may advance the meter time
     input  logic                 i_reinit,  // state row lost, restart at i_time
     input  logic                 i_hit,     // op one stage ahead is on the same meter
@@ -54,5 +55,50 @@ module hm_meter_time
 
   assign o_t_last  = t_last_r;
   assign o_elapsed = elapsed_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam logic [TIME_W-1:0] ELAPSED_MAX = TIME_W'((64'd1 << ELAPSED_W) - 1);
+
+  logic [TIME_W-1:0] prev_q;
+  logic [TIME_W-1:0] time_q;
+  logic              step_q;
+  logic              reinit_q;
+  logic [TIME_W-1:0] advance;
+  logic [TIME_W-1:0] retreat;
+
+  always_ff @(posedge i_clk) begin
+    prev_q   <= t_prev;
+    time_q   <= i_time;
+    step_q   <= i_step;
+    reinit_q <= i_reinit;
+  end
+
+  assign advance = t_last_r - prev_q;
+  assign retreat = prev_q - t_last_r;
+
+  a_elapsed_is_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (elapsed_r != '0) |-> ((t_last_r > prev_q) && ((advance == TIME_W'(elapsed_r))
+        || ((advance > ELAPSED_MAX) && (TIME_W'(elapsed_r) == ELAPSED_MAX)))));
+  a_forward_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_q && !reinit_q && (t_last_r > prev_q)) |-> (elapsed_r != '0));
+  a_backward_by_rebase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (t_last_r < prev_q) |-> (reinit_q || (step_q && (retreat > TIME_W'(REBASE)))));
+  a_small_backward_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_q && !reinit_q && (time_q < prev_q) && (prev_q - time_q <= TIME_W'(REBASE)))
+        |-> (t_last_r == prev_q));
+  a_no_step_no_elapsed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !step_q |-> (elapsed_r == '0));
+  a_no_step_keeps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!step_q && !reinit_q) |-> (t_last_r == prev_q));
+  a_reinit_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reinit_q |-> ((t_last_r == time_q) && (elapsed_r == '0)));
+`endif
 
 endmodule

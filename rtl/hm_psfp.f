@@ -1,5 +1,6 @@
 rtl/hm_pkg.sv
 rtl/hm_gate_pkg.sv
+rtl/hm_meter_pkg.sv
 rtl/hm_ram_read.sv
 rtl/hm_ram_1p_tile.sv
 rtl/hm_ram_1p.sv
@@ -35,6 +36,10 @@ rtl/hm_meter_time.sv
 rtl/hm_meter_mul.sv
 rtl/hm_meter_bucket.sv
 rtl/hm_meter_fwd.sv
+rtl/hm_meter_stage.sv
+rtl/hm_meter_ecc.sv
+rtl/hm_meter_carry.sv
+rtl/hm_meter_wb.sv
 rtl/hm_meter.sv
 rtl/hm_sweep.sv
 rtl/hm_action.sv

@@ -1,0 +1,255 @@
+// Meter write-back, mark-all-red latches, host responses and frame results.
+module hm_meter_wb
+  import hm_pkg::*;
+  import hm_meter_pkg::*;
+#(
+    parameter int unsigned METERS = NUM_METERS,
+    parameter int unsigned ADDR_W = 10
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_init_busy,
+    input logic [INDEX_W-1:0] i_init_idx,
+
+    // Read stage
+    input logic     i_host,      // command on a meter table
+    input cmd_err_e i_host_err,
+    input logic     i_cfg_read,
+    input logic     i_st_read,
+    input logic     i_desc,      // descriptor on a meter of this unit
+
+    // Time stage
+    input meter_cfg_t              i_cfg,
+    input logic       [ADDR_W-1:0] i_cfg_meter,
+    input logic                    i_fix_cfg,    // corrected configuration row to write
+
+    // Gate stage
+    input  logic              i_pre_st_op,
+    input  logic [ADDR_W-1:0] i_pre_meter,
+    output logic              o_pre_latch,
+
+    // Write-back stage
+    input logic                      i_st_op,
+    input logic                      i_commit,
+    input logic       [  ADDR_W-1:0] i_meter,
+    input logic                      i_reinit,
+    input logic                      i_hold,
+    input logic       [BUCKET_W-1:0] i_c,
+    input logic       [BUCKET_W-1:0] i_e,
+    input logic       [  TIME_W-1:0] i_t,
+    input logic                      i_latch,
+    input logic                      i_metered,
+    input color_e                    i_color,
+    input logic                      i_drop,
+    input logic                      i_latch_set,
+    input meter_cfg_t                i_cmt_cfg,
+    input logic       [         1:0] i_inject,
+
+    // RAM write ports
+    output logic                 o_init_wr,
+    output logic                 o_st_we,
+    output logic [   ADDR_W-1:0] o_st_waddr,
+    output logic [ ST_ROW_W-1:0] o_st_wrow,
+    output logic                 o_cfg_we,
+    output logic [   ADDR_W-1:0] o_cfg_waddr,
+    output logic [CFG_ROW_W-1:0] o_cfg_wrow,
+
+    // Output stage
+    output mtr_res_t o_mtr,
+    output cmd_rsp_t o_rsp,
+    output logic     o_evt_mark_red
+);
+
+  // HOST AND RESULT FLAGS
+  logic     host_r     [S_RD+1:S_WB];
+  logic     rd_cfg_r   [S_RD+1:S_WB];
+  logic     rd_st_r    [S_RD+1:S_WB];
+  logic     desc_r     [S_RD+1:S_WB];
+  cmd_err_e host_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = S_RD + 1; s <= S_WB; s++) begin
+        host_r[s]   <= 1'b0;
+        rd_cfg_r[s] <= 1'b0;
+        rd_st_r[s]  <= 1'b0;
+        desc_r[s]   <= 1'b0;
+      end
+    end else begin
+      host_r[S_RD+1]   <= i_host;
+      rd_cfg_r[S_RD+1] <= i_cfg_read;
+      rd_st_r[S_RD+1]  <= i_st_read;
+      desc_r[S_RD+1]   <= i_desc;
+      for (int s = S_RD + 2; s <= S_WB; s++) begin
+        host_r[s]   <= host_r[s-1];
+        rd_cfg_r[s] <= rd_cfg_r[s-1];
+        rd_st_r[s]  <= rd_st_r[s-1];
+        desc_r[s]   <= desc_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_err_r <= CERR_NONE;
+    end else if (i_host) begin
+      host_err_r <= i_host_err;
+    end
+  end
+
+  // MARK-ALL-RED LATCHES
+  logic latch_q[METERS];
+  logic snoop_latch;
+
+  assign snoop_latch = i_st_op && i_pre_st_op && (i_meter == i_pre_meter);
+  assign o_pre_latch = snoop_latch ? i_latch : latch_q[i_pre_meter];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int m = 0; m < METERS; m++) begin
+        latch_q[m] <= 1'b0;
+      end
+    end else if (i_st_op) begin
+      latch_q[i_meter] <= i_latch;
+    end
+  end
+
+  // WRITE-BACK
+  // A scrub fix of a configuration row loses the port to a commit writing
+  // back in the same cycle, and the next pass finds the row.
+  logic                          init_wr;
+  logic                          cfg_fix;
+  meter_state_t                  st_wdata;
+  logic         [ ST_CODE_W-1:0] st_wcode;
+  logic         [ ST_CODE_W-1:0] st_wcode_flip;
+  meter_cfg_t                    cfg_wdata;
+  logic         [CFG_CODE_W-1:0] cfg_wcode;
+  logic         [CFG_CODE_W-1:0] cfg_wcode_flip;
+
+  assign init_wr = i_init_busy && (32'(i_init_idx) < METERS);
+  assign cfg_fix = i_fix_cfg && !i_commit && !init_wr;
+  assign o_init_wr = init_wr;
+  assign o_st_we = init_wr || i_st_op;
+  assign o_st_waddr = init_wr ? ADDR_W'(i_init_idx) : i_meter;
+  assign o_cfg_we = init_wr || i_commit || cfg_fix;
+  assign o_cfg_waddr = cfg_fix ? i_cfg_meter : o_st_waddr;
+
+  always_comb begin
+    st_wdata = '0;
+    cfg_wdata = '0;
+    st_wcode_flip = '0;
+    cfg_wcode_flip = '0;
+    if (!init_wr) begin
+      st_wdata.c_bucket = i_c;
+      st_wdata.e_bucket = i_e;
+      st_wdata.t_last = i_t;
+      cfg_wdata = cfg_fix ? i_cfg : i_cmt_cfg;
+      if (host_r[S_WB] && !rd_st_r[S_WB]) begin
+        st_wcode_flip  = ST_CODE_W'(i_inject);
+        cfg_wcode_flip = cfg_fix ? '0 : CFG_CODE_W'(i_inject);
+      end
+    end
+  end
+
+  hm_ecc_enc #(
+      .DATA_W(ST_W)
+  ) u_st_enc (
+      .i_data(st_wdata),
+      .o_code(st_wcode)
+  );
+
+  hm_ecc_enc #(
+      .DATA_W(CFG_W)
+  ) u_cfg_enc (
+      .i_data(cfg_wdata),
+      .o_code(cfg_wcode)
+  );
+
+  assign o_st_wrow  = {st_wcode ^ st_wcode_flip, st_wdata};
+  assign o_cfg_wrow = {cfg_wcode ^ cfg_wcode_flip, cfg_wdata};
+
+  // RESPONSE AND RESULT
+  meter_cfg_t host_cfg_r;
+  cmd_rsp_t   rsp_nxt;
+  cmd_rsp_t   rsp_r;
+  mtr_res_t   mtr_r;
+  logic       mark_red_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rd_cfg_r[S_TIME]) begin
+      host_cfg_r <= i_cfg;
+    end
+  end
+
+  always_comb begin
+    rsp_nxt = '0;
+    if (host_r[S_WB]) begin
+      rsp_nxt.valid = 1'b1;
+      rsp_nxt.err   = host_err_r;
+      if (rd_cfg_r[S_WB]) begin
+        rsp_nxt.rdata = DATA_W'(host_cfg_r);
+      end else if (rd_st_r[S_WB]) begin
+        rsp_nxt.rdata = DATA_W'({i_latch, i_c, i_e, i_t});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r <= '0;
+      mtr_r <= '0;
+      mark_red_r <= 1'b0;
+    end else begin
+      rsp_r <= rsp_nxt;
+      mtr_r.metered <= i_metered;
+      mtr_r.color <= i_color;
+      mtr_r.drop <= i_drop;
+      mtr_r.ecc_err <= desc_r[S_WB] && (i_reinit || i_hold);
+      mark_red_r <= i_latch_set;
+    end
+  end
+
+  assign o_rsp = rsp_r;
+  assign o_mtr = mtr_r;
+  assign o_evt_mark_red = mark_red_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [1:0] host_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_open <= '0;
+    end else begin
+      host_open <= host_open + 2'(i_host) - 2'(o_rsp.valid);
+    end
+  end
+
+  a_one_host_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) host_open <= 2'd1);
+  a_rsp_for_host_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> (host_open == 2'd1));
+  a_rsp_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |=> !o_rsp.valid);
+  a_rsp_zero_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  a_latch_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_latch_set |=> latch_q[$past(i_meter)]);
+  a_latch_set_needs_red :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_latch_set |-> (i_metered && (i_color == COLOR_RED) && i_latch));
+  a_metered_is_desc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_metered |-> desc_r[S_WB]);
+  a_one_cfg_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({init_wr, i_commit, cfg_fix}));
+  a_commit_writes_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> i_st_op);
+
+  c_commit_then_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_commit ##1 (desc_r[S_WB] && (i_meter == $past(
+      i_meter
+  ))));
+`endif
+
+endmodule
