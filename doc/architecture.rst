@@ -1497,7 +1497,8 @@ Errors
 ~~~~~~
 
 - Uncorrectable state row: the op restarts the meter with empty buckets and
-  ``t_last`` equal to its own time, ignores every older op's buckets, and
+  ``t_last`` equal to the time it is metered at, ignores every older op's
+  buckets, and
   writes the clean row back. A descriptor is dropped with ``ecc_err`` and not
   colored.
 - Uncorrectable configuration row: the op makes no time step and keeps the

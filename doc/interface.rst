@@ -974,11 +974,14 @@ and raises ``IRQ_ECC_UNCORR``. A frame that read such a row is dropped with
 several bad rows (the four SID ways) or several tables report in the same
 cycle. ``ECC_LAST`` then logs one of the rows of that cycle, and which one is
 free. A meter state row that cannot be corrected is rewritten with
-empty buckets and ``t_last`` equal to the op's time. A counter row that cannot
-be corrected is cleared. Other rows keep their contents until the host
-rewrites them. ``ECC_INJECT`` flips the given low code bits on every table
-write while it is set, so one bit gives a correctable and two bits an
-uncorrectable error.
+empty buckets and ``t_last`` equal to the time the op is metered at. That is
+``T_local`` for an out-of-range descriptor, the descriptor's own time ``t``
+for an in-range one, and ``T_local - 2^13`` for refreshes, commits and every
+other op that reads the row (host reads and clears of the state, scrubs). A
+counter row that cannot be corrected is cleared. Other rows keep their
+contents until the host rewrites them. ``ECC_INJECT`` flips the given low code
+bits on every table write while it is set, so one bit gives a correctable and
+two bits an uncorrectable error.
 
 Scrubbing
 ~~~~~~~~~

@@ -73,6 +73,7 @@ module hm_meter_stage
   logic                    rd_step;
   logic                    rd_colorable;
   logic       [ADDR_W-1:0] rd_meter;
+  logic       [TIME_W-1:0] rd_time;
   meter_cfg_t              cmd_cfg;
 
   assign cmd_cfg = meter_cfg_t'(i_cmd.wdata[CFG_W-1:0]);
@@ -125,6 +126,10 @@ module hm_meter_stage
       rd_meter = ADDR_W'(i_cmd.index);
     end
   end
+
+  // An out-of-range descriptor is metered at the local time, as the gate
+  // decides it, so that a lost state row never restarts at a stale time.
+  assign rd_time = i_op.in_range ? i_op.time_ns : i_op.local_ns;
 
   assign o_rd_meter = rd_meter;
   assign o_rd_st_op = rd_st_op;
@@ -230,7 +235,7 @@ module hm_meter_stage
   logic              op_dei_r [ S_RD+1:S_PRE];
 
   always_ff @(posedge i_clk) begin
-    op_time_r[S_RD+1] <= i_op.time_ns;
+    op_time_r[S_RD+1] <= rd_time;
     op_len_r[S_RD+1]  <= i_op.length;
     op_dei_r[S_RD+1]  <= i_op.dei;
     for (int s = S_RD + 2; s <= S_TIME; s++) begin

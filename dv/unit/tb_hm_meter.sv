@@ -329,6 +329,27 @@ module tb_hm_meter;
     cover_hits[name]++;
   endfunction
 
+  // A descriptor is metered at its own time when it is in range and at the
+  // local time of dispatch when it is not. Every other op carries the local
+  // time less the refresh lag as its time.
+  function automatic longint unsigned metered_time(slot_t s);
+    longint unsigned t;
+    longint unsigned t_local;
+    t = s.op.time_ns;
+    t_local = s.op.local_ns;
+    if (s.op.kind != OP_DESC) return t;
+    return (t + BEHIND >= t_local && t <= t_local + AHEAD) ? t : t_local;
+  endfunction
+
+  // A state row with two flipped code bits restarts empty at the time the
+  // op that reads it is metered at
+  function automatic void reinit_if_lost(int unsigned m, longint unsigned t);
+    if (!state_poisoned[m]) return;
+    model.ecc_reinit(m, t);
+    state_poisoned[m] = 1'b0;
+    cover_hit("state row restarted");
+  endfunction
+
   // MODEL STEP AT STAGE 16
   function automatic void model_op(ref slot_t s);
     bit latch_set;
@@ -345,10 +366,7 @@ module tb_hm_meter;
           // An uncorrectable row drops the frame, and a bad state row
           // restarts the meter empty at the frame's time.
           s.ecc_err = 1'b1;
-          if (state_poisoned[s.flt.meter_id]) begin
-            model.ecc_reinit(s.flt.meter_id, s.op.time_ns);
-            state_poisoned[s.flt.meter_id] = 1'b0;
-          end
+          reinit_if_lost(s.flt.meter_id, metered_time(s));
           cover_hit("ecc frame dropped");
           track_rows(s.flt.meter_id, 1'b0, 1'b0, 2'b00);
         end else if (s.flt.filter_valid && s.flt.meter_valid) begin
@@ -374,11 +392,13 @@ module tb_hm_meter;
       OP_SWEEP: begin
         track_rows(s.op.index, 1'b0, 1'b0, 2'b00);
         if (state_poisoned[s.op.index]) begin
-          model.ecc_reinit(s.op.index, s.op.time_ns);
-          state_poisoned[s.op.index] = 1'b0;
+          reinit_if_lost(s.op.index, metered_time(s));
         end else begin
           model.refresh(s.op.index, s.op.time_ns);
         end
+      end
+      OP_SCRUB: begin
+        if (s.op.index < meters) reinit_if_lost(s.op.index, metered_time(s));
       end
       OP_HOST: model_cmd(s);
       default: ;
@@ -420,6 +440,7 @@ module tb_hm_meter;
         rsp_err = hm_ref_meter::commit_err(cfg);
         if (rsp_err == CERR_NONE) begin
           track_rows(m, 1'b1, 1'b1, cmd.inject);
+          reinit_if_lost(m, metered_time(s));
           model.commit(m, cfg, cmd.wdata[COMMIT_REFILL_BIT], s.op.time_ns);
           note_inject(TBL_METER_CFG, m);
           note_inject(TBL_METER_ST, m);
@@ -428,8 +449,9 @@ module tb_hm_meter;
       {
         TBL_METER_ST, CMD_READ
       } : begin
+        reinit_if_lost(m, metered_time(s));
         st = model.state(m);
-        rsp_check_data = !state_poisoned[m];
+        rsp_check_data = 1'b1;
         rsp_data[$bits(meter_state_t)-1:0] = st;
         rsp_data[$bits(meter_state_t)] = model.latch(m);
       end
@@ -437,6 +459,7 @@ module tb_hm_meter;
         TBL_METER_ST, CMD_CLEAR
       } : begin
         track_rows(m, 1'b1, 1'b0, cmd.inject);
+        reinit_if_lost(m, metered_time(s));
         model.clear_latch(m);
         note_inject(TBL_METER_ST, m);
       end
@@ -1326,6 +1349,62 @@ module tb_hm_meter;
     ecc_exact = 1'b0;
   endtask
 
+  // A state row with two flipped code bits is first read by an out-of-range
+  // descriptor, stale or ahead, from the RAM or by forwarding. The in-range
+  // frames that follow and the state read show where the meter restarted.
+  task automatic test_ecc_stale_reinit();
+    commit_all(1'b1);
+    for (int round = 0; round < 64; round++) begin
+      meter_cfg_t cfg;
+      int unsigned m;
+      int unsigned gap;
+      longint unsigned t;
+      string kind;
+      m = round % 8;
+      gap = (round / 4) % 12;
+      cfg = rand_cfg();
+      cfg.cir = 64'd100_000_000 + $urandom_range(900_000_000);
+      cfg.cbs = 64 + $urandom_range(3000);
+      now_ns += 200_000;
+      commit(m, cfg, 1'b1);
+      wait_cmd();
+
+      inject_bits = 2'b11;
+      start_cmd(CMD_CLEAR, TBL_METER_ST, m);
+      inject_bits = 2'b00;
+      idle(gap);
+      now_ns += $urandom_range(200);
+      case (round % 4)
+        0: begin
+          t = now_ns - BEHIND - 1 - $urandom_range(100_000);
+          kind = "behind";
+        end
+        1: begin
+          t = now_ns - 2 * SEC - $urandom_range(1_000);
+          kind = "seconds behind";
+        end
+        2: begin
+          t = now_ns - BEHIND - 1;
+          kind = "one past the window";
+        end
+        default: begin
+          t = now_ns + AHEAD + 1 + $urandom_range(100_000);
+          kind = "ahead";
+        end
+      endcase
+      check(!in_window(t), $sformatf("stale time %0d is in range", t));
+      frame(m, t, rand_length(), $urandom_range(1));
+
+      for (int n = 0; n < 12; n++) begin
+        now_ns += $urandom_range(400);
+        frame(m, now_ns - $urandom_range(300), 64 + $urandom_range(200), $urandom_range(1));
+      end
+      wait_cmd();
+      read_state(m);
+      cover_hit($sformatf("stale reinit %s, %s", kind, gap < 8 ? "forwarded" : "from the RAM"));
+    end
+  endtask
+
   function automatic longint unsigned rand_upto(longint unsigned limit);
     longint unsigned value;
     value = {$urandom, $urandom};
@@ -1480,6 +1559,7 @@ module tb_hm_meter;
       "scrub_interleave": test_scrub_interleave();
       "ecc_forward": test_ecc_forward();
       "excess_boundary": test_excess_boundary();
+      "ecc_stale_reinit": test_ecc_stale_reinit();
       default: fail({"unknown test ", test_name});
     endcase
 
