@@ -184,8 +184,8 @@ module hm_meter
   // READ MERGE
   logic         [ TIME_W-1:0]             t_step;  // last update after the time step
   logic         [ S_WB:S_MUL][TIME_W-1:0] t_r;
-  logic         [        1:0]             inject_r;
-  logic         [S_WB:S_TIME]             inj_r;
+  logic         [        1:0]             inject;
+  logic         [S_WB:S_TIME]             inj;
   logic         [ ADDR_W-1:0]             older_meter                                [ S_WB-S_DEC];
   logic                                   older_st_op                                [ S_WB-S_DEC];
   logic                                   older_commit                               [ S_WB-S_DEC];
@@ -204,7 +204,7 @@ module hm_meter
       older_meter[k] = meter_r[S_TIME+k];
       older_st_op[k] = st_op_r[S_TIME+k];
       older_commit[k] = commit_r[S_TIME+k];
-      older_inj[k] = inj_r[S_TIME+k];
+      older_inj[k] = inj[S_TIME+k];
     end
     for (int k = 0; k < S_WB - S_TIME; k++) begin
       older_t[k] = t_r[S_MUL+k];
@@ -237,7 +237,7 @@ module hm_meter
       .i_wb_c          (wb_c),
       .i_wb_e          (wb_e),
       .i_cmt_cfg       (cmt_cfg),
-      .i_inject        (inject_r),
+      .i_inject        (inject),
       .o_state         (merged_st),
       .o_st_corr       (merged_st_corr),
       .o_st_uncorr     (merged_st_uncorr),
@@ -257,10 +257,10 @@ module hm_meter
   end
 
   // ECC
-  logic               hit_r;
-  logic               cfg_bad_r;
-  logic [S_WB:S_TIME] reinit_r;
-  logic [ S_WB:S_PRE] hold_r;
+  logic               hit;
+  logic               cfg_bad;
+  logic [S_WB:S_TIME] reinit;
+  logic [ S_WB:S_PRE] hold;
   logic               fix_cfg;
 
   hm_meter_ecc #(
@@ -281,12 +281,12 @@ module hm_meter
       .i_meter         (meter_r[S_TIME]),
       .i_st_op         (st_op_r[S_TIME]),
       .i_scrub         (scrub),
-      .o_inject        (inject_r),
-      .o_inj           (inj_r),
-      .o_hit           (hit_r),
-      .o_cfg_bad       (cfg_bad_r),
-      .o_reinit        (reinit_r),
-      .o_hold          (hold_r),
+      .o_inject        (inject),
+      .o_inj           (inj),
+      .o_hit           (hit),
+      .o_cfg_bad       (cfg_bad),
+      .o_reinit        (reinit),
+      .o_hold          (hold),
       .o_fix_cfg       (fix_cfg),
       .o_ecc           (o_ecc)
   );
@@ -297,9 +297,9 @@ module hm_meter
   hm_meter_time u_time (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_step   (step && !cfg_bad_r),
-      .i_reinit (reinit_r[S_TIME]),
-      .i_hit    (hit_r),
+      .i_step   (step && !cfg_bad),
+      .i_reinit (reinit[S_TIME]),
+      .i_hit    (hit),
       .i_t_base (t_base_r),
       .i_time   (op_time),
       .o_t_last (t_step),
@@ -324,7 +324,7 @@ module hm_meter
       .i_dec_e      (merged_st.e_bucket),
       .i_st_op      (st_op_r[S_PRE:S_TIME]),
       .i_meter      (meter_r[S_PRE:S_TIME]),
-      .i_reinit     (reinit_r[S_PRE:S_TIME]),
+      .i_reinit     (reinit[S_PRE:S_TIME]),
       .i_mode       (cfg_r.mode),
       .i_flags      ({cfg_r.coupling, cfg_r.color_aware, cfg_r.drop_yellow, cfg_r.mark_red_en}),
       .i_t_step     (t_step),
@@ -377,8 +377,7 @@ module hm_meter
   logic   drop;
   logic   latch_set;
 
-  assign pre_colored = color_ok && !reinit_r[S_PRE] && !hold_r[S_PRE] && i_gate.pass
-      && !i_gate.ecc_err;
+  assign pre_colored = color_ok && !reinit[S_PRE] && !hold[S_PRE] && i_gate.pass && !i_gate.ecc_err;
 
   hm_meter_bucket #(
       .LIMIT_W (LIMIT_W),
@@ -391,10 +390,10 @@ module hm_meter
       .i_colored    (pre_colored),
       .i_commit     (commit_r[S_PRE]),
       .i_refill     (cmt_refill),
-      .i_hold       (hold_r[S_PRE]),
+      .i_hold       (hold[S_PRE]),
       .i_clear      (clear),
       .i_bypass     (st_op_r[S_BKT] && (meter_r[S_BKT] == meter_r[S_PRE])),
-      .i_fresh      (reinit_r[S_PRE]),
+      .i_fresh      (reinit[S_PRE]),
       .i_mode       (pre_mode),
       .i_coupling   (pre_coupling),
       .i_color_aware(pre_color_aware),
@@ -445,8 +444,8 @@ module hm_meter
       .i_st_op       (wb_st),
       .i_commit      (wb_commit),
       .i_meter       (wb_meter),
-      .i_reinit      (reinit_r[S_WB]),
-      .i_hold        (hold_r[S_WB]),
+      .i_reinit      (reinit[S_WB]),
+      .i_hold        (hold[S_WB]),
       .i_c           (wb_c),
       .i_e           (wb_e),
       .i_t           (wb_t),
@@ -456,7 +455,7 @@ module hm_meter
       .i_drop        (drop),
       .i_latch_set   (latch_set),
       .i_cmt_cfg     (cmt_cfg),
-      .i_inject      (inject_r),
+      .i_inject      (inject),
       .o_init_wr     (init_wr),
       .o_st_we       (st_we),
       .o_st_waddr    (st_waddr),
@@ -501,7 +500,7 @@ module hm_meter
     end
   end
 
-  assign used_t = hit_r ? t_r[S_MUL] : t_base_r;
+  assign used_t = hit ? t_r[S_MUL] : t_base_r;
   assign expect_t = (st_op_r[S_MUL] && (meter_r[S_MUL] == meter_r[S_TIME]))
       ? t_r[S_MUL] : ref_t[meter_r[S_TIME]];
   assign expect_c = (wb_st && (wb_meter == meter_r[S_BKT])) ? wb_c : ref_c[meter_r[S_BKT]];
@@ -509,30 +508,35 @@ module hm_meter
 
   a_time_sees_older :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (st_op_r[S_TIME] && !reinit_r[S_TIME]) |-> (used_t == expect_t));
+    (st_op_r[S_TIME] && !reinit[S_TIME]) |-> (used_t == expect_t));
   a_bucket_sees_older :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (st_op_r[S_BKT] && !reinit_r[S_BKT])
+    (st_op_r[S_BKT] && !reinit[S_BKT])
         |-> ((64'(u_bucket.x) == 64'(expect_c)) && (64'(u_bucket.y) == 64'(expect_e))));
   a_cfg_sees_commits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cfg_op_r[S_TIME] && !cfg_bad_r) |-> (cfg_r == ref_cfg[meter_r[S_TIME]]));
+    (cfg_op_r[S_TIME] && !cfg_bad) |-> (cfg_r == ref_cfg[meter_r[S_TIME]]));
   a_no_init_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !(wb_st || i_op.valid));
 
   // A lost state row restarts at the time the op is metered at
+  logic [TIME_W-1:0] op_time_q;
+
+  always_ff @(posedge i_clk) begin
+    op_time_q <= op_time;
+  end
+
   a_reinit_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reinit_r[S_TIME] |=> (t_step == $past(
-      op_time
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reinit[S_TIME] |=> (t_step == op_time_q));
 
   c_time_feedback :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) hit_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hit);
   c_bucket_feedback :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     st_op_r[S_BKT] && wb_st && (wb_meter == meter_r[S_BKT]));
   c_reinit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) reinit_r[S_TIME]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reinit[S_TIME]);
 `endif
 
 endmodule

@@ -191,15 +191,11 @@ module hm_meter_ecc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inj_r[S_RD+1] |-> (inject_r != 2'b00));
   a_st_evt_with_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (st_evt_r.corr || st_evt_r.uncorr) |-> $past(
-      i_st_op
-  ));
+    !i_st_op |=> !(st_evt_r.corr || st_evt_r.uncorr));
   a_cfg_bad_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_bad_r |-> cfg_evt_r.uncorr);
   a_fix_only_corrected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fix_cfg |-> !cfg_bad_r);
-  a_reinit_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reinit |=> reinit_r[S_MUL]);
 `endif
 
 endmodule

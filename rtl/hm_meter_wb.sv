@@ -215,7 +215,8 @@ module hm_meter_wb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [1:0] host_open;
+  logic [       1:0] host_open;
+  logic [ADDR_W-1:0] meter_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -223,6 +224,10 @@ module hm_meter_wb
     end else begin
       host_open <= host_open + 2'(i_host) - 2'(o_rsp.valid);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    meter_q <= i_meter;
   end
 
   a_one_host_op :
@@ -247,9 +252,7 @@ module hm_meter_wb
 
   c_commit_then_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_commit ##1 (desc_r[S_WB] && (i_meter == $past(
-      i_meter
-  ))));
+    i_commit ##1 (desc_r[S_WB] && (i_meter == meter_q)));
 `endif
 
 endmodule
