@@ -1405,6 +1405,50 @@ module tb_hm_meter;
     end
   endtask
 
+  // The same lost state row first read by a host read, a clear, a commit
+  // without refill, a scrub or a refresh, each at the local time less the
+  // refresh lag, then frames and a read of the state
+  task automatic test_ecc_reinit_ops();
+    string reader[5] = '{"host read", "clear", "commit", "scrub", "refresh"};
+    commit_all(1'b1);
+    for (int round = 0; round < 60; round++) begin
+      meter_cfg_t  cfg;
+      int unsigned m;
+      int unsigned gap;
+      int unsigned kind;
+      m = round % 8;
+      kind = round % 5;
+      gap = (round / 5) % 12;
+      cfg = rand_cfg();
+      cfg.cir = 64'd100_000_000 + $urandom_range(900_000_000);
+      cfg.cbs = 64 + $urandom_range(3000);
+      now_ns += 200_000;
+      commit(m, cfg, 1'b1);
+      wait_cmd();
+
+      inject_bits = 2'b11;
+      start_cmd(CMD_CLEAR, TBL_METER_ST, m);
+      inject_bits = 2'b00;
+      idle(gap);
+      now_ns += $urandom_range(200);
+      case (kind)
+        0: read_state(m);
+        1: start_cmd(CMD_CLEAR, TBL_METER_ST, m);
+        2: commit(m, rand_cfg(), 1'b0);
+        3: scrub(m);
+        default: refresh(m);
+      endcase
+
+      for (int n = 0; n < 12; n++) begin
+        now_ns += $urandom_range(400);
+        frame(m, now_ns - $urandom_range(300), 64 + $urandom_range(200), $urandom_range(1));
+      end
+      wait_cmd();
+      read_state(m);
+      cover_hit($sformatf("lost row first read by %s", reader[kind]));
+    end
+  endtask
+
   function automatic longint unsigned rand_upto(longint unsigned limit);
     longint unsigned value;
     value = {$urandom, $urandom};
@@ -1560,6 +1604,7 @@ module tb_hm_meter;
       "ecc_forward": test_ecc_forward();
       "excess_boundary": test_excess_boundary();
       "ecc_stale_reinit": test_ecc_stale_reinit();
+      "ecc_reinit_ops": test_ecc_reinit_ops();
       default: fail({"unknown test ", test_name});
     endcase
 
