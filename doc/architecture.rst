@@ -1281,8 +1281,8 @@ through ``hm_meter_pkg``, and each module keeps the stage flags that only it
 uses.
 
 - ``hm_meter``: the state and configuration RAMs with their decoders, the
-  registers of the merged row at the time step, and the connections between
-  the modules below.
+  merged ``t_last`` and configuration registered for the time step, and the
+  connections between the modules below.
 - ``hm_meter_stage``: op classes and host command checks at the read stage,
   the shared stage flags and meter index, the command in flight (commit
   configuration, refill flag and new limits), the op time, length and DEI,
@@ -1498,9 +1498,8 @@ Errors
 
 - Uncorrectable state row: the op restarts the meter with empty buckets and
   ``t_last`` equal to the time it is metered at, ignores every older op's
-  buckets, and
-  writes the clean row back. A descriptor is dropped with ``ecc_err`` and not
-  colored.
+  buckets, and writes the clean row back. A descriptor is dropped with
+  ``ecc_err`` and not colored.
 - Uncorrectable configuration row: the op makes no time step and keeps the
   buckets unchanged (no refill and no clamp). A descriptor is dropped with
   ``ecc_err``. A commit then installs the new configuration as usual.
