@@ -331,7 +331,8 @@ module hm_gate_boundary
   logic                          new_enabled;
   logic       [SLOT_STATE_W-1:0] entry_state;
   logic       [SLOT_STATE_W-1:0] admin_hold;
-  logic                          skip_entry;
+  logic       [SLOT_STATE_W-1:0] cycle_hold;
+  logic                          list_end;
 
   assign wv = wl_r[V_LIST];
   // A visit that a step overtook makes no schedule step, because its times
@@ -347,12 +348,11 @@ module hm_gate_boundary
   assign new_enabled = wv.admin.enable;
   assign run_start = (kv == B_ENTRY) ? wv.st.next_start : end_time_l_r[V_LIST];
 
-  // An entry of zero interval that is not the last never runs, because the
-  // next one starts at the same time. It gets no slot, so a run of such
-  // entries (list rows never written) does not use up the boundaries kept
-  // ahead of the local time.
-  assign skip_entry = (kv == B_ENTRY) && (entry_r.interval == '0)
-      && (32'(wv.st.idx) + 1 < 32'(wv.oper.list_len));
+  // An entry of zero interval (a row never written) ends the list for this
+  // cycle. The index is parked past every list length, so the cycle end is
+  // the next boundary and the zero entry is not fetched again this cycle.
+  assign list_end = (kv inside {B_ENTRY, B_END}) && (entry_r.interval == '0);
+  assign cycle_hold = (kv == B_END && end_change_l_r[V_LIST]) ? admin_hold : hold_of(wv.oper);
 
   always_comb begin
     st_new = wv.st;
@@ -370,9 +370,9 @@ module hm_gate_boundary
         st_new.force_hold = 1'b0;
       end
       B_ENTRY: begin
-        push_nxt = !skip_entry;
+        push_nxt = !list_end;
         st_new.next_start = run_start + TIME_W'(entry_r.interval);
-        st_new.idx = wv.st.idx + 1'b1;
+        st_new.idx = list_end ? '1 : wv.st.idx + 1'b1;
       end
       B_END: begin
         push_nxt = 1'b1;
@@ -380,6 +380,12 @@ module hm_gate_boundary
         st_new.next_start = run_start + TIME_W'(entry_r.interval);
         st_new.idx = 1;
         st_new.sync = SYNC_NONE;
+        // Entry 0 of interval zero: the cycle runs on the hold state
+        if (list_end) begin
+          push_state_nxt = cycle_hold;
+          push_octet_nxt = '0;
+          st_new.idx = '1;
+        end
         if (end_change_l_r[V_LIST]) begin
           flip_nxt   = 1'b1;
           st_new.chg = CHG_TAKEN;

@@ -173,6 +173,15 @@ class hm_ref_gate;
     return CERR_NONE;
   endfunction
 
+  // Entries that run in each cycle. An entry of interval zero ends the list,
+  // so with entry 0 at zero the cycle runs on the admin state and IPV.
+  static function int unsigned run_len(hm_ref_gate_epoch ep);
+    for (int unsigned i = 0; i < ep.cfg.list_len; i++) begin
+      if (ep.list[i].interval == 0) return i;
+    end
+    return ep.cfg.list_len;
+  endfunction
+
   // SCHEDULE LOOKUP
   protected function int epoch_index(int unsigned g, longint unsigned t);
     int found;
@@ -233,7 +242,14 @@ class hm_ref_gate;
     end
 
     cycle_at(ep, t, cycle_start, offset, cycle_end);
-    len = ep.cfg.list_len;
+    len = run_len(ep);
+    if (len == 0) begin
+      p.run_start = cycle_start;
+      p.open = ep.cfg.admin_state;
+      p.ipv_valid = ep.cfg.admin_ipv_valid;
+      p.ipv = ep.cfg.admin_ipv;
+      return p;
+    end
     acc = 0;
     for (int unsigned i = 0; i < len; i++) begin
       if (offset < acc + ep.list[i].interval || i == len - 1) begin
@@ -275,7 +291,7 @@ class hm_ref_gate;
     cycle_at(ep, t, cycle_start, offset, cycle_end);
     best = cycle_end;
     acc  = 0;
-    for (int unsigned i = 0; i + 1 < ep.cfg.list_len; i++) begin
+    for (int unsigned i = 0; i + 1 < run_len(ep); i++) begin
       acc += ep.list[i].interval;
       if (acc >= ep.cfg.cycle_time) break;
       if (cycle_start + acc > t && cycle_start + acc < best) begin
@@ -387,12 +403,19 @@ class hm_ref_gate;
     return take_q[g];
   endfunction
 
+  static function bit zero_ended(hm_ref_gate_epoch ep);
+    if (ep == null || !ep.run || !ep.cfg.enable) return 1'b0;
+    return run_len(ep) < ep.cfg.list_len;
+  endfunction
+
   // Whether the change is taken at t. Within one round after the earliest
   // take (span, 0 for one engine round) either outcome is allowed.
   function take_e take_state(int unsigned g, longint unsigned t, longint unsigned span = 0);
     longint unsigned earliest;
     if (!pending_q[g]) return TAKE_NO;
     if (span == 0) span = round_ns;
+    // The visit that finds a zero entry ending the list makes no other step
+    if (zero_ended(sched[g].change_prev)) span += round_ns;
     earliest = take_time(g);
     if (t + TAKE_EDGE < earliest) return TAKE_NO;
     if (t > earliest + span + TAKE_EDGE) return TAKE_YES;
