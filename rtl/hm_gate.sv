@@ -251,6 +251,10 @@ module hm_gate
   logic [SLOT_IDX_W-1:0] win_oldest;
   logic                  win_corr;
   logic                  win_uncorr;
+  logic                  win_scrub;
+  logic [GATE_IDX_W-1:0] win_scrub_gate;
+  logic [SLOT_IDX_W-1:0] win_scrub_slot;
+  ecc_rep_t              window_ecc;
 
   hm_gate_window #(
       .GATES(GATES)
@@ -274,7 +278,11 @@ module hm_gate
       .o_before        (win_before),
       .o_oldest        (win_oldest),
       .o_corr          (win_corr),
-      .o_uncorr        (win_uncorr)
+      .o_uncorr        (win_uncorr),
+      .i_scrub         (win_scrub),
+      .i_scrub_gate    (win_scrub_gate),
+      .i_scrub_slot    (win_scrub_slot),
+      .o_ecc           (window_ecc)
   );
 
   // DECISION
@@ -300,6 +308,9 @@ module hm_gate
       .i_win_oldest    (win_oldest),
       .i_win_corr      (win_corr),
       .i_win_uncorr    (win_uncorr),
+      .o_win_scrub     (win_scrub),
+      .o_win_scrub_gate(win_scrub_gate),
+      .o_win_scrub_slot(win_scrub_slot),
       .i_push          (push),
       .i_push_gate     (push_gate),
       .i_push_slot     (push_slot),
@@ -313,6 +324,7 @@ module hm_gate
 
   // RESPONSES AND ECC EVENTS
   ecc_rep_t side_ecc;
+  ecc_rep_t pipe_ecc;
 
   assign o_rsp = host_rsp | clear_rsp;
 
@@ -324,10 +336,18 @@ module hm_gate
       .o_evt  (side_ecc)
   );
 
-  hm_ecc_join u_ecc_out (
+  hm_ecc_join u_ecc_pipe (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_evt_a(decide_ecc),
+      .i_evt_b(window_ecc),
+      .o_evt  (pipe_ecc)
+  );
+
+  hm_ecc_join u_ecc_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_evt_a(pipe_ecc),
       .i_evt_b(side_ecc),
       .o_evt  (o_ecc)
   );

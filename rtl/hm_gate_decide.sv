@@ -31,6 +31,11 @@ module hm_gate_decide
     input  logic                  i_win_corr,
     input  logic                  i_win_uncorr,
 
+    // Window scrub read
+    output logic                  o_win_scrub,
+    output logic [GATE_IDX_W-1:0] o_win_scrub_gate,
+    output logic [SLOT_IDX_W-1:0] o_win_scrub_slot,
+
     // Slot rewritten by the engine: its run starts afresh
     input logic                  i_push,
     input logic [GATE_IDX_W-1:0] i_push_gate,
@@ -68,6 +73,8 @@ module hm_gate_decide
   typedef struct packed {
     logic                  decide;
     logic                  clear;
+    logic                  scrub;
+    logic [SLOT_IDX_W-1:0] slot;
     logic [GATE_IDX_W-1:0] gate;
     logic [TIME_W-1:0]     t;
     logic [LEN_W-1:0]      length;
@@ -80,8 +87,10 @@ module hm_gate_decide
     logic [OCTET_W-1:0]    count;
   } count_wr_t;
 
-  pipe_t pipe_in;
-  pipe_t pipe_r  [S_IN+1:S_OUT-1];
+  pipe_t                  pipe_in;
+  pipe_t                  pipe_r        [S_IN+1:S_OUT-1];
+  logic  [GATE_IDX_W-1:0] scrub_gate_r;
+  logic  [SLOT_IDX_W-1:0] scrub_slot_r;
 
   // STAGE IN: classify the op, read the window
   // Only descriptors that passed the filter stage reach the gate. A gate
@@ -92,6 +101,8 @@ module hm_gate_decide
         && (32'(i_flt.gate_id) < GATES);
     pipe_in.clear = i_op.valid && (i_op.kind == OP_HOST) && (i_cmd.op == CMD_CLEAR)
         && (i_cmd.tbl == TBL_GATE_ST);
+    pipe_in.scrub = i_op.valid && (i_op.kind == OP_SCRUB);
+    pipe_in.slot = scrub_slot_r;
     pipe_in.gate = GATE_IDX_W'(i_flt.gate_id);
     pipe_in.t = i_op.in_range ? i_op.time_ns : i_op.local_ns;
     pipe_in.length = i_op.length;
@@ -100,28 +111,54 @@ module hm_gate_decide
   assign o_win_read = pipe_in.decide;
   assign o_win_gate = pipe_in.gate;
 
+  // SCRUB POINTER
+  // Every scrub op of the pipeline checks the next slot of the window and
+  // of the counters, gate by gate and then slot by slot.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_gate_r <= '0;
+      scrub_slot_r <= '0;
+    end else if (pipe_in.scrub) begin
+      if (32'(scrub_gate_r) == GATES - 1) begin
+        scrub_gate_r <= '0;
+        scrub_slot_r <= scrub_slot_r + 1'b1;
+      end else begin
+        scrub_gate_r <= scrub_gate_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_win_scrub = pipe_in.scrub;
+  assign o_win_scrub_gate = scrub_gate_r;
+  assign o_win_scrub_slot = scrub_slot_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = S_IN + 1; s < S_OUT; s++) begin
         pipe_r[s].decide <= 1'b0;
         pipe_r[s].clear  <= 1'b0;
+        pipe_r[s].scrub  <= 1'b0;
       end
     end else begin
       pipe_r[S_IN+1].decide <= pipe_in.decide;
       pipe_r[S_IN+1].clear  <= pipe_in.clear;
+      pipe_r[S_IN+1].scrub  <= pipe_in.scrub;
       for (int s = S_IN + 2; s < S_OUT; s++) begin
         pipe_r[s].decide <= pipe_r[s-1].decide;
         pipe_r[s].clear  <= pipe_r[s-1].clear;
+        pipe_r[s].scrub  <= pipe_r[s-1].scrub;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pipe_r[S_IN+1].gate <= pipe_in.gate;
+    pipe_r[S_IN+1].gate <= pipe_in.scrub ? scrub_gate_r : pipe_in.gate;
+    pipe_r[S_IN+1].slot <= pipe_in.slot;
     pipe_r[S_IN+1].t <= pipe_in.t;
     pipe_r[S_IN+1].length <= pipe_in.length;
     for (int s = S_IN + 2; s < S_OUT; s++) begin
       pipe_r[s].gate <= pipe_r[s-1].gate;
+      pipe_r[s].slot <= pipe_r[s-1].slot;
       pipe_r[s].t <= pipe_r[s-1].t;
       pipe_r[s].length <= pipe_r[s-1].length;
     end
@@ -213,6 +250,18 @@ module hm_gate_decide
   logic      [ COUNT_ROW_W-1:0] cnt_rdata;
   logic      [COUNT_CODE_W-1:0] cnt_wcode;
   count_wr_t                    hist_r    [1:FWD_DEPTH];
+  logic                         fix_we;
+  logic      [  GATE_IDX_W-1:0] fix_gate;
+  logic      [  SLOT_IDX_W-1:0] fix_slot;
+  logic      [     OCTET_W-1:0] fix_count;
+  logic      [COUNT_CODE_W-1:0] fix_code;
+
+  hm_ecc_enc #(
+      .DATA_W(OCTET_W)
+  ) u_fix_enc (
+      .i_data(fix_count),
+      .o_code(fix_code)
+  );
 
   hm_ecc_enc #(
       .DATA_W(OCTET_W)
@@ -227,11 +276,16 @@ module hm_gate_decide
       cnt_waddr = GATE_IDX_W'(i_init_idx);
       cnt_wdata = '0;
       cnt_wmask = '1;
-    end else begin
-      cnt_we = hist_r[1].valid;
+    end else if (hist_r[1].valid) begin
+      cnt_we = 1'b1;
       cnt_waddr = hist_r[1].gate;
       cnt_wdata = {SLOTS{cnt_wcode, hist_r[1].count}};
       cnt_wmask = COUNT_ROW_W'({COUNT_W{1'b1}}) << (COUNT_W * hist_r[1].slot);
+    end else begin
+      cnt_we = fix_we;
+      cnt_waddr = fix_gate;
+      cnt_wdata = {SLOTS{fix_code, fix_count}};
+      cnt_wmask = COUNT_ROW_W'({COUNT_W{1'b1}}) << (COUNT_W * fix_slot);
     end
   end
 
@@ -241,7 +295,7 @@ module hm_gate_decide
   ) u_cnt_ram (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_re   (pipe_r[S_CNT].decide),
+      .i_re   (pipe_r[S_CNT].decide || pipe_r[S_CNT].scrub),
       .i_raddr(pipe_r[S_CNT].gate),
       .o_rdata(cnt_rdata),
       .i_we   (cnt_we),
@@ -453,24 +507,62 @@ module hm_gate_decide
       if (win_corr_r || win_uncorr_r[S_SEL]) begin
         win_evt_r.corr <= !win_uncorr_r[S_SEL];
         win_evt_r.uncorr <= win_uncorr_r[S_SEL];
-        win_evt_r.tbl <= TBL_GATE_ST;
+        win_evt_r.tbl <= TBL_GATE_WIN;
         win_evt_r.index <= INDEX_W'(pipe_r[S_SEL].gate);
       end
       cnt_evt_r <= '0;
       if (cnt_used && (cnt_corr_r[slot_r] || cnt_uncorr_r[slot_r])) begin
         cnt_evt_r.corr <= !cnt_uncorr_r[slot_r];
         cnt_evt_r.uncorr <= cnt_uncorr_r[slot_r];
-        cnt_evt_r.tbl <= TBL_GATE_ST;
+        cnt_evt_r.tbl <= TBL_GATE_CNT;
         cnt_evt_r.index <= INDEX_W'(dec.gate);
       end
     end
   end
+
+  // COUNTER SCRUB
+  ecc_rep_t frame_ecc;
+  ecc_rep_t fix_ecc;
+
+  hm_gate_slot_scrub #(
+      .GATES (GATES),
+      .SLOTS (SLOTS),
+      .SLOT_W(OCTET_W),
+      .LAG   (S_DEC - S_CNT),
+      .TBL   (TBL_GATE_CNT)
+  ) u_cnt_scrub (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_check      (dec.scrub),
+      .i_gate       (dec.gate),
+      .i_slot       (dec.slot),
+      .i_data       (cnt_r),
+      .i_corr       (cnt_corr_r),
+      .i_uncorr     (cnt_uncorr_r),
+      .i_port_busy  (i_init_busy || hist_r[1].valid),
+      .i_owner_write(hist_r[1].valid),
+      .i_owner_gate (hist_r[1].gate),
+      .i_owner_slot (hist_r[1].slot),
+      .o_we         (fix_we),
+      .o_gate       (fix_gate),
+      .o_slot       (fix_slot),
+      .o_data       (fix_count),
+      .o_ecc        (fix_ecc)
+  );
 
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_evt_a(ecc_rep_of(win_evt_r)),
       .i_evt_b(ecc_rep_of(cnt_evt_r)),
+      .o_evt  (frame_ecc)
+  );
+
+  hm_ecc_join u_ecc_scrub (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_evt_a(frame_ecc),
+      .i_evt_b(fix_ecc),
       .o_evt  (o_ecc)
   );
 
@@ -507,6 +599,14 @@ module hm_gate_decide
         |-> (count == model_count_r[dec.gate][slot_r]));
   a_clear_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pipe_in.decide && pipe_in.clear));
+  a_scrub_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_in.scrub |-> !(pipe_in.decide || pipe_in.clear));
+  a_scrub_pointer_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(scrub_gate_r) < GATES);
+  a_count_write_one_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fix_we |-> !(hist_r[1].valid || i_init_busy));
   a_rsp_idle_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
   a_pass_or_reason :

@@ -288,7 +288,10 @@ module hm_gate_engine
   );
 
   // ECC EVENTS OF THE VISIT
-  ecc_evt_t dec_evt_r;
+  // The visit is the scrub of the state row: it is rewritten in every visit,
+  // and a configuration half with a corrected error is repaired below.
+  ecc_rep_t dec_rep_r;
+  ecc_evt_t dec_last;
   logic [2:0] dec_corr_r;
   logic [2:0] dec_uncorr_r;
 
@@ -297,16 +300,28 @@ module hm_gate_engine
     dec_uncorr_r <= dec_uncorr;
   end
 
+  // The log keeps an uncorrectable row, the state row first
+  always_comb begin
+    dec_last = '0;
+    dec_last.index = INDEX_W'(vd.gate);
+    if (dec_uncorr_r != '0) begin
+      dec_last.uncorr = 1'b1;
+      dec_last.tbl = dec_uncorr_r[0] ? TBL_GATE_ENG : TBL_GATE_CFG;
+    end else begin
+      dec_last.corr = 1'b1;
+      dec_last.tbl = dec_corr_r[0] ? TBL_GATE_ENG : TBL_GATE_CFG;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dec_evt_r <= '0;
+      dec_rep_r <= '0;
     end else begin
-      dec_evt_r <= '0;
+      dec_rep_r <= '0;
       if (vd.valid && ((dec_corr_r != '0) || (dec_uncorr_r != '0))) begin
-        dec_evt_r.uncorr <= dec_uncorr_r != '0;
-        dec_evt_r.corr <= dec_uncorr_r == '0;
-        dec_evt_r.tbl <= (dec_corr_r[0] || dec_uncorr_r[0]) ? TBL_GATE_ST : TBL_GATE_CFG;
-        dec_evt_r.index <= INDEX_W'(vd.gate);
+        dec_rep_r.corr <= ECC_COUNT_W'($countones(dec_corr_r));
+        dec_rep_r.uncorr <= ECC_COUNT_W'($countones(dec_uncorr_r));
+        dec_rep_r.last <= dec_last;
       end
     end
   end
@@ -520,7 +535,7 @@ module hm_gate_engine
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_evt_a(ecc_rep_of(dec_evt_r)),
+      .i_evt_a(dec_rep_r),
       .i_evt_b(ecc_rep_of(list_evt)),
       .o_evt  (o_ecc)
   );
@@ -535,6 +550,11 @@ module hm_gate_engine
     assert (LIST_LEN <= hm_pkg::LIST_LEN)
     else $error("hm_gate_engine: the engine state is sized for at most hm_pkg::LIST_LEN entries");
   end
+  a_state_written_every_visit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vw.valid |-> (st_we && (st_waddr == vw.gate)));
+  a_decode_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dec_corr_r & dec_uncorr_r) == '0);
   a_no_visit_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !visit_in.valid);
   a_one_host_visit :

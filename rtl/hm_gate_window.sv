@@ -31,7 +31,13 @@ module hm_gate_window
     output logic [   STATE_W-1:0] o_before   [SLOTS],
     output logic [SLOT_IDX_W-1:0] o_oldest,
     output logic                  o_corr,
-    output logic                  o_uncorr
+    output logic                  o_uncorr,
+
+    // Scrub read of one slot, in a cycle without a pipeline read
+    input  logic                  i_scrub,
+    input  logic [GATE_IDX_W-1:0] i_scrub_gate,
+    input  logic [SLOT_IDX_W-1:0] i_scrub_slot,
+    output ecc_rep_t              o_ecc
 );
 
   // SLOT LAYOUT
@@ -80,6 +86,13 @@ module hm_gate_window
   // RAM
   slot_t                   push_slot;
   logic  [SLOT_CODE_W-1:0] push_code;
+  slot_t                   fix_slot;
+  logic  [SLOT_CODE_W-1:0] fix_code;
+  logic                    fix_we;
+  logic  [ GATE_IDX_W-1:0] fix_gate;
+  logic  [ SLOT_IDX_W-1:0] fix_index;
+  logic                    ram_re;
+  logic  [ GATE_IDX_W-1:0] ram_raddr;
   logic                    ram_we;
   logic  [ GATE_IDX_W-1:0] ram_waddr;
   logic  [      ROW_W-1:0] ram_wdata;
@@ -100,6 +113,13 @@ module hm_gate_window
       .o_code(push_code)
   );
 
+  hm_ecc_enc #(
+      .DATA_W(SLOT_DATA_W)
+  ) u_fix_enc (
+      .i_data(fix_slot),
+      .o_code(fix_code)
+  );
+
   // An all-zero row has an all-zero code, so init writes plain zeros.
   always_comb begin
     if (i_init_busy) begin
@@ -107,13 +127,21 @@ module hm_gate_window
       ram_waddr = GATE_IDX_W'(i_init_idx);
       ram_wdata = '0;
       ram_wmask = '1;
-    end else begin
-      ram_we = i_push;
+    end else if (i_push) begin
+      ram_we = 1'b1;
       ram_waddr = i_push_gate;
       ram_wdata = {SLOTS{push_code, push_slot}};
       ram_wmask = ROW_W'({SLOT_W{1'b1}}) << (SLOT_W * o_push_slot);
+    end else begin
+      ram_we = fix_we;
+      ram_waddr = fix_gate;
+      ram_wdata = {SLOTS{fix_code, fix_slot}};
+      ram_wmask = ROW_W'({SLOT_W{1'b1}}) << (SLOT_W * fix_index);
     end
   end
+
+  assign ram_re = i_read || i_scrub;
+  assign ram_raddr = i_read ? i_read_gate : i_scrub_gate;
 
   hm_ram_2p #(
       .DEPTH(GATES),
@@ -121,8 +149,8 @@ module hm_gate_window
   ) u_ram (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_re   (i_read),
-      .i_raddr(i_read_gate),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
       .i_waddr(ram_waddr),
@@ -171,6 +199,72 @@ module hm_gate_window
     end
   end
 
+  // SCRUB
+  logic                  scrub_r      [1:3];
+  logic [GATE_IDX_W-1:0] scrub_gate_r [1:3];
+  logic [SLOT_IDX_W-1:0] scrub_slot_r [1:3];
+  logic [     SLOTS-1:0] slot_corr_r;
+  logic [     SLOTS-1:0] slot_uncorr_r;
+  slot_t                 read_slot    [SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 1; k <= 3; k++) begin
+        scrub_r[k] <= 1'b0;
+      end
+    end else begin
+      scrub_r[1] <= i_scrub && !i_read;
+      scrub_r[2] <= scrub_r[1];
+      scrub_r[3] <= scrub_r[2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scrub_gate_r[1] <= i_scrub_gate;
+    scrub_slot_r[1] <= i_scrub_slot;
+    for (int k = 2; k <= 3; k++) begin
+      scrub_gate_r[k] <= scrub_gate_r[k-1];
+      scrub_slot_r[k] <= scrub_slot_r[k-1];
+    end
+    slot_corr_r   <= dec_corr;
+    slot_uncorr_r <= dec_uncorr;
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      read_slot[s].time_ns = o_time[s];
+      read_slot[s].state = o_state[s];
+      read_slot[s].octet_max = o_octet_max[s];
+      read_slot[s].prior = o_before[s];
+    end
+  end
+
+  hm_gate_slot_scrub #(
+      .GATES (GATES),
+      .SLOTS (SLOTS),
+      .SLOT_W(SLOT_DATA_W),
+      .LAG   (3),
+      .TBL   (TBL_GATE_WIN)
+  ) u_scrub (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_check      (scrub_r[3]),
+      .i_gate       (scrub_gate_r[3]),
+      .i_slot       (scrub_slot_r[3]),
+      .i_data       (read_slot),
+      .i_corr       (slot_corr_r),
+      .i_uncorr     (slot_uncorr_r),
+      .i_port_busy  (i_init_busy || i_push),
+      .i_owner_write(i_push),
+      .i_owner_gate (i_push_gate),
+      .i_owner_slot (o_push_slot),
+      .o_we         (fix_we),
+      .o_gate       (fix_gate),
+      .o_slot       (fix_index),
+      .o_data       (fix_slot),
+      .o_ecc        (o_ecc)
+  );
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_push_in_init :
@@ -182,6 +276,12 @@ module hm_gate_window
     (i_init_busy && i_read) |-> (32'(i_read_gate) <= 32'(i_init_idx)));
   a_push_gate_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (32'(i_push_gate) < GATES));
+  a_scrub_without_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub |-> !i_read);
+  a_no_scrub_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_scrub);
+  a_scrub_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_we |-> !(i_push || i_init_busy));
 `endif
 
 endmodule

@@ -224,7 +224,11 @@ package hm_pkg;
     TBL_GATE_CFG   = 4'd8,
     TBL_GATE_ST    = 4'd9,
     TBL_FILTER_CNT = 4'd10,
-    TBL_METER_CNT  = 4'd11
+    TBL_METER_CNT  = 4'd11,
+    // Log only: gate RAMs that take no host command
+    TBL_GATE_WIN   = 4'd12,
+    TBL_GATE_CNT   = 4'd13,
+    TBL_GATE_ENG   = 4'd14
   } table_e;
 
   typedef enum logic [2:0] {

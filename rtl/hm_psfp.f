@@ -26,6 +26,7 @@ rtl/hm_gate_div.sv
 rtl/hm_gate_sequence.sv
 rtl/hm_gate_boundary.sv
 rtl/hm_gate_engine.sv
+rtl/hm_gate_slot_scrub.sv
 rtl/hm_gate_window.sv
 rtl/hm_gate_decide.sv
 rtl/hm_gate_host.sv

@@ -1,0 +1,114 @@
+// Scrub check and write-back of one slot of a per-gate RAM row with a code per slot.
+module hm_gate_slot_scrub
+  import hm_pkg::*;
+#(
+    parameter  int unsigned GATES      = NUM_GATES,
+    parameter  int unsigned SLOTS      = 8,
+    parameter  int unsigned SLOT_W     = 32,
+    parameter  int unsigned LAG        = 3,                             // read to capture
+    parameter  table_e      TBL        = TBL_GATE_WIN,
+    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1,
+    localparam int unsigned SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Row of a scrub read, decoded and registered
+    input logic                  i_check,
+    input logic [GATE_IDX_W-1:0] i_gate,
+    input logic [SLOT_IDX_W-1:0] i_slot,
+    input logic [    SLOT_W-1:0] i_data  [SLOTS],
+    input logic [     SLOTS-1:0] i_corr,
+    input logic [     SLOTS-1:0] i_uncorr,
+
+    // Write port of the owner
+    input logic                  i_port_busy,
+    input logic                  i_owner_write,
+    input logic [GATE_IDX_W-1:0] i_owner_gate,
+    input logic [SLOT_IDX_W-1:0] i_owner_slot,
+
+    // Corrected slot
+    output logic                  o_we,
+    output logic [GATE_IDX_W-1:0] o_gate,
+    output logic [SLOT_IDX_W-1:0] o_slot,
+    output logic [    SLOT_W-1:0] o_data,
+
+    output ecc_rep_t o_ecc
+);
+
+  localparam int unsigned ADDR_W = GATE_IDX_W + SLOT_IDX_W;
+
+  // SLOT SELECT
+  logic              corr;
+  logic              uncorr;
+  logic [SLOT_W-1:0] data;
+
+  assign corr   = i_check && i_corr[i_slot] && !i_uncorr[i_slot];
+  assign uncorr = i_check && i_uncorr[i_slot];
+  assign data   = i_data[i_slot];
+
+  // HOLD
+  // The owner's writes since the read refuse the capture, and its later
+  // writes to the held slot drop it, so the owner's value always wins.
+  logic              held;
+  logic [ADDR_W-1:0] held_addr;
+  logic              drain;
+
+  assign drain = held && !i_port_busy;
+
+  hm_scrub_hold #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(SLOT_W),
+      .LAG   (LAG)
+  ) u_hold (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_capture     (corr),
+      .i_capture_addr({i_gate, i_slot}),
+      .i_capture_data(data),
+      .i_write       (i_owner_write),
+      .i_write_addr  ({i_owner_gate, i_owner_slot}),
+      .i_drain       (drain),
+      .o_valid       (held),
+      .o_addr        (held_addr),
+      .o_data        (o_data)
+  );
+
+  assign o_we   = drain;
+  assign o_gate = held_addr[ADDR_W-1:SLOT_IDX_W];
+  assign o_slot = held_addr[SLOT_IDX_W-1:0];
+
+  // REPORT
+  ecc_evt_t evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      evt_r <= '0;
+      if (corr || uncorr) begin
+        evt_r.corr <= corr;
+        evt_r.uncorr <= uncorr;
+        evt_r.tbl <= TBL;
+        evt_r.index <= INDEX_W'(i_gate);
+      end
+    end
+  end
+
+  assign o_ecc = ecc_rep_of(evt_r);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_write_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_we |-> !i_port_busy);
+  a_owner_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_owner_write |-> i_port_busy);
+  a_check_gate_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check |-> (32'(i_gate) < GATES));
+  a_write_gate_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_we |-> (32'(o_gate) < GATES));
+  a_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(corr && uncorr));
+`endif
+
+endmodule
