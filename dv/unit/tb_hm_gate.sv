@@ -181,6 +181,9 @@ module tb_hm_gate;
   int trace_gate;  // commands of this gate are printed
   int unsigned stale_pct;  // filler stamped on the timeline before a step
   longint signed stale_offset;
+  int unsigned scrub_period;  // a scrub op every this many cycles, 0 for none
+  longint unsigned corr_total;
+  longint unsigned uncorr_total;
 
   function automatic slot_t empty_slot();
     slot_t s;
@@ -299,6 +302,8 @@ module tb_hm_gate;
 
   function automatic void ecc_event();
     string key;
+    corr_total += ecc_rep.corr;
+    uncorr_total += ecc_rep.uncorr;
     key = row_key(ecc.tbl, ecc.index);
     if (!inject_kind.exists(key)) begin
       fail($sformatf("ECC event %0b/%0b on %s, no error injected there", ecc.corr, ecc.uncorr, key
@@ -673,6 +678,7 @@ module tb_hm_gate;
         last_op_cyc = cyc;
       end else begin
         s = empty_slot();
+        if (scrub_period != 0 && cyc % scrub_period == 0) s = scrub_slot();
       end
       op_in = s.valid ? s.op : '0;
       flt_in = s.valid ? s.flt : '0;
@@ -717,6 +723,19 @@ module tb_hm_gate;
     s.flt.gate_id = g;
     s.flt.meter_valid = $urandom_range(1);
     s.flt.meter_id = $urandom_range(NUM_METERS - 1);
+    return s;
+  endfunction
+
+  function automatic slot_t scrub_slot();
+    slot_t s;
+    s = empty_slot();
+    s.valid = 1'b1;
+    s.op.valid = 1'b1;
+    s.op.kind = OP_SCRUB;
+    s.op.time_ns = op_local() - (64'd1 << REFRESH_LAG_LOG2);
+    s.op.local_ns = op_local();
+    s.op.in_range = 1'b1;
+    s.op.index = INDEX_W'(cyc);
     return s;
   endfunction
 
@@ -1602,6 +1621,308 @@ module tb_hm_gate;
     end
   endtask
 
+  // ZERO INTERVALS
+  // Lists whose length covers rows never written. The first row of zero
+  // interval ends the list, so the entry before it holds to the cycle end,
+  // and a list that starts with one holds the admin state. Every gate runs,
+  // so the engine carries its full load, and a quarter of the gates get a
+  // frame 1 ns before and one at every boundary.
+  task automatic zero_list(int unsigned g, int unsigned written, int unsigned tail,
+                           output gate_cfg_t c, output gate_entry_t list[]);
+    longint unsigned sum;
+    list = new[list_len];
+    foreach (list[i]) list[i] = '0;
+    sum = 0;
+    for (int unsigned i = 0; i < written; i++) begin
+      list[i] = rand_entry(2_000 + $urandom_range(2_000));
+      sum += list[i].interval;
+    end
+    // rows past the first zero, written but never run
+    for (int unsigned i = written + 1; i < written + 1 + tail && i < list_len; i++) begin
+      list[i] = rand_entry(2_000 + $urandom_range(2_000));
+    end
+    c = '0;
+    c.enable = 1'b1;
+    c.admin_state = $urandom_range(1);
+    c.admin_ipv_valid = $urandom_range(1);
+    c.admin_ipv = $urandom_range(7);
+    c.inv_rx_en = 1'b0;
+    c.list_len = (g % 2 == 0) ? list_len : written + 1 + $urandom_range(tail);
+    c.cycle_time = sum + $urandom_range(8_000);
+    if (c.cycle_time < 16_000) c.cycle_time = 16_000;
+    c.cycle_ext = $urandom_range(4_000);
+  endtask
+
+  task automatic test_zero_interval();
+    gate_cfg_t c;
+    gate_entry_t list[];
+    int unsigned written[];
+    written = new[gates];
+    for (int unsigned g = 0; g < gates; g++) begin
+      written[g] = g % 9;
+      zero_list(g, written[g], 0, c, list);
+      for (int unsigned i = 0; i < written[g]; i++) write_entry(g, i, list[i]);
+      c.base_time = base_future($urandom_range(40_000));
+      write_cfg(g, c);
+      change(g);
+    end
+    for (int unsigned g = 0; g < gates; g += 4) probe_start(g, now_ns);
+    run_for(REF_ALLOW + 300_000, 5);
+    probe_stop_all();
+
+    // Even gates change to a list with written rows past the zero one
+    for (int unsigned g = 0; g < gates; g += 2) begin
+      zero_list(g, written[g], 3, c, list);
+      program_gate(g, c, list, BASE_PAST, $urandom_range(1_000_000));
+      change(g);
+    end
+    for (int unsigned g = 0; g < gates; g += 4) probe_start(g, now_ns);
+    run_for(REF_ALLOW + 300_000, 5);
+    probe_stop_all();
+    read_back(0);
+    read_back(gates - 2);
+    $display("gates with a zero entry 0: %0d", (gates + 8) / 9);
+  endtask
+
+  // GATE RAM ERRORS
+  // Bits are flipped in the RAM models of the window, the octet counts and
+  // the engine state, which no host write reaches. Rows of gates that get
+  // no frames are not rewritten by their owners, so the scrubber alone
+  // finds and corrects them.
+  typedef enum {
+    RAM_WIN,
+    RAM_CNT,
+    RAM_ENG
+  } gate_ram_e;
+
+  localparam int unsigned WIN_DATA_W = TIME_W + 7 + OCTET_W + 7;
+  localparam int unsigned WIN_SLOT_W = WIN_DATA_W + ecc_code_w(WIN_DATA_W);
+  localparam int unsigned CNT_SLOT_W = OCTET_W + ecc_code_w(OCTET_W);
+  localparam int unsigned ROW_MAX_W = 1024;
+  localparam int unsigned ENG_SAFE_BIT = 2;  // in copy_buf, unused while no copy-back runs
+
+  function automatic table_e ram_table(gate_ram_e ram);
+    case (ram)
+      RAM_WIN: return TBL_GATE_WIN;
+      RAM_CNT: return TBL_GATE_CNT;
+      default: return TBL_GATE_ENG;
+    endcase
+  endfunction
+
+  function automatic logic [ROW_MAX_W-1:0] ram_row(gate_ram_e ram, int unsigned g);
+    if (full_size) begin
+      case (ram)
+        RAM_WIN: return ROW_MAX_W'(dut_full.u_window.u_ram.g_array.mem[g]);
+        RAM_CNT: return ROW_MAX_W'(dut_full.u_decide.u_cnt_ram.g_array.mem[g]);
+        default: return ROW_MAX_W'(dut_full.u_engine.u_state_ram.g_array.mem[g]);
+      endcase
+    end
+    case (ram)
+      RAM_WIN: return ROW_MAX_W'(dut.u_window.u_ram.g_array.mem[g]);
+      RAM_CNT: return ROW_MAX_W'(dut.u_decide.u_cnt_ram.g_array.mem[g]);
+      default: return ROW_MAX_W'(dut.u_engine.u_state_ram.g_array.mem[g]);
+    endcase
+  endfunction
+
+  function automatic void ram_put(gate_ram_e ram, int unsigned g, logic [ROW_MAX_W-1:0] row);
+    if (full_size) begin
+      case (ram)
+        RAM_WIN: dut_full.u_window.u_ram.g_array.mem[g] = row[$bits(dut_full.u_window.u_ram.g_array.mem[0])-1:0];
+        RAM_CNT: dut_full.u_decide.u_cnt_ram.g_array.mem[g] = row[$bits(dut_full.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
+        default: dut_full.u_engine.u_state_ram.g_array.mem[g] = row[$bits(dut_full.u_engine.u_state_ram.g_array.mem[0])-1:0];
+      endcase
+    end else begin
+      case (ram)
+        RAM_WIN: dut.u_window.u_ram.g_array.mem[g] = row[$bits(dut.u_window.u_ram.g_array.mem[0])-1:0];
+        RAM_CNT: dut.u_decide.u_cnt_ram.g_array.mem[g] = row[$bits(dut.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
+        default: dut.u_engine.u_state_ram.g_array.mem[g] = row[$bits(dut.u_engine.u_state_ram.g_array.mem[0])-1:0];
+      endcase
+    end
+  endfunction
+
+  function automatic int unsigned engine_visit();
+    return full_size ? int'(dut_full.u_engine.visit_r) : int'(dut.u_engine.visit_r);
+  endfunction
+
+  // Flips bits data bit first and first + 1 of a slot (or of the engine
+  // state row). An engine state row is flipped just after the write-back of
+  // its gate's visit, so that the next visit reads it.
+  task automatic ram_inject(gate_ram_e ram, int unsigned g, int unsigned slot, int unsigned first,
+                            int unsigned bits);
+    logic [ROW_MAX_W-1:0] row;
+    int unsigned base;
+    if (ram == RAM_ENG) begin
+      int unsigned period;
+      period = gates > 16 ? gates : 16;
+      while (engine_visit() != (g + 12) % period) next();
+    end
+    base = (ram == RAM_WIN) ? slot * WIN_SLOT_W : (ram == RAM_CNT) ? slot * CNT_SLOT_W : 0;
+    inject_kind[row_key(ram_table(ram), g)] = bits;
+    row = ram_row(ram, g);
+    for (int unsigned k = 0; k < bits; k++) row[base+first+k] = !row[base+first+k];
+    ram_put(ram, g, row);
+  endtask
+
+  function automatic int unsigned seen_count(gate_ram_e ram, int unsigned g);
+    string key;
+    key = row_key(ram_table(ram), g);
+    return ecc_seen.exists(key) ? ecc_seen[key] : 0;
+  endfunction
+
+  // Gates 0 to 3 were never configured, 4 to 7 are disabled and 8 to 11 run
+  // with frames at their boundaries. Even idle gates get a single-bit error
+  // in one slot, odd ones a double error.
+  task automatic test_scrub_idle();
+    gate_cfg_t c;
+    gate_entry_t list[];
+    gate_ram_e rams[3];
+    logic [ROW_MAX_W-1:0] clean[];
+    int unsigned reports_before[];
+    longint unsigned pass_ns;
+    rams = '{RAM_WIN, RAM_CNT, RAM_ENG};
+    clean = new[gates];
+    reports_before = new[gates];
+    for (int unsigned g = 4; g < 8; g++) begin
+      rand_list(c, list, 3, 1'b0);
+      c.enable = 1'b0;
+      c.inv_rx_en = 1'b0;
+      program_gate(g, c, list, BASE_FUTURE, 0);
+      change(g);
+    end
+    for (int unsigned g = 8; g < 12; g++) setup_random(g, 1'b0, 1'b1);
+    for (int unsigned g = 8; g < 12; g++) probe_start(g, now_ns);
+    scrub_period = 4;
+    pass_ns = longint'(scrub_period * gates * 8 + 64) * PS_PER_CYCLE / 1000;
+    run_for(REF_ALLOW + 40_000, 0);
+
+    foreach (rams[r]) begin
+      gate_ram_e ram;
+      ram = rams[r];
+      for (int unsigned g = 0; g < 8; g++) begin
+        clean[g] = ram_row(ram, g);
+        ram_inject(ram, g, (3 * g) % 8, ram == RAM_ENG ? ENG_SAFE_BIT : g, 1 + g % 2);
+      end
+      run_for(2 * pass_ns, 0);
+
+      for (int unsigned g = 0; g < 8; g++) begin
+        string what;
+        what = $sformatf("%s gate %0d, %0d bits", ram_table(ram).name(), g, 1 + g % 2);
+        if (g % 2 == 0) begin
+          check(seen_count(ram, g) == 1, $sformatf(
+                "%s: %0d reports over two passes, expected 1", what, seen_count(ram, g)));
+          check(ram_row(ram, g) == clean[g], {what, ": row not written back corrected"});
+        end else if (ram == RAM_ENG) begin
+          check(seen_count(ram, g) == 1, $sformatf(
+                "%s: %0d reports, expected 1 before the visit rewrites it", what, seen_count(ram, g)
+                ));
+        end else begin
+          check(seen_count(ram, g) >= 1, {what, ": not reported"});
+          check(ram_row(ram, g) != clean[g], {what, ": row changed by the scrubber"});
+          // nothing rewrites it, so the testbench puts the clean row back
+          ram_put(ram, g, clean[g]);
+        end
+        reports_before[g] = seen_count(ram, g);
+      end
+
+      // a clean pass reports nothing more
+      run_for(2 * pass_ns, 0);
+      for (int unsigned g = 0; g < 8; g++) begin
+        check(seen_count(ram, g) == reports_before[g], $sformatf(
+              "%s gate %0d: reported again after it was clean", ram_table(ram).name(), g));
+      end
+    end
+    probe_stop_all();
+    scrub_period = 0;
+    $display("scrub reports: corrected %0d, uncorrectable %0d", corr_total, uncorr_total);
+  endtask
+
+  // Single-bit errors in the rows of running gates under frames, found by
+  // frames, the scrubber or the engine, or overwritten by the owner. The
+  // decisions must not change, and two passes after the last error nothing
+  // is left to report.
+  task automatic test_scrub_busy();
+    gate_ram_e rams[3];
+    longint unsigned pass_ns;
+    longint unsigned corr_mark;
+    int unsigned injected;
+    rams = '{RAM_WIN, RAM_CNT, RAM_ENG};
+    for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, 1'b1);
+    for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+    scrub_period = 4;
+    pass_ns = longint'(scrub_period * gates * 8 + 64) * PS_PER_CYCLE / 1000;
+    run_for(REF_ALLOW + 40_000, 30);
+    injected = 0;
+    for (int unsigned i = 0; i < 96; i++) begin
+      gate_ram_e ram;
+      ram = rams[i%3];
+      ram_inject(ram, (i / 3) % gates, (i / 3 / gates) % 8, $urandom_range(31), 1);
+      injected++;
+      run_for(3_000, 30);
+    end
+    probe_stop_all();
+    run_for(2 * pass_ns, 0);
+    corr_mark = corr_total;
+    run_for(2 * pass_ns, 0);
+    check(corr_total == corr_mark, $sformatf(
+          "%0d corrected errors reported after two clean passes", corr_total - corr_mark));
+    check(uncorr_total == 0, $sformatf("%0d uncorrectable errors from single flips", uncorr_total));
+    scrub_period = 0;
+    $display("errors injected %0d, corrected reports %0d", injected, corr_total);
+  endtask
+
+  // Every window and counter slot of every gate gets the same data bit
+  // flipped again and again under traffic, so a slot holds at most a
+  // single-bit error. Scrub reads then meet engine appends and count writes
+  // on the same slot, whose values must win.
+  task automatic test_scrub_race();
+    longint unsigned pass_ns;
+    longint unsigned corr_mark;
+    bit flipping;
+    int unsigned rounds;
+    for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, 1'b1);
+    for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+    scrub_period = 2;
+    pass_ns = longint'(scrub_period * gates * 8 + 64) * PS_PER_CYCLE / 1000;
+    run_for(REF_ALLOW + 40_000, 60);
+    for (int unsigned g = 0; g < gates; g++) begin
+      inject_kind[row_key(TBL_GATE_WIN, g)] = 1;
+      inject_kind[row_key(TBL_GATE_CNT, g)] = 1;
+    end
+    flipping = 1'b1;
+    rounds = 0;
+    fork
+      begin
+        run_for(150_000, 70);
+        flipping = 1'b0;
+      end
+      begin
+        while (flipping) begin
+          @(negedge clk);
+          for (int unsigned g = 0; g < gates; g++) begin
+            logic [ROW_MAX_W-1:0] row;
+            row = ram_row(RAM_WIN, g);
+            for (int unsigned s = 0; s < 8; s++) row[s*WIN_SLOT_W+(g+s)%WIN_DATA_W] ^= 1'b1;
+            ram_put(RAM_WIN, g, row);
+            row = ram_row(RAM_CNT, g);
+            for (int unsigned s = 0; s < 8; s++) row[s*CNT_SLOT_W+(g+s)%OCTET_W] ^= 1'b1;
+            ram_put(RAM_CNT, g, row);
+          end
+          rounds++;
+          repeat (40 + $urandom_range(40)) @(negedge clk);
+        end
+      end
+    join
+    probe_stop_all();
+    run_for(2 * pass_ns, 0);
+    corr_mark = corr_total;
+    run_for(2 * pass_ns, 0);
+    check(corr_total == corr_mark, $sformatf(
+          "%0d corrected errors reported after two clean passes", corr_total - corr_mark));
+    check(uncorr_total == 0, $sformatf("%0d uncorrectable errors from single flips", uncorr_total));
+    scrub_period = 0;
+    $display("flip rounds %0d, corrected reports %0d", rounds, corr_total);
+  endtask
+
   // FINISH
   function automatic void finish();
     if (checks > 0 && errors == 0) begin
@@ -1616,7 +1937,7 @@ module tb_hm_gate;
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "transitions";
-    full_size = test_name inside {"full_size", "change_all_step"};
+    full_size = test_name inside {"full_size", "change_all_step", "zero_interval"};
     gates = full_size ? FULL_GATES : GATES;
     list_len = full_size ? FULL_LIST_LEN : LIST_LEN;
     init_rows = gates * list_len;
@@ -1650,6 +1971,9 @@ module tb_hm_gate;
     inject_bits = 2'b00;
     stale_pct = 0;
     stale_offset = 0;
+    scrub_period = 0;
+    corr_total = 0;
+    uncorr_total = 0;
     if (!$value$plusargs("TRACE_GATE=%d", trace_gate)) trace_gate = -1;
     foreach (reason_count[i]) reason_count[i] = 0;
     admin_quiet = new[gates];
@@ -1697,6 +2021,10 @@ module tb_hm_gate;
       "change_all_step": test_change_all_step();
       "cmd_errors": test_cmd_errors();
       "step_take_window": test_step_take_window();
+      "zero_interval": test_zero_interval();
+      "scrub_idle": test_scrub_idle();
+      "scrub_busy": test_scrub_busy();
+      "scrub_race": test_scrub_race();
       default: fail({"unknown test ", test_name});
     endcase
 
