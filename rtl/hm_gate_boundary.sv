@@ -444,6 +444,16 @@ module hm_gate_boundary
   a_no_copy_while_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_act_valid && wr_r.st.copying) |-> (wr_r.st.chg == CHG_NONE));
+  a_zero_entry_no_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_list_valid && (kv == B_ENTRY) && list_end) |-> !push_nxt);
+  a_zero_cycle_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_list_valid && (kv == B_END) && list_end)
+        |-> (push_nxt && (push_state_nxt == cycle_hold) && (push_octet_nxt == '0)));
+  a_parked_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_list_valid && list_end) |-> (32'(st_new.idx) >= LIST_LEN));
   // Every appended boundary lies ahead of the local time, except the hold
   // boundary, which is placed at it
   a_push_ahead :

@@ -186,6 +186,9 @@ module hm_gate_scrub
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((o_re | o_we) & i_busy) == 2'b00);
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_re, o_we}));
+  a_write_back_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_we != 2'b00) |-> !(dirty_r || row_written));
   a_event_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ecc.corr && o_ecc.uncorr));
 `endif
