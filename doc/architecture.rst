@@ -821,6 +821,10 @@ the schedule never waits for a frame. The unit is split into these modules.
    * - ``hm_gate_host``
      - Direct host commands: list reads and writes in free bank cycles, the
        rest handed to the engine
+   * - ``hm_gate_scrub``
+     - Walk over both list banks in free bank cycles
+   * - ``hm_gate_slot_scrub``
+     - Scrub check, hold and write-back of one window or octet count slot
    * - ``hm_gate_pkg``
      - Engine state and visit types shared by the engine modules
 
@@ -865,8 +869,8 @@ Ports
      - One response per command, zero when not valid
    * - ``o_ecc``
      - out
-     - ``ecc_evt_t``
-     - Corrected and uncorrectable errors
+     - ``ecc_rep_t``
+     - Counts of corrected and uncorrectable rows, one of them logged
    * - ``o_evt_latch``
      - out
      - 1
@@ -1067,17 +1071,49 @@ it is ConfigChangeTime when that is known and at most
 ``CycleStart + OperCycleTime + OperCycleTimeExtension``, and
 ``CycleStart + OperCycleTime`` otherwise. Entry ``idx`` is the next boundary
 while ``idx < list_len``, ``next_start`` is before the cycle end and before
-``CycleStart + OperCycleTime``. An entry with an interval of zero that is not
-the last of the list is passed over without a slot, because the next entry
-starts at the same time and replaces it. Such entries come from list rows that
-were never written, which init leaves at zero. Without the skip a run of three
-of them would fill the boundaries kept ahead with one time, and the gate would
-have none ahead once that time had passed. Otherwise the cycle end is the next boundary:
+``CycleStart + OperCycleTime``. Otherwise the cycle end is the next boundary:
 either a new cycle with entry 0, or the change. This gives the last entry's
 hold, the cut at the cycle end, the extension of the last entry and the
 truncation, and it applies the cycle rule both at each cycle start and as soon
 as ConfigChangeTime is known. A cancel simply drops the change, and the next
 visit works out the old cycle end again.
+
+Entries of zero interval
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A list row that was never written holds zero, which init leaves there, and a
+host write of an interval below 2,000 ns is refused. An interval of zero
+therefore marks a row that the host never wrote, and a list whose
+``list_len`` covers such rows is a configuration mistake that the block must
+still run in a defined way. We end the list at the first such entry. When the
+engine fetches an entry of zero interval it appends nothing and parks ``idx``
+past every list length, so the next boundary is the cycle end and the entry
+before the zero one holds until then. When entry 0 itself is zero, the cycle
+end appends the hold state (admin gate state, IPV and latch enables of the
+configuration of the new cycle) with no octet maximum, and the list is parked
+the same way, so every cycle holds that state.
+
+The rule was chosen for these reasons:
+
+- The states that frames see follow from the list and the cycle alone. The
+  earlier behavior skipped zero entries one per visit, so a long run of them
+  made the engine fetch the next boundary late at 128 gates, and frames with
+  correct timestamps got the wrong state.
+- A zero entry costs exactly one visit per cycle, whatever the number of
+  zero rows behind it, so the engine keeps its two intervals in hand. With
+  entries of at least 2 us a cycle of length T needs at most T / 2 us + 1
+  fetches, which take at most 0.67 T + 1.3 us of visits at the default size,
+  less than T for every cycle of 16 us or more.
+- It reads the same as the intervals ending early, which users already know,
+  and the host can shorten a list by leaving its tail unwritten.
+- A refusal of ``CMD_CHANGE`` for unwritten rows was the other candidate. It
+  needs either a search of the list RAM or a written flag per row and bank
+  (16,384 flops at the default size), and a row of the admin bank that the
+  copy-back fills would still need the same rule.
+
+The visit that fetches the zero entry makes no other step. When the change is
+due at that visit, it is taken one round later, which the specification
+states.
 
 Host access to the list RAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1211,15 +1247,56 @@ ECC
      - per half (admin, operational), 143 + 9
 
 Single-bit errors are corrected on every read. Errors are reported on
-``o_ecc`` with these tables and indexes: window and counter rows and the
-engine state as ``TBL_GATE_ST`` with the gate, configuration rows as
-``TBL_GATE_CFG`` with the gate, list entries as ``TBL_GATE_ADMIN`` or
-``TBL_GATE_OPER`` with ``gate x LIST_LEN + entry``. Only window and counter
-errors affect a frame. A bad counter heals when its slot is next written,
-because the fresh flag makes the next count start from zero. ``cmd.inject``
-is applied to host list writes and admin configuration writes. Init writes
-zero rows, whose code is zero, to every RAM and row below its depth, and the
-engine starts with ``i_init_done``.
+``o_ecc`` with these tables and indexes: window rows as ``TBL_GATE_WIN``,
+counter rows as ``TBL_GATE_CNT`` and engine state rows as ``TBL_GATE_ENG``,
+each with the gate, configuration rows as ``TBL_GATE_CFG`` with the gate, list
+entries as ``TBL_GATE_ADMIN`` or ``TBL_GATE_OPER`` with
+``gate x LIST_LEN + entry``. The three gate codes above 11 take no command.
+A visit that finds errors in both configuration halves and the state row
+counts each of them. Only window and counter errors affect a frame. A bad
+counter heals when its slot is next written, because the fresh flag makes the
+next count start from zero. ``cmd.inject`` is applied to host list writes and
+admin configuration writes. Init writes zero rows, whose code is zero, to
+every RAM and row below its depth, and the engine starts with
+``i_init_done``.
+
+Scrubbing
+~~~~~~~~~
+
+Each gate RAM is scrubbed in cycles that its owner leaves free.
+
+- The engine state and configuration rows are read at every visit of their
+  gate. The state row is written back at every visit, so the visit is its
+  scrub. A configuration half with a corrected error is written back from
+  the decode stage, or at the next visit when the visit writes that row
+  itself.
+- The list banks are walked by ``hm_gate_scrub``, one entry of one bank at a
+  time, in cycles in which init, the engine and the host leave the bank free.
+  A host or engine write of the entry between the read and the write-back
+  cancels the write-back.
+- The window and counter RAMs have their read ports taken by frames, but a
+  scrub op of the pipeline is not a frame, so its cycle is free on both. Each
+  scrub op reads one slot of one gate in both RAMs, from a pointer in
+  ``hm_gate_decide`` that steps through the gates and then the slots, so it
+  does not depend on the row index that the op carries. The window row is
+  read at stage 16 and the counter row at stage 18, through the same address
+  muxes as frames, and both are decoded by the decoders the frames use. The
+  chosen slot is checked three cycles later from the registered decode.
+
+``hm_gate_slot_scrub`` takes that check, reports the slot with its table code,
+and holds a corrected slot in an ``hm_scrub_hold`` until the RAM's write
+port is free of its owner (engine appends for the window, count writes for
+the counters, and init). An owner write of the slot in the three cycles after
+the read refuses the capture, and one while the slot is held drops it, so the
+owner's value always wins. A correctable slot found while another is held is
+reported and corrected on a later pass.
+
+The scrub adds no RAM port. It adds a scrub pointer of 10 bits, a scrub flag
+and slot index in the decision pipeline, two slot holds (about 150 and 65
+flops with their write history), two report registers, two more
+``hm_ecc_join`` stages and one encoder on each RAM's write data. Every new
+path starts and ends at a register, except the read and write address muxes
+of the two RAMs, which add one mux level each.
 
 Assertions
 ~~~~~~~~~~
@@ -1237,6 +1314,12 @@ Assertions
   ahead.
 - The divider takes a job only when idle, and a result is picked only in a
   visit.
+- A scrub read of the window never meets a frame read, and no scrub op comes
+  during init. A scrub write-back of the window or counters is made only in a
+  cycle without an owner write, and its gate is below ``GATES``.
+- The engine writes the state row of every gate that it visits.
+- An entry of zero interval appends no entry boundary, and the cycle end that
+  fetches one appends the hold state.
 - The count used by every frame equals a reference count kept from the
   decisions alone, which checks the forwarding.
 - One response per command, responses are zero when not valid, and a list
@@ -1254,16 +1337,20 @@ Known limits
   names.
 - ``o_evt_change``, the end of pending and the copy-back follow at the first
   visit after ConfigChangeTime, or at the re-sync visit after a forward step.
-- Each skipped zero-interval entry takes one visit. A long run of them can
-  delay the next boundary by that many rounds, past the two intervals that
-  the engine normally has in hand.
+- A list that ends at an entry of zero interval before ConfigChangeTime can
+  have its change taken one round later than the rule names, because the
+  visit that fetches the zero entry makes no other step.
 - With truncation right after a cut, ConfigChangeTime can be taken about 2 us
   before it rather than 4 us.
 - After a step the old schedule stays in force until the gate's next visit
   (at most one round).
 - Configuration and status commands can take up to ``GATES + 10`` cycles,
   which is above 128 cycles at the default size.
-- Two ECC events in one cycle from the same source keep only one.
+- An engine state row that cannot be corrected is rewritten by its visit as
+  read, with a valid code, so the error is reported once and the gate's
+  schedule is undefined from there.
+- The list banks have no guaranteed scrub rate. Their scrubber takes only the
+  bank cycles that the engine and the host leave free.
 
 Flow meters
 -----------

@@ -483,6 +483,13 @@ intervals end before the cycle does, and an entry that would run past the cycle
 end is cut there. The gate state and IPV in force at a time are those of the
 entry running at that time.
 
+An entry with an interval of zero ends the list for that cycle. Such an entry
+is a row never written since initialization, because a write needs an
+interval of at least 2,000 ns. The entries from it on do not run, and the
+entry before it holds until the cycle ends, exactly as when the intervals end
+early. When entry 0 has an interval of zero, every cycle runs on the admin
+gate state and IPV of the operational configuration, with no octet maximum.
+
 The gate decision for a frame uses the frame's time ``t`` (``T_local`` when it
 is out of range). A frame at ``t`` sees the entry running at ``t``. A frame
 timestamped 1 ns before a transition therefore sees the old state and a frame
@@ -524,7 +531,10 @@ A second ``CMD_CHANGE`` while a change is pending is refused with
 ``CERR_TOO_LATE`` once ``ConfigChangeTime`` has been taken into the gate's
 schedule. The gate takes it at the first engine visit at which it lies less
 than 2^17 ns ahead of the local time and no more than two other boundaries of
-the current schedule come before it. A cancel issued while ``ConfigChangeTime``
+the current schedule come before it. When the list of the current cycle ends
+at an entry of interval zero before ``ConfigChangeTime``, the visit that reads
+that entry makes no other step, so the take can come one engine round
+(``max(GATES, 16)`` cycles) later. A cancel issued while ``ConfigChangeTime``
 is 2^17 ns or more ahead therefore always succeeds. A cancel that is not
 refused leaves the operational schedule exactly as if the change had never been
 issued. Once the change is taken, reads of the operational list and
@@ -917,6 +927,23 @@ runs at a time.
      - ``meter x 4 + color``
      - 48-bit count
      - read, read-and-clear
+   * - ``TBL_GATE_WIN``
+     - 12
+     - gate
+     - window of recent gate boundaries
+     - none, seen in ``ECC_LAST`` only
+   * - ``TBL_GATE_CNT``
+     - 13
+     - gate
+     - octet counts of the recent entry runs
+     - none, seen in ``ECC_LAST`` only
+   * - ``TBL_GATE_ENG``
+     - 14
+     - gate
+     - gate engine state
+     - none, seen in ``ECC_LAST`` only
+
+A command on tables 12 to 14 is refused with ``CERR_TABLE``.
 
 Op codes: 1 read, 2 write, 3 commit, 4 clear, 5 read-and-clear, 6 change,
 7 cancel, 8 lookup.
@@ -980,6 +1007,16 @@ rewrites them. ``ECC_INJECT`` flips the given low code bits on every table
 write while it is set, so one bit gives a correctable and two bits an
 uncorrectable error.
 
+The gate's own RAMs report with the gate as the index: the window as
+``TBL_GATE_WIN``, the octet counts as ``TBL_GATE_CNT`` and the engine state as
+``TBL_GATE_ENG``. A frame is dropped with ``REASON_ECC`` when its gate's window
+row holds an uncorrectable slot, or when the octet count that it needs is
+uncorrectable. Such a window slot keeps its error until the gate appends a
+boundary to it, and such a count until a frame is counted in the next entry
+run of its slot. An engine state row that cannot be corrected is reported at
+the visit that reads it and rewritten by that visit as it was read, so the
+gate's schedule is then undefined. These RAMs take no ``ECC_INJECT``.
+
 Scrubbing
 ~~~~~~~~~
 
@@ -994,14 +1031,44 @@ error is written back corrected, and every error it finds is counted, logged
 and raises its interrupt cause like an error found by a frame. The scrubber
 never changes a row's contents otherwise: a host write to the row between the
 scrub read and its write-back cancels the write-back, and a row that a later op
-updates keeps that op's value. The gate list banks are scrubbed by ``hm_gate``
-in cycles its engine and the host leave free, and the gate configuration when
-the engine visits the gate. The gate window, octet count and engine state RAMs
-are rewritten by normal operation and are not scrubbed, and the CAM and the
-latches are flops without a code. A pipeline table holds one corrected row at
-a time, so a second correctable row found while it is held is reported and
-corrected on a later pass. Every pipeline table row is visited at least once
-every ``SCRUB_PERIOD x 8,192`` cycles (21.8 ms by default).
+updates keeps that op's value. The CAM and the latches are flops without a
+code. A pipeline table holds one corrected row at a time, so a second
+correctable row found while it is held is reported and corrected on a later
+pass. Every pipeline table row is visited at least once every
+``SCRUB_PERIOD x 8,192`` cycles (21.8 ms by default).
+
+The gate scrubs its own RAMs in cycles that their owners leave free, with the
+same reports and write-back. Each RAM is visited at worst as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Scrubbed by
+     - Every row or slot visited at least once every
+   * - Window, octet counts
+     - every scrub op, which reads one slot of one gate in both RAMs, gate by
+       gate and then slot by slot
+     - ``SCRUB_PERIOD x GATES x 8`` cycles (2.7 ms by default)
+   * - Engine state
+     - every engine visit of the gate, which rewrites the row
+     - ``max(GATES, 16)`` cycles
+   * - Configuration
+     - every engine visit of the gate, which writes a corrected half back
+     - ``max(GATES, 16)`` cycles
+   * - List banks
+     - a walk over both banks in bank cycles that the engine and the host
+       leave free
+     - no bound; a pass takes at least ``2 x GATES x GATE_LIST_LEN x 4``
+       cycles (0.68 ms by default) and longer under engine and host load
+
+A corrected slot or row is written back in the first cycle in which its owner
+does not write that RAM. The owner's value always wins: an engine append to a
+window slot, a frame's write of an octet count, an engine copy-back or a host
+write of a list entry made after the scrub read cancels the write-back, and a
+later one overwrites it. A configuration half whose visit writes that row
+itself is written back at the next visit. Each of the window and octet count
+RAMs holds one corrected slot at a time, like a pipeline table.
 
 Reset and initialization
 ------------------------
@@ -1028,3 +1095,5 @@ Where requests meet
 - A ``INT_STATUS`` clear and a new cause on the same bit: the cause wins.
 - Direct gate commands and the gate engine: the engine has priority, and the
   command completes within ``GATES + 16`` cycles.
+- A scrub write-back and the owner's write of the same gate RAM slot or row:
+  the owner's value wins (see Scrubbing).

@@ -126,6 +126,11 @@
 #define HM_TBL_FILTER_CNT                        10u
 #define HM_TBL_METER_CNT                         11u
 
+/* Table codes seen only in ECC_LAST (no host command) */
+#define HM_TBL_GATE_WIN                          12u
+#define HM_TBL_GATE_CNT                          13u
+#define HM_TBL_GATE_ENG                          14u
+
 /* Row indices */
 #define HM_SID_WAY_INDEX(way, row, rows)         ((way) * (rows) + (row))
 #define HM_FILTER_IDX_INDEX(handle, pcp)         ((handle) * 8u + (pcp))
