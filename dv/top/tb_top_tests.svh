@@ -27,6 +27,7 @@ task automatic run_test(string name);
     "scrub_correct":              test_scrub_correct();
     "scrub_double":               test_scrub_double();
     "scrub_race":                 test_scrub_race();
+    "scrub_gate_rams":            test_scrub_gate_rams();
     "cover_gaps":                 test_cover_gaps();
     default:                      fail($sformatf("unknown test %s", name));
   endcase

@@ -1,0 +1,133 @@
+// GATE RAMS UNDER THE SCRUBBER
+// Bits are flipped in the RAM models of the gate window, octet counts and
+// engine state, which no host write reaches. The gates get no frames, so
+// their owners never rewrite the rows and the scrubbing alone finds them.
+localparam int unsigned GATE_SCRUB_PASS = FAST_SCRUB_PERIOD * GATES * 8;
+localparam int unsigned GATE_ECC_SINGLE = 20;  // never configured
+localparam int unsigned GATE_ECC_DOUBLE = 21;  // configured, disabled
+localparam int unsigned GATE_ECC_SLOT = 5;
+localparam int unsigned GATE_WIN_DATA_W = TIME_W + 7 + OCTET_W + 7;
+localparam int unsigned GATE_WIN_SLOT_W = GATE_WIN_DATA_W + ecc_code_w(GATE_WIN_DATA_W);
+localparam int unsigned GATE_CNT_SLOT_W = OCTET_W + ecc_code_w(OCTET_W);
+localparam int unsigned GATE_ENG_SAFE_BIT = 2;  // in copy_buf, unused while no copy-back runs
+localparam int unsigned GATE_ROW_MAX_W = 1024;
+localparam logic [31:0] ECC_IRQ_BITS = (32'd1 << IRQ_ECC_CORR) | (32'd1 << IRQ_ECC_UNCORR);
+
+function automatic logic [GATE_ROW_MAX_W-1:0] gate_ram_row(table_e tbl, int unsigned g);
+  case (tbl)
+    TBL_GATE_WIN: return GATE_ROW_MAX_W'(u_dut_scrub.u_gate.u_window.u_ram.g_array.mem[g]);
+    TBL_GATE_CNT: return GATE_ROW_MAX_W'(u_dut_scrub.u_gate.u_decide.u_cnt_ram.g_array.mem[g]);
+    default: return GATE_ROW_MAX_W'(u_dut_scrub.u_gate.u_engine.u_state_ram.g_array.mem[g]);
+  endcase
+endfunction
+
+function automatic void gate_ram_put(table_e tbl, int unsigned g,
+                                     logic [GATE_ROW_MAX_W-1:0] row);
+  case (tbl)
+    TBL_GATE_WIN:
+    u_dut_scrub.u_gate.u_window.u_ram.g_array.mem[g] =
+        row[$bits(u_dut_scrub.u_gate.u_window.u_ram.g_array.mem[0])-1:0];
+    TBL_GATE_CNT:
+    u_dut_scrub.u_gate.u_decide.u_cnt_ram.g_array.mem[g] =
+        row[$bits(u_dut_scrub.u_gate.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
+    default:
+    u_dut_scrub.u_gate.u_engine.u_state_ram.g_array.mem[g] =
+        row[$bits(u_dut_scrub.u_gate.u_engine.u_state_ram.g_array.mem[0])-1:0];
+  endcase
+endfunction
+
+// An engine state row is flipped just after its gate's visit wrote it back,
+// so that the next visit reads the flipped row.
+task automatic gate_ram_flip(table_e tbl, int unsigned g, int unsigned bits);
+  logic [GATE_ROW_MAX_W-1:0] row;
+  int unsigned first;
+  if (tbl == TBL_GATE_ENG) begin
+    while (int'(u_dut_scrub.u_gate.u_engine.visit_r) != (g + 12) % GATES) @(posedge clk);
+  end
+  @(negedge clk);
+  case (tbl)
+    TBL_GATE_WIN: first = GATE_ECC_SLOT * GATE_WIN_SLOT_W + 9;
+    TBL_GATE_CNT: first = GATE_ECC_SLOT * GATE_CNT_SLOT_W + 9;
+    default: first = GATE_ENG_SAFE_BIT;
+  endcase
+  row = gate_ram_row(tbl, g);
+  for (int unsigned k = 0; k < bits; k++) row[first+k] = !row[first+k];
+  gate_ram_put(tbl, g, row);
+endtask
+
+task automatic irq_expect(bit corr, bit uncorr, string what);
+  logic [31:0] value;
+  reg_read(REG_INT_STATUS, value);
+  check(value[IRQ_ECC_CORR] == corr && value[IRQ_ECC_UNCORR] == uncorr, $sformatf(
+        "%s: INT_STATUS 0x%08h, expected corrected %0b uncorrectable %0b", what, value, corr,
+        uncorr));
+  check(irq == (corr || uncorr), $sformatf("%s: interrupt line %0b", what, irq));
+  reg_write(REG_INT_STATUS, ECC_IRQ_BITS);
+endtask
+
+task automatic test_scrub_gate_rams();
+  table_e                    rams  [3];
+  logic [GATE_ROW_MAX_W-1:0] clean;
+  int unsigned               corr;
+  int unsigned               uncorr;
+  gate_cfg_t                 cfg;
+  rams = '{TBL_GATE_WIN, TBL_GATE_CNT, TBL_GATE_ENG};
+  start_block();
+  cfg = '0;
+  cfg.admin_state = 1'b1;
+  cfg.list_len = 1;
+  cfg.cycle_time = 20_000;
+  gate_entry_write(GATE_ECC_DOUBLE, 0, gate_entry(1, 2, 10_000, 0));
+  gate_cfg_write(GATE_ECC_DOUBLE, cfg);
+  simple_cmd(CMD_CHANGE, TBL_GATE_CFG, GATE_ECC_DOUBLE, '0, 32, CERR_NONE);
+
+  // past the change time (2^18 ns ahead) and the copy-back behind it
+  run_cycles(40_000);
+  ecc_counts(corr_seen, uncorr_seen);
+  check(corr_seen == 0 && uncorr_seen == 0, "ECC errors logged on clean gate RAMs");
+  reg_write(REG_INT_ENABLE, ECC_IRQ_BITS);
+  reg_write(REG_INT_STATUS, ECC_IRQ_BITS);
+
+  foreach (rams[r]) begin
+    table_e tbl;
+    tbl = rams[r];
+
+    // Single bit: reported once and written back corrected
+    clean = gate_ram_row(tbl, GATE_ECC_SINGLE);
+    gate_ram_flip(tbl, GATE_ECC_SINGLE, 1);
+    run_cycles(2 * GATE_SCRUB_PASS + 500);
+    ecc_expect(1, 0, {tbl.name(), " single-bit error"});
+    ecc_last_expect(0, tbl, GATE_ECC_SINGLE, {tbl.name(), " single-bit error"});
+    irq_expect(1, 0, {tbl.name(), " single-bit error"});
+    check(gate_ram_row(tbl, GATE_ECC_SINGLE) == clean, {
+          tbl.name(), ": row not written back corrected"});
+    irq_expect(0, 0, {tbl.name(), " after the clear"});
+
+    // Double bit: reported, and found again on every pass while it stays.
+    // The engine rewrites its state row at the next visit.
+    clean = gate_ram_row(tbl, GATE_ECC_DOUBLE);
+    gate_ram_flip(tbl, GATE_ECC_DOUBLE, 2);
+    run_cycles(2 * GATE_SCRUB_PASS + 500);
+    ecc_counts(corr, uncorr);
+    check(corr == corr_seen, $sformatf(
+          "%s double-bit error: ECC_CORR_COUNT rose by %0d", tbl.name(), corr - corr_seen));
+    if (tbl == TBL_GATE_ENG) begin
+      check(uncorr - uncorr_seen == 1, $sformatf(
+            "%s double-bit error: ECC_UNCORR_COUNT rose by %0d, expected 1", tbl.name(),
+            uncorr - uncorr_seen));
+    end else begin
+      check(uncorr - uncorr_seen >= 2, $sformatf(
+            "%s double-bit error: ECC_UNCORR_COUNT rose by %0d over two passes, expected 2 or more",
+            tbl.name(), uncorr - uncorr_seen));
+      gate_ram_put(tbl, GATE_ECC_DOUBLE, clean);
+    end
+    corr_seen   = corr;
+    uncorr_seen = uncorr;
+    ecc_last_expect(1, tbl, GATE_ECC_DOUBLE, {tbl.name(), " double-bit error"});
+    irq_expect(0, 1, {tbl.name(), " double-bit error"});
+
+    run_cycles(GATE_SCRUB_PASS + 500);
+    ecc_expect(0, 0, {tbl.name(), " pass after the error left"});
+    irq_expect(0, 0, {tbl.name(), " pass after the error left"});
+  end
+endtask
