@@ -65,12 +65,27 @@ task automatic irq_expect(bit corr, bit uncorr, string what);
   reg_write(REG_INT_STATUS, ECC_IRQ_BITS);
 endtask
 
+// Cycles from the flip until ECC_CORR_COUNT or ECC_UNCORR_COUNT moves
+task automatic gate_ecc_wait(longint unsigned limit, output longint unsigned taken);
+  longint unsigned start;
+  int unsigned     corr;
+  int unsigned     uncorr;
+  start = cycle;
+  do begin
+    run_cycles(50);
+    ecc_counts(corr, uncorr);
+  end while (corr == corr_seen && uncorr == uncorr_seen && cycle - start < limit);
+  taken = cycle - start;
+endtask
+
 task automatic test_scrub_gate_rams();
   table_e                    rams  [3];
   logic [GATE_ROW_MAX_W-1:0] clean;
   int unsigned               corr;
   int unsigned               uncorr;
   gate_cfg_t                 cfg;
+  longint unsigned           taken;
+  longint unsigned           bound;
   rams = '{TBL_GATE_WIN, TBL_GATE_CNT, TBL_GATE_ENG};
   start_block();
   cfg = '0;
@@ -92,10 +107,17 @@ task automatic test_scrub_gate_rams();
     table_e tbl;
     tbl = rams[r];
 
-    // Single bit: reported once and written back corrected
+    // Single bit: found within the specified visit period (a scrub pass or
+    // an engine round, plus the register reads), reported once and written
+    // back corrected
+    bound = (tbl == TBL_GATE_ENG) ? GATES + 200 : GATE_SCRUB_PASS + 200;
     clean = gate_ram_row(tbl, GATE_ECC_SINGLE);
     gate_ram_flip(tbl, GATE_ECC_SINGLE, 1);
-    run_cycles(2 * GATE_SCRUB_PASS + 500);
+    gate_ecc_wait(2 * GATE_SCRUB_PASS, taken);
+    check(taken <= bound, $sformatf(
+          "%s single-bit error found after %0d cycles, bound %0d", tbl.name(), taken, bound));
+    $display("%s single-bit error found after %0d cycles", tbl.name(), taken);
+    run_cycles(GATE_SCRUB_PASS + 500);
     ecc_expect(1, 0, {tbl.name(), " single-bit error"});
     ecc_last_expect(0, tbl, GATE_ECC_SINGLE, {tbl.name(), " single-bit error"});
     irq_expect(1, 0, {tbl.name(), " single-bit error"});
