@@ -242,19 +242,19 @@ module hm_gate
   end
 
   // WINDOW
-  logic                  win_read;
-  logic [GATE_IDX_W-1:0] win_gate;
-  logic [    TIME_W-1:0] win_time     [SLOTS];
-  logic [   STATE_W-1:0] win_state    [SLOTS];
-  logic [   OCTET_W-1:0] win_octet_max[SLOTS];
-  logic [   STATE_W-1:0] win_before   [SLOTS];
-  logic [SLOT_IDX_W-1:0] win_oldest;
-  logic                  win_corr;
-  logic                  win_uncorr;
-  logic                  win_scrub;
-  logic [GATE_IDX_W-1:0] win_scrub_gate;
-  logic [SLOT_IDX_W-1:0] win_scrub_slot;
-  ecc_rep_t              window_ecc;
+  logic                      win_read;
+  logic     [GATE_IDX_W-1:0] win_gate;
+  logic     [    TIME_W-1:0] win_time       [SLOTS];
+  logic     [   STATE_W-1:0] win_state      [SLOTS];
+  logic     [   OCTET_W-1:0] win_octet_max  [SLOTS];
+  logic     [   STATE_W-1:0] win_before     [SLOTS];
+  logic     [SLOT_IDX_W-1:0] win_oldest;
+  logic                      win_corr;
+  logic                      win_uncorr;
+  logic                      win_scrub;
+  logic     [GATE_IDX_W-1:0] win_scrub_gate;
+  logic     [SLOT_IDX_W-1:0] win_scrub_slot;
+  ecc_rep_t                  window_ecc;
 
   hm_gate_window #(
       .GATES(GATES)

@@ -88,7 +88,7 @@ module hm_gate_decide
   } count_wr_t;
 
   pipe_t                  pipe_in;
-  pipe_t                  pipe_r        [S_IN+1:S_OUT-1];
+  pipe_t                  pipe_r       [S_IN+1:S_OUT-1];
   logic  [GATE_IDX_W-1:0] scrub_gate_r;
   logic  [SLOT_IDX_W-1:0] scrub_slot_r;
 

@@ -309,7 +309,7 @@ module hm_gate_engine
       dec_last.tbl = dec_uncorr_r[0] ? TBL_GATE_ENG : TBL_GATE_CFG;
     end else begin
       dec_last.corr = 1'b1;
-      dec_last.tbl = dec_corr_r[0] ? TBL_GATE_ENG : TBL_GATE_CFG;
+      dec_last.tbl  = dec_corr_r[0] ? TBL_GATE_ENG : TBL_GATE_CFG;
     end
   end
 
@@ -319,9 +319,9 @@ module hm_gate_engine
     end else begin
       dec_rep_r <= '0;
       if (vd.valid && ((dec_corr_r != '0) || (dec_uncorr_r != '0))) begin
-        dec_rep_r.corr <= ECC_COUNT_W'($countones(dec_corr_r));
+        dec_rep_r.corr   <= ECC_COUNT_W'($countones(dec_corr_r));
         dec_rep_r.uncorr <= ECC_COUNT_W'($countones(dec_uncorr_r));
-        dec_rep_r.last <= dec_last;
+        dec_rep_r.last   <= dec_last;
       end
     end
   end

@@ -5,7 +5,7 @@ module hm_gate_slot_scrub
     parameter  int unsigned GATES      = NUM_GATES,
     parameter  int unsigned SLOTS      = 8,
     parameter  int unsigned SLOT_W     = 32,
-    parameter  int unsigned LAG        = 3,                             // read to capture
+    parameter  int unsigned LAG        = 3,                                // read to capture
     parameter  table_e      TBL        = TBL_GATE_WIN,
     localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1,
     localparam int unsigned SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1

@@ -34,10 +34,10 @@ module hm_gate_window
     output logic                  o_uncorr,
 
     // Scrub read of one slot, in a cycle without a pipeline read
-    input  logic                  i_scrub,
-    input  logic [GATE_IDX_W-1:0] i_scrub_gate,
-    input  logic [SLOT_IDX_W-1:0] i_scrub_slot,
-    output ecc_rep_t              o_ecc
+    input  logic                      i_scrub,
+    input  logic     [GATE_IDX_W-1:0] i_scrub_gate,
+    input  logic     [SLOT_IDX_W-1:0] i_scrub_slot,
+    output ecc_rep_t                  o_ecc
 );
 
   // SLOT LAYOUT
@@ -200,12 +200,12 @@ module hm_gate_window
   end
 
   // SCRUB
-  logic                  scrub_r      [1:3];
-  logic [GATE_IDX_W-1:0] scrub_gate_r [1:3];
-  logic [SLOT_IDX_W-1:0] scrub_slot_r [1:3];
-  logic [     SLOTS-1:0] slot_corr_r;
-  logic [     SLOTS-1:0] slot_uncorr_r;
-  slot_t                 read_slot    [SLOTS];
+  logic                   scrub_r       [  1:3];
+  logic  [GATE_IDX_W-1:0] scrub_gate_r  [  1:3];
+  logic  [SLOT_IDX_W-1:0] scrub_slot_r  [  1:3];
+  logic  [     SLOTS-1:0] slot_corr_r;
+  logic  [     SLOTS-1:0] slot_uncorr_r;
+  slot_t                  read_slot     [SLOTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

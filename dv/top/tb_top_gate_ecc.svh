@@ -21,8 +21,7 @@ function automatic logic [GATE_ROW_MAX_W-1:0] gate_ram_row(table_e tbl, int unsi
   endcase
 endfunction
 
-function automatic void gate_ram_put(table_e tbl, int unsigned g,
-                                     logic [GATE_ROW_MAX_W-1:0] row);
+function automatic void gate_ram_put(table_e tbl, int unsigned g, logic [GATE_ROW_MAX_W-1:0] row);
   case (tbl)
     TBL_GATE_WIN:
     u_dut_scrub.u_gate.u_window.u_ram.g_array.mem[g] =
@@ -59,8 +58,8 @@ task automatic irq_expect(bit corr, bit uncorr, string what);
   logic [31:0] value;
   reg_read(REG_INT_STATUS, value);
   check(value[IRQ_ECC_CORR] == corr && value[IRQ_ECC_UNCORR] == uncorr, $sformatf(
-        "%s: INT_STATUS 0x%08h, expected corrected %0b uncorrectable %0b", what, value, corr,
-        uncorr));
+        "%s: INT_STATUS 0x%08h, expected corrected %0b uncorrectable %0b", what, value, corr, uncorr
+        ));
   check(irq == (corr || uncorr), $sformatf("%s: interrupt line %0b", what, irq));
   reg_write(REG_INT_STATUS, ECC_IRQ_BITS);
 endtask
@@ -79,13 +78,13 @@ task automatic gate_ecc_wait(longint unsigned limit, output longint unsigned tak
 endtask
 
 task automatic test_scrub_gate_rams();
-  table_e                    rams  [3];
-  logic [GATE_ROW_MAX_W-1:0] clean;
-  int unsigned               corr;
-  int unsigned               uncorr;
-  gate_cfg_t                 cfg;
-  longint unsigned           taken;
-  longint unsigned           bound;
+  table_e                               rams   [3];
+  logic            [GATE_ROW_MAX_W-1:0] clean;
+  int unsigned                          corr;
+  int unsigned                          uncorr;
+  gate_cfg_t                            cfg;
+  longint unsigned                      taken;
+  longint unsigned                      bound;
   rams = '{TBL_GATE_WIN, TBL_GATE_CNT, TBL_GATE_ENG};
   start_block();
   cfg = '0;
@@ -105,7 +104,7 @@ task automatic test_scrub_gate_rams();
 
   foreach (rams[r]) begin
     table_e tbl;
-    tbl = rams[r];
+    tbl   = rams[r];
 
     // Single bit: found within the specified visit period (a scrub pass or
     // an engine round, plus the register reads), reported once and written
@@ -135,12 +134,16 @@ task automatic test_scrub_gate_rams();
           "%s double-bit error: ECC_CORR_COUNT rose by %0d", tbl.name(), corr - corr_seen));
     if (tbl == TBL_GATE_ENG) begin
       check(uncorr - uncorr_seen == 1, $sformatf(
-            "%s double-bit error: ECC_UNCORR_COUNT rose by %0d, expected 1", tbl.name(),
-            uncorr - uncorr_seen));
+            "%s double-bit error: ECC_UNCORR_COUNT rose by %0d, expected 1",
+            tbl.name(),
+            uncorr - uncorr_seen
+            ));
     end else begin
       check(uncorr - uncorr_seen >= 2, $sformatf(
             "%s double-bit error: ECC_UNCORR_COUNT rose by %0d over two passes, expected 2 or more",
-            tbl.name(), uncorr - uncorr_seen));
+            tbl.name(),
+            uncorr - uncorr_seen
+            ));
       gate_ram_put(tbl, GATE_ECC_DOUBLE, clean);
     end
     corr_seen   = corr;

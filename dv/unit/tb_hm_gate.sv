@@ -1727,15 +1727,26 @@ module tb_hm_gate;
   function automatic void ram_put(gate_ram_e ram, int unsigned g, logic [ROW_MAX_W-1:0] row);
     if (full_size) begin
       case (ram)
-        RAM_WIN: dut_full.u_window.u_ram.g_array.mem[g] = row[$bits(dut_full.u_window.u_ram.g_array.mem[0])-1:0];
-        RAM_CNT: dut_full.u_decide.u_cnt_ram.g_array.mem[g] = row[$bits(dut_full.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
-        default: dut_full.u_engine.u_state_ram.g_array.mem[g] = row[$bits(dut_full.u_engine.u_state_ram.g_array.mem[0])-1:0];
+        RAM_WIN:
+        dut_full.u_window.u_ram.g_array.mem[g] =
+            row[$bits(dut_full.u_window.u_ram.g_array.mem[0])-1:0];
+        RAM_CNT:
+        dut_full.u_decide.u_cnt_ram.g_array.mem[g] =
+            row[$bits(dut_full.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
+        default:
+        dut_full.u_engine.u_state_ram.g_array.mem[g] =
+            row[$bits(dut_full.u_engine.u_state_ram.g_array.mem[0])-1:0];
       endcase
     end else begin
       case (ram)
-        RAM_WIN: dut.u_window.u_ram.g_array.mem[g] = row[$bits(dut.u_window.u_ram.g_array.mem[0])-1:0];
-        RAM_CNT: dut.u_decide.u_cnt_ram.g_array.mem[g] = row[$bits(dut.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
-        default: dut.u_engine.u_state_ram.g_array.mem[g] = row[$bits(dut.u_engine.u_state_ram.g_array.mem[0])-1:0];
+        RAM_WIN:
+        dut.u_window.u_ram.g_array.mem[g] = row[$bits(dut.u_window.u_ram.g_array.mem[0])-1:0];
+        RAM_CNT:
+        dut.u_decide.u_cnt_ram.g_array.mem[g] =
+            row[$bits(dut.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
+        default:
+        dut.u_engine.u_state_ram.g_array.mem[g] =
+            row[$bits(dut.u_engine.u_state_ram.g_array.mem[0])-1:0];
       endcase
     end
   endfunction
@@ -1889,7 +1900,7 @@ module tb_hm_gate;
       inject_kind[row_key(TBL_GATE_CNT, g)] = 1;
     end
     flipping = 1'b1;
-    rounds = 0;
+    rounds   = 0;
     fork
       begin
         run_for(150_000, 70);
