@@ -1059,8 +1059,8 @@ same reports and write-back. Each RAM is visited at worst as follows.
    * - List banks
      - a walk over both banks in bank cycles that the engine and the host
        leave free
-     - no bound; a pass takes at least ``2 x GATES x GATE_LIST_LEN x 4``
-       cycles (0.68 ms by default) and longer under engine and host load
+     - No bound. A pass takes at least ``2 x GATES x GATE_LIST_LEN x 4``
+       cycles (0.68 ms by default), and longer under engine and host load.
 
 A corrected slot or row is written back in the first cycle in which its owner
 does not write that RAM. The owner's value always wins: an engine append to a
