@@ -30,6 +30,7 @@ task automatic run_test(string name);
     "scrub_correct":              fork test_scrub_correct(); join
     "scrub_double":               fork test_scrub_double(); join
     "scrub_race":                 fork test_scrub_race(); join
+    "scrub_gate_rams":            fork test_scrub_gate_rams(); join
     "cover_gaps":                 fork test_cover_gaps(); join
     default:                      fail($sformatf("unknown test %s", name));
   endcase
