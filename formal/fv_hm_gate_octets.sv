@@ -104,6 +104,9 @@ module fv_hm_gate_octets
       .i_win_oldest    (i_win_oldest),
       .i_win_corr      (i_win_corr),
       .i_win_uncorr    (i_win_uncorr),
+      .o_win_scrub     (),
+      .o_win_scrub_gate(),
+      .o_win_scrub_slot(),
       .i_push          (i_push),
       .i_push_gate     (i_push_gate),
       .i_push_slot     (i_push_slot),
@@ -329,28 +332,43 @@ module fv_hm_gate_octets
   assign wrote_own_slot = (cnt_waddr == age_gate_r[AT_WR])
       && (cnt_wmask == ((8 * COUNT_W)'({COUNT_W{1'b1}}) << (COUNT_W * wr_slot_r)));
   // With FV_SAMPLED the proof compares the two lowest, the middle and the
-  // top bit of the count, which moves as one vector through the RAM and the
+  // top bit of a count, which moves as one vector through the RAM and the
   // forwarding. The written counts are free there, so any wrong source shows.
+  function automatic logic same(logic [OCTET_W-1:0] a, logic [OCTET_W-1:0] b);
 `ifdef FV_SAMPLED
-  logic [OCTET_W-1:0] want_count;
-  logic [OCTET_W-1:0] got_count;
-
-  assign want_count = left[age_gate_r[AT_WR]][wr_slot_r];
-  assign got_count = got_count_r;
-  assign count_ok = ({got_count[0], got_count[1], got_count[OCTET_W/2], got_count[OCTET_W-1]}
-      == {want_count[0], want_count[1], want_count[OCTET_W/2], want_count[OCTET_W-1]});
+    return {a[0], a[1], a[OCTET_W/2], a[OCTET_W-1]} == {b[0], b[1], b[OCTET_W/2], b[OCTET_W-1]};
 `else
-  assign count_ok = (got_count_r == left[age_gate_r[AT_WR]][wr_slot_r]);
+    return a == b;
 `endif
+  endfunction
+
+  assign count_ok = same(got_count_r, left[age_gate_r[AT_WR]][wr_slot_r]);
+
+  // A scrub write-back of a corrected slot must leave the RAM as it is. The
+  // RAM copy differs from the counts above only in slots the engine rewrote,
+  // which the unit masks with its fresh flags.
+  logic [   OCTET_W-1:0] in_ram    [GATES][SLOTS];
+  logic                  fix_write;
+  logic [SLOT_IDX_W-1:0] fix_slot;
+  logic                  fix_keeps;
+
+  assign fix_write = u_dut.u_cnt_scrub.o_we;
+  assign fix_slot = u_dut.u_cnt_scrub.o_slot;
+  assign fix_keeps = (cnt_wmask == ((8 * COUNT_W)'({COUNT_W{1'b1}}) << (COUNT_W * fix_slot)))
+      && same(
+      OCTET_W'(cnt_wdata >> (COUNT_W * fix_slot)), in_ram[cnt_waddr][fix_slot]
+  );
 
   always_ff @(posedge i_clk) begin
     if (init_wr) begin
       for (int s = 0; s < SLOTS; s++) begin
-        left[GATE_IDX_W'(init_idx)][s] <= '0;
+        left[GATE_IDX_W'(init_idx)][s]   <= '0;
+        in_ram[GATE_IDX_W'(init_idx)][s] <= '0;
       end
     end
-    if (rst_n && cnt_we && !init_wr) begin
-      left[age_gate_r[AT_WR]][wr_slot_r] <= OCTET_W'(cnt_wdata >> (COUNT_W * wr_slot_r));
+    if (rst_n && cnt_we && !init_wr && !fix_write) begin
+      left[age_gate_r[AT_WR]][wr_slot_r]   <= OCTET_W'(cnt_wdata >> (COUNT_W * wr_slot_r));
+      in_ram[age_gate_r[AT_WR]][wr_slot_r] <= OCTET_W'(cnt_wdata >> (COUNT_W * wr_slot_r));
     end
     if (rst_n && push_r) begin
       left[push_gate_r][push_slot_r] <= '0;
@@ -365,7 +383,7 @@ module fv_hm_gate_octets
   assign forwarded = cnt_we && !init_wr && age_decide_r[AT_DEC] && found_r
       && (dec_gate == age_gate_r[AT_WR]) && (slot_r == wr_slot_r);
 
-  assign stray_write = cnt_we && !init_wr && !(own_write && wrote_own_slot);
+  assign stray_write = cnt_we && !init_wr && !fix_write && !(own_write && wrote_own_slot);
 
   assign result_ok = !age_decide_r[RETIRE] || ((res.pass == want_r[RETIRE].pass)
       && (res.reason == want_r[RETIRE].reason) && (res.ecc_err == want_r[RETIRE].ecc_err));
@@ -375,6 +393,7 @@ module fv_hm_gate_octets
   always_comb begin
     if (rst_n) begin
       f_no_stray_write : assert (!stray_write);
+      f_scrub_keeps : assert (!(cnt_we && !init_wr && fix_write) || fix_keeps);
       // Left out of the unbounded task, where PDR does not close it
 `ifndef FV_NO_DATA
       f_count_from_last : assert (!own_write || count_ok);
@@ -391,6 +410,7 @@ module fv_hm_gate_octets
       c_octets_drop :
       cover (age_decide_r[RETIRE] && (res.reason == REASON_OCTETS) && age_decide_r[RETIRE-1]);
       c_back_to_back : cover (forwarded);
+      c_scrub_write : cover (cnt_we && !init_wr && fix_write);
     end
   end
 `else
@@ -399,6 +419,9 @@ module fv_hm_gate_octets
   assert property (@(posedge i_clk) disable iff (!rst_n) own_write |-> count_ok);
   a_no_stray_write :
   assert property (@(posedge i_clk) disable iff (!rst_n) !stray_write);
+  a_scrub_keeps :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    (cnt_we && !init_wr && fix_write) |-> fix_keeps);
   a_octet_result :
   assert property (@(posedge i_clk) disable iff (!rst_n) result_ok);
 `endif

@@ -236,7 +236,13 @@ module tb_fv_fwd;
   task automatic gate_stimulus(logic [TIME_W-1:0] now, int unsigned load);
     g_valid = ($urandom_range(99) < load);
     g_op = '0;
-    g_op.kind = ($urandom_range(7) == 0) ? OP_HOST : OP_DESC;
+    case ($urandom_range(
+        15
+    ))
+      0, 1: g_op.kind = OP_HOST;
+      2: g_op.kind = OP_SCRUB;
+      default: g_op.kind = OP_DESC;
+    endcase
     g_op.time_ns = now;
     g_op.local_ns = now + TIME_W'($urandom_range(3000));
     g_op.in_range = ($urandom_range(9) != 0);
