@@ -20,7 +20,8 @@ SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 
 # Concurrent forms of the formal properties in the simulator
 FORMAL_SIM_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv.f --top tb_fv --seed 1 +seed=1
-FORMAL_SIM_FWD_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv_fwd.f --top tb_fv_fwd --seed 1 +seed=1
+FORMAL_SIM_FWD_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv_fwd.f --top tb_fv_fwd --seed 1 +seed=1 \
+  --two-state=random:1
 
 # Elaboration check: no latch, loop, undriven or multiply driven net. The
 # macro models are trusted and stay black boxes.
