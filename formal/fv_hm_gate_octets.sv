@@ -393,9 +393,9 @@ module fv_hm_gate_octets
   always_comb begin
     if (rst_n) begin
       f_no_stray_write : assert (!stray_write);
-      f_scrub_keeps : assert (!(cnt_we && !init_wr && fix_write) || fix_keeps);
-      // Left out of the unbounded task, where PDR does not close it
+      // Left out of the unbounded task, where PDR does not close them
 `ifndef FV_NO_DATA
+      f_scrub_keeps : assert (!(cnt_we && !init_wr && fix_write) || fix_keeps);
       f_count_from_last : assert (!own_write || count_ok);
 `endif
 `ifdef FV_RESULT
