@@ -376,6 +376,37 @@ corrects the rows, compares, selects and registers the result in stage 8
 (``ST_SID_OUT``). Every op, whatever its kind, takes the same path, so the op
 leaves with its result and the unit never stalls.
 
+The unit is split into these modules. ``hm_sid`` keeps the ports, the key
+stage, the hashes and the op pipeline, and passes each module the stage
+registers it needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``hm_sid``
+     - Key source, row addresses, op decode, op and key pipeline, CAM, match
+       and result
+   * - ``hm_sid_key``
+     - Port configuration, function by frame class, field mask and key layout
+   * - ``hm_sid_hash``
+     - CRC row hash of one way
+   * - ``hm_sid_ways``
+     - The four way RAMs, write data and code, enables and addresses, SECDED
+       decode and the decoded-row register
+   * - ``hm_sid_match``
+     - Narrow and pair compare of the four rows
+   * - ``hm_sid_select``
+     - Match register, candidate priority and multi-hit
+   * - ``hm_sid_ecc``
+     - Error counts and logged event, capture and write-back of a row
+       corrected by a scrub
+   * - ``hm_sid_host``
+     - Command decode, command pipeline, host row capture and response
+   * - ``hm_sid_cam``
+     - The 32-entry overflow CAM
+
 Pipeline
 ~~~~~~~~
 
@@ -510,10 +541,10 @@ ECC and initialization
 Every row that an op reads is decoded and a correctable error is corrected.
 A descriptor that read an uncorrectable row gets ``sid_res_t.ecc_err`` and no
 handle, not even the default, because its identity cannot be trusted. The
-multi-hit flag of such a descriptor is still given. One ``ecc_evt_t`` is reported
-per op in stage 6, for the uncorrectable row of the lowest way, or else for
-the corrected row of the lowest way. When one op reads several bad rows only
-that one is reported.
+multi-hit flag of such a descriptor is still given. Every op reports in stage
+6 the number of correctable and of uncorrectable rows it read (up to four),
+and logs the uncorrectable row of the lowest way, or else the corrected row
+of the lowest way. The index of the logged row is ``way x ROWS + row``.
 
 While ``i_init_busy`` is high, row ``i_init_idx`` of every way is written with
 an empty row and its code, and every CAM entry is cleared. The init select
@@ -543,6 +574,14 @@ Stream filter
 registers the op, the delayed identification result and ``flt_res_t`` in
 stage 16. Two one-port tables are read in sequence, each at its own fixed
 stage, so a lookup and a host access of the same table never meet.
+
+``hm_filter`` keeps the command decode, the op pipeline, the response and the
+ECC join. The index stage (stages 8 to 11) is ``hm_filter_idx``, with
+``hm_filter_scrub`` for the scrub of an index row. The configuration stage
+(stages 11 to 16) is ``hm_filter_cfg``, which holds the filter table, the SDU
+check, the stream blocked latch and the result register. Both take the stage
+numbers of ``hm_filter`` as parameters and check at elaboration that they fit
+the RAM latency.
 
 .. list-table::
    :header-rows: 1
@@ -656,10 +695,10 @@ every host write. The identification result's ``ecc_err`` passes through in
 dropped with ``REASON_ECC``.
 
 Events are reported with the table's own index (``handle x 8 + pcp`` or the
-filter). The index and configuration events of two different ops can fall in
-the same cycle, so ``hm_ecc_join`` holds one of them for a cycle. Two
-collisions in consecutive cycles lose one event (the uncorrectable one is
-kept). This needs corrupted rows in both tables hit back to back.
+filter). The index and configuration events of two different ops fall in the
+same cycle when the ops are three cycles apart. ``hm_ecc_join`` adds the
+counts of both tables and logs one of the two rows, the uncorrectable one
+when there is one, so no error goes uncounted.
 
 Result merge
 ~~~~~~~~~~~~

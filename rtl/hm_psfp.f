@@ -19,8 +19,14 @@ rtl/hm_sid_hash.sv
 rtl/hm_sid_cam.sv
 rtl/hm_sid_match.sv
 rtl/hm_scrub_hold.sv
+rtl/hm_sid_ways.sv
+rtl/hm_sid_ecc.sv
+rtl/hm_sid_select.sv
+rtl/hm_sid_host.sv
 rtl/hm_sid.sv
 rtl/hm_filter_scrub.sv
+rtl/hm_filter_idx.sv
+rtl/hm_filter_cfg.sv
 rtl/hm_filter.sv
 rtl/hm_gate_div.sv
 rtl/hm_gate_sequence.sv
