@@ -566,6 +566,7 @@ module tb_top;
   `include "tb_top_env.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_scrub.svh"
+  `include "tb_top_ecc_count.svh"
 
   // The scrubber tests run on the build with the short scrub period
   initial begin

@@ -23,6 +23,7 @@ task automatic run_test(string name);
     "gate_step":                  test_gate_step();
     "reset_values":               test_reset_values();
     "ecc_tables":                 test_ecc_tables();
+    "ecc_count":                  test_ecc_count();
     "filter_reads_under_traffic": test_filter_reads_under_traffic();
     "scrub_correct":              test_scrub_correct();
     "scrub_double":               test_scrub_double();
