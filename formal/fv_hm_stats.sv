@@ -208,24 +208,35 @@ module fv_hm_stats
   end
 
   // PROOF INVARIANTS
-  // Induction needs the counter RAM tied to the shadow. An op issued in cycle
-  // c writes in c + 4, so the RAM holds the shadow of four cycles ago and the
-  // write data of stage s the shadow of s - 1 cycles ago.
+  // Induction needs the RAM rows and every op in flight tied to the shadow.
+  // An op issued in cycle c writes in c + 4, so the RAM holds the shadow of
+  // four cycles ago.
   localparam int unsigned HIST = 6;
   localparam int unsigned RSP_STAGE = 4;
-  localparam int unsigned F_DATA_W = NUM_FILTER_CNT * CNT_W;
-  localparam int unsigned M_DATA_W = NUM_METER_CNT * CNT_W;
-  localparam int unsigned F_CODE_W = ecc_code_w(F_DATA_W);
-  localparam int unsigned M_CODE_W = ecc_code_w(M_DATA_W);
+  localparam int unsigned F_SEL_W = $clog2(NUM_FILTER_CNT);
+  localparam int unsigned M_SEL_W = $clog2(NUM_METER_CNT);
 
-  logic [CNT_W-1:0] shadow_hist_r  [1:HIST];
+  logic [CNT_W-1:0] shadow_hist_r[1:HIST];
+  logic [CNT_W-1:0] shadow_at[0:HIST];
   logic [ ROWS-1:0] row_written;
-  logic [ ROWS-1:0] f_code_ok;
-  logic [ ROWS-1:0] m_code_ok;
-  logic [CNT_W-1:0] track_ram;
-  logic [   HIST:4] track_stage_ok;
+  logic [      2:0] cmd_stage;
   logic             cmd_state_ok;
   logic             init_ok;
+  logic             join_ok;
+  logic             f_fwd_ok;
+  logic             f_write_ok;
+  logic             f_coded_ok;
+  logic             f_clean_ok;
+  logic             f_read_ok;
+  logic             f_shadow_ok;
+  logic             f_cmd_ok;
+  logic             m_fwd_ok;
+  logic             m_write_ok;
+  logic             m_coded_ok;
+  logic             m_clean_ok;
+  logic             m_read_ok;
+  logic             m_shadow_ok;
+  logic             m_cmd_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,69 +251,115 @@ module fv_hm_stats
     end
   end
 
-  for (genvar i = 0; i < ROWS; i++) begin : g_rows
-    logic [F_CODE_W-1:0] f_code;
-    logic [M_CODE_W-1:0] m_code;
-    logic [F_DATA_W+F_CODE_W-1:0] f_word;
-    logic [M_DATA_W+M_CODE_W-1:0] m_word;
-
-    assign row_written[i] = init_done || (init_busy && (32'(init_idx) > i));
-    assign f_word = u_dut.u_filter_cnt.u_ram.g_array.mem[i];
-    assign m_word = u_dut.u_meter_cnt.u_ram.g_array.mem[i];
-
-    hm_ecc_enc #(
-        .DATA_W(F_DATA_W)
-    ) u_f_enc (
-        .i_data(f_word[F_DATA_W-1:0]),
-        .o_code(f_code)
-    );
-
-    hm_ecc_enc #(
-        .DATA_W(M_DATA_W)
-    ) u_m_enc (
-        .i_data(m_word[M_DATA_W-1:0]),
-        .o_code(m_code)
-    );
-
-    assign f_code_ok[i] = (f_code == f_word[F_DATA_W+:F_CODE_W]);
-    assign m_code_ok[i] = (m_code == m_word[M_DATA_W+:M_CODE_W]);
+  always_comb begin
+    shadow_at[0] = shadow_r;
+    for (int j = 1; j <= HIST; j++) begin
+      shadow_at[j] = shadow_hist_r[j];
+    end
   end
 
+  for (genvar i = 0; i < ROWS; i++) begin : g_rows
+    assign row_written[i] = init_done || (init_busy && (32'(init_idx) > i));
+  end
+
+  // A tracked command issued in cycle c is in pipeline stage a + 1 in c + a + 1
+  assign cmd_stage = (cmd_busy_r && exp_track_r && 32'(cmd_age_r) < RSP_STAGE)
+      ? 3'(cmd_age_r + 1'b1) : '0;
+
+  // Pipeline registers of one counter table, packed for the checker
+  `define FV_STATS_PIPE(INST, SEL_BITS, CNT_NUM, TRACKED, PREFIX) \
+    fv_hm_stats_pipe #( \
+        .ROWS    (ROWS), \
+        .COUNTERS(CNT_NUM) \
+    ) u_``PREFIX``_pipe ( \
+        .i_track      (TRACKED), \
+        .i_track_row  (track_row), \
+        .i_track_sel  (SEL_BITS'(track_sel)), \
+        .i_shadow     (shadow_at), \
+        .i_init_done  (init_done), \
+        .i_row_written(row_written), \
+        .i_cmd_stage  (cmd_stage), \
+        .i_cmd_value  (exp_value_r), \
+        .i_valid      ({INST.valid_r[6], INST.valid_r[5], INST.valid_r[4], \
+                        INST.valid_r[3], INST.valid_r[2], INST.valid_r[1]}), \
+        .i_row        (INST.row_r), \
+        .i_inc        (INST.inc_r), \
+        .i_clear      (INST.clear_r), \
+        .i_sel        (INST.sel_r), \
+        .i_inject     (INST.inject_r), \
+        .i_data       (INST.data_r), \
+        .i_fwd        (INST.fwd_r), \
+        .i_ram_row    (INST.ram_row_r), \
+        .i_ram_corr   (INST.ram_corr_r), \
+        .i_ram_uncorr (INST.ram_uncorr_r), \
+        .i_corr       (INST.corr_r), \
+        .i_uncorr     (INST.uncorr_r), \
+        .i_count      (INST.count_r), \
+        .i_mem        (INST.u_ram.g_array.mem), \
+        .i_q          (INST.u_ram.g_array.q_r), \
+        .i_fwd_d1     (INST.u_ram.fwd_d1_r), \
+        .i_fwd_data_d1(INST.u_ram.fwd_data_d1_r), \
+        .i_fwd_mask_d1(INST.u_ram.fwd_mask_d1_r), \
+        .i_fwd_mask_d2(INST.u_ram.fwd_mask_d2_r), \
+        .i_ram_out    (INST.ram_rdata), \
+        .i_we         (INST.ram_we), \
+        .i_wdata      (INST.ram_wdata), \
+        .o_fwd_ok     (PREFIX``_fwd_ok), \
+        .o_write_ok   (PREFIX``_write_ok), \
+        .o_coded_ok   (PREFIX``_coded_ok), \
+        .o_clean_ok   (PREFIX``_clean_ok), \
+        .o_read_ok    (PREFIX``_read_ok), \
+        .o_shadow_ok  (PREFIX``_shadow_ok), \
+        .o_cmd_ok     (PREFIX``_cmd_ok) \
+    );
+
+  `FV_STATS_PIPE(u_dut.u_filter_cnt, F_SEL_W, NUM_FILTER_CNT, !track_meter, f)
+  `FV_STATS_PIPE(u_dut.u_meter_cnt, M_SEL_W, NUM_METER_CNT, track_meter, m)
+  `undef FV_STATS_PIPE
+
   always_comb begin
-    logic [F_DATA_W+F_CODE_W-1:0] f_row_word;
-    logic [M_DATA_W+M_CODE_W-1:0] m_row_word;
-    f_row_word = u_dut.u_filter_cnt.u_ram.g_array.mem[track_row];
-    m_row_word = u_dut.u_meter_cnt.u_ram.g_array.mem[track_row];
-    if (track_meter) begin
-      track_ram = CNT_W'(m_row_word[M_DATA_W-1:0] >> (32'(track_sel) * CNT_W));
-    end else begin
-      track_ram = CNT_W'(f_row_word[F_DATA_W-1:0] >> (32'(track_sel) * CNT_W));
-    end
     // A command issued in cycle c is in response stage a + 1 in c + a + 1
     cmd_state_ok = (rsp.valid == (cmd_busy_r && 32'(cmd_age_r) == RSP_STAGE))
-                && (!cmd_busy_r || 32'(cmd_age_r) <= RSP_STAGE)
+                && (32'(cmd_age_r) <= RSP_STAGE)
+                && (!exp_track_r || exp_err_r == CERR_NONE)
                 && (!(cmd_busy_r && exp_track_r)
-                    || exp_value_r == shadow_hist_r[32'(cmd_age_r) + 1]);
+                    || exp_value_r == shadow_at[32'(cmd_age_r) + 1]);
     for (int a = 0; a < RSP_STAGE; a++) begin
       cmd_state_ok &= (u_dut.rsp_valid_r[a+1] == (cmd_busy_r && 32'(cmd_age_r) == a));
-    end
-    init_ok = (init_busy != init_done) && (!init_busy || 32'(init_idx) < ROWS);
-    for (int s = 4; s <= HIST; s++) begin
-      if (track_meter) begin
-        track_stage_ok[s] = !(u_dut.u_meter_cnt.valid_r[s]
-                              && 32'(u_dut.u_meter_cnt.row_r[s]) == 32'(track_row))
-            || CNT_W'(u_dut.u_meter_cnt.data_r[s] >> (32'(track_sel) * CNT_W))
-               == shadow_hist_r[s-1];
-      end else begin
-        track_stage_ok[s] = !(u_dut.u_filter_cnt.valid_r[s]
-                              && 32'(u_dut.u_filter_cnt.row_r[s]) == 32'(track_row))
-            || CNT_W'(u_dut.u_filter_cnt.data_r[s] >> (32'(track_sel) * CNT_W))
-               == shadow_hist_r[s-1];
+      if (u_dut.rsp_valid_r[a+1]) begin
+        cmd_state_ok &= (u_dut.rsp_err_r[a+1] == exp_err_r);
+        cmd_state_ok &= !exp_track_r || (u_dut.rsp_meter_r[a+1] == track_meter);
       end
     end
+    init_ok = (init_busy != init_done) && (!init_busy || 32'(init_idx) < ROWS);
+    for (int j = 0; j <= HIST; j++) begin
+      init_ok &= !init_busy || (shadow_at[j] == '0);
+    end
+    join_ok = !u_dut.u_ecc_join.hold_valid_r && !u_dut.u_ecc_join.out_r.corr
+           && !u_dut.u_ecc_join.out_r.uncorr;
   end
 
 `ifdef FORMAL
+  // DECODER CUT
+  // The unbounded tasks cut the SECDED decoders of both pipelines free and
+  // let them pass the word of an op unchanged and without error flags. The
+  // solvers cannot follow a code word through the RAM mux, see README.
+`ifdef FV_CUT_DECODER
+  localparam int unsigned F_DATA_W = NUM_FILTER_CNT * CNT_W;
+  localparam int unsigned M_DATA_W = NUM_METER_CNT * CNT_W;
+
+  always_comb begin
+    if (u_dut.u_filter_cnt.valid_r[2]) begin
+      assume (u_dut.u_filter_cnt.dec_data == u_dut.u_filter_cnt.ram_rdata[F_DATA_W-1:0]);
+      assume (!u_dut.u_filter_cnt.dec_corr && !u_dut.u_filter_cnt.dec_uncorr);
+    end
+    if (u_dut.u_meter_cnt.valid_r[2]) begin
+      assume (u_dut.u_meter_cnt.dec_data == u_dut.u_meter_cnt.ram_rdata[M_DATA_W-1:0]);
+      assume (!u_dut.u_meter_cnt.dec_corr && !u_dut.u_meter_cnt.dec_uncorr);
+    end
+  end
+`endif
+
   // RESET AT START, ONE COUNTER CHOSEN
   logic first_r = 1'b1;
   logic [TRACK_W-1:0] track_first_r;
@@ -332,9 +389,16 @@ module fv_hm_stats
 `ifndef FV_NO_LEMMAS
       f_init_state : assert (init_ok);
       f_cmd_state : assert (cmd_state_ok);
-      f_rows_coded : assert (((f_code_ok & m_code_ok) | ~row_written) == '1);
-      f_ram_is_shadow : assert (!row_written[track_row] || track_ram == shadow_hist_r[4]);
-      f_stage_is_shadow : assert (track_stage_ok == '1);
+      f_join_idle : assert (join_ok);
+      f_fwd_state : assert (f_fwd_ok && m_fwd_ok);
+      f_write_coded : assert (f_write_ok && m_write_ok);
+      f_clean_state : assert (f_clean_ok && m_clean_ok);
+`ifndef FV_CUT_DECODER
+      f_rows_coded : assert (f_coded_ok && m_coded_ok);
+`endif
+      f_read_state : assert (f_read_ok && m_read_ok);
+      f_shadow_state : assert (f_shadow_ok && m_shadow_ok);
+      f_cmd_track : assert (f_cmd_ok && m_cmd_ok);
 `endif
     end
   end
@@ -376,14 +440,22 @@ module fv_hm_stats
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_ok);
   a_cmd_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_state_ok);
+  a_join_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_ok);
+  a_fwd_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_fwd_ok && m_fwd_ok);
+  a_write_coded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_write_ok && m_write_ok);
+  a_clean_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_clean_ok && m_clean_ok);
   a_rows_coded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((f_code_ok & m_code_ok) | ~row_written) == '1);
-  a_ram_is_shadow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_written[track_row] |-> track_ram == shadow_hist_r[4]);
-  a_stage_is_shadow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_stage_ok == '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_coded_ok && m_coded_ok);
+  a_read_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_read_ok && m_read_ok);
+  a_shadow_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_shadow_ok && m_shadow_ok);
+  a_cmd_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_cmd_ok && m_cmd_ok);
 `endif
 
 endmodule
