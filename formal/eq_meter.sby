@@ -1,4 +1,5 @@
 [tasks]
+m19_env m19 env
 m19_bmc m19 bmc
 m20_bmc m20 bmc
 m24_bmc m24 bmc
@@ -17,11 +18,14 @@ bmc: depth 24
 zero: mode bmc
 zero: depth 40
 pdr: mode prove
+env: mode prove
+env: depth 2
 
 [engines]
 bmc: abc bmc3
 zero: abc bmc3
 pdr: abc pdr
+env: smtbmc yices
 
 [script]
 m19: !sed -e 's/^module hm_meter_fwd$/module hm_meter_fwd_mut/' -e "80s/ovr_cfg_r <= 1'b0;/ovr_cfg_r <= 1'b1;/" hm_meter_fwd.sv > hm_meter_fwd_mut.sv
@@ -42,7 +46,8 @@ tee -q -o eq_regs.txt select -list t:$dff t:$adff t:$sdff t:$dffe t:$sdffe %co:+
 !sed -n 's/^hm_meter\/\$driver\$\(.*\)$/      assume (gold.\1 == mutant.\1);/p' eq_regs.txt > eq_ties.svh
 !test -s eq_ties.svh
 design -reset
-read_slang --no-implicit-memories -D FORMAL --top eq_meter -G METERS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter.sv hm_meter_bucket_mut.sv hm_meter_fwd_mut.sv hm_meter_mut.sv eq_meter.sv
+~env: read_slang --no-implicit-memories -D FORMAL --top eq_meter -G METERS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter.sv hm_meter_bucket_mut.sv hm_meter_fwd_mut.sv hm_meter_mut.sv eq_meter.sv
+env: read_slang --no-implicit-memories -D FORMAL -D EQ_ENV --top eq_meter -G METERS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter.sv hm_meter_bucket_mut.sv hm_meter_fwd_mut.sv hm_meter_mut.sv eq_meter.sv
 prep -top eq_meter
 zero: setundef -zero -init
 

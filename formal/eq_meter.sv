@@ -100,6 +100,24 @@ module eq_meter
     end
   end
 
+  // ENVIRONMENT OF THE FORWARDING UNIT
+  // The forwarding miter (eq_meter_fwd) relies on no configuration op in the
+  // decode stage in the cycle after a reset. Only this check runs with
+  // EQ_ENV, so the proof keeps the gold copy's control pipeline alone.
+`ifdef EQ_ENV
+  localparam int unsigned S_DEC = ST_FLT_OUT + 2;
+  logic after_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    after_reset_r <= !i_rst_n;
+  end
+
+  always_comb begin
+    if (!first) begin
+      assert (!after_reset_r || !gold.cfg_op_r[S_DEC]);
+    end
+  end
+`else
   // OUTPUTS
   always_comb begin
     assert (gold_op == mutant_op);
@@ -111,5 +129,6 @@ module eq_meter
     assert (gold_ecc == mutant_ecc);
     assert (gold_mark_red == mutant_mark_red);
   end
+`endif
 
 endmodule

@@ -40,7 +40,8 @@ HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a cop
           "# of the RTL by scripts/mutants.py and run against its test, which\n"
           "# must fail. The product RTL never contains them.\n"
           "# in_ci: yes = must be caught; listed = run, a survivor is a known issue;\n"
-          "# waived = proved or argued equivalent (note); no = unit not yet in CI.\n")
+          "# proved = shown equivalent by the formal task named in test (make formal);\n"
+          "# waived = argued equivalent (note); no = unit not yet in CI.\n")
 
 
 def unit_of(path):
@@ -199,6 +200,12 @@ def run(args):
             mark = "" if state == "killed" or row["in_ci"] == "yes" else " (listed known issue)"
             print(f"{row['id']} {row['unit']:8} {state:16} {row['test']:34} "
                   f"{row['file']}:{row['line']}{mark}")
+    # Rows shown equivalent are not simulated
+    for row in read_table(args.table):
+        if row["in_ci"] in ("proved", "waived"):
+            counts[row["in_ci"]] = counts.get(row["in_ci"], 0) + 1
+            print(f"{row['id']} {row['unit']:8} {row['in_ci']:16} {row['test']:34} "
+                  f"{row['file']}:{row['line']}")
     print("mutants: " + ", ".join(f"{n} {s}" for s, n in sorted(counts.items())))
     print(f"{failed} required mutants not caught")
     return 1 if failed else 0
