@@ -38,20 +38,26 @@ mutants-draw:
 vlt:
 	python3 scripts/vlt_build.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/vlt --jobs $(JOBS)
 
-# Formal proofs at small sizes; a task that ends in FAIL or UNKNOWN fails make
+# Formal proofs at small sizes; a task that ends in FAIL, UNKNOWN or ERROR fails make
 FORMAL_TASKS := \
   hm_arbiter.prove hm_arbiter.cover \
   hm_ingress_fifo.d2_prove hm_ingress_fifo.d3_prove hm_ingress_fifo.d4_prove \
   hm_ingress_fifo.d4_cover \
   hm_ingress.d2_prove hm_ingress.d4_prove hm_ingress.cover hm_ingress.reset_ready \
-  hm_stats.rows2_bmc hm_stats.rows4_bmc hm_stats.rows2_cover hm_stats.rows4_cover
+  hm_stats.rows2_bmc hm_stats.rows4_bmc hm_stats.rows2_cover hm_stats.rows4_cover \
+  hm_stats.rows2_prove hm_stats.rows4_prove \
+  hm_order.prove hm_order.cover \
+  hm_sid_row_ok.m18_prove hm_sid_row_ok.m18_cover eq_meter_fwd.m19_prove eq_meter.m19_env
 
 formal: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim
 
-# ABC hangs with a long TMPDIR
+# ABC hangs with a long TMPDIR. A task past the time limit fails like one
+# that ends in FAIL or UNKNOWN.
+FORMAL_TIMEOUT ?= 1200
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	mkdir -p $(BUILD)/formal
-	cd formal && TMPDIR=/tmp sby -f -d ../$(BUILD)/formal/$* $(basename $*).sby $(subst .,,$(suffix $*))
+	cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	  sby -f -d ../$(BUILD)/formal/$* $(basename $*).sby $(subst .,,$(suffix $*))
 
 # Bounded miters of planted meter faults against the meter (outside CI)
 EQ_TASKS := m19_zero m20_zero m24_zero

@@ -44,6 +44,19 @@ module tb_fv;
   logic [               2:0] cmd_sel;
   logic [ STATS_TRACK_W-1:0] track;
 
+  // TOP-LEVEL ORDER STIMULUS
+  logic [     NUM_PORTS-1:0] order_desc_valid;
+  logic [     NUM_PORTS-1:0] order_desc_taken;
+  logic [         LEN_W-1:0] order_count     [NUM_PORTS];
+  desc_t                     order_desc      [NUM_PORTS];
+
+  // SID STIMULUS
+  op_t                       sid_op;
+  cmd_t                      sid_cmd;
+  desc_t                     sid_key_desc;
+  port_cfg_t                 sid_port_cfg    [NUM_PORTS];
+  logic                      sid_cmd_busy;
+
   fv_hm_arbiter u_arbiter (
       .i_clk  (clk),
       .i_rst_n(rst_n),
@@ -93,9 +106,71 @@ module tb_fv;
       .i_track           (track)
   );
 
+  fv_hm_order u_order (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_desc_valid (order_desc_valid),
+      .i_desc       (order_desc),
+      .i_ptp_sec    ('0),
+      .i_ptp_ns     ('0),
+      .i_ptp_step   (1'b0),
+      .i_axi_awvalid(1'b0),
+      .i_axi_awaddr ('0),
+      .i_axi_awprot ('0),
+      .i_axi_wvalid (1'b0),
+      .i_axi_wdata  ('0),
+      .i_axi_wstrb  ('0),
+      .i_axi_bready (1'b1),
+      .i_axi_arvalid(1'b0),
+      .i_axi_araddr ('0),
+      .i_axi_arprot ('0),
+      .i_axi_rready (1'b1)
+  );
+
+  fv_hm_sid_row_ok u_sid (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_key_kind(sid_op.kind),
+      .i_key_desc(sid_key_desc),
+      .i_op      (sid_op),
+      .i_port_cfg(sid_port_cfg),
+      .i_cmd     (sid_cmd)
+  );
+
   // A port holds its descriptor until it is taken
   always @(posedge clk) begin
     desc_taken <= desc_valid & u_ingress.desc_ready;
+    order_desc_taken <= order_desc_valid & u_order.desc_ready;
+  end
+
+  // Ops and results seen at the end of the top-level pipeline
+  int unsigned order_ops;
+  int unsigned order_results;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      order_ops <= order_ops + 32'(u_order.op_done.valid);
+      order_results <= order_results + 32'(u_order.res_valid);
+    end
+  end
+
+  // Each top-level port offers descriptors numbered in the length field
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!rst_n) begin
+        order_count[p] <= LEN_W'(1);
+      end else if (order_desc_valid[p] && u_order.desc_ready[p]) begin
+        order_count[p] <= order_count[p] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      order_desc[p] = '0;
+      order_desc[p].port = PORT_W'(p);
+      order_desc[p].length = order_count[p];
+    end
   end
 
   // CLOCK
@@ -127,6 +202,10 @@ module tb_fv;
     rst_n = 1'b0;
     arb_en = 1'b0;
     desc_valid = '0;
+    order_desc_valid = '0;
+    order_ops = 0;
+    order_results = 0;
+    sid_cmd_busy = 1'b0;
     load = 50;
     for (int unsigned c = 0; c < CYCLES; c++) begin
       @(negedge clk);
@@ -143,6 +222,29 @@ module tb_fv;
       fifo_pop = 1'($urandom);
       for (int p = 0; p < NUM_PORTS; p++) begin
         desc_valid[p] = (desc_valid[p] && !desc_taken[p] && rst_n) || ($urandom_range(99) < load);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        order_desc_valid[p] = (order_desc_valid[p] && !order_desc_taken[p] && rst_n)
+            || ($urandom_range(99) < load);
+      end
+      // One host command at a time, held until its response
+      sid_op = op_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      sid_op.valid = ($urandom_range(99) < load);
+      if (sid_op.kind == OP_HOST && (sid_cmd_busy || u_sid.rsp.valid)) begin
+        sid_op.kind = OP_DESC;
+      end
+      if (!rst_n || u_sid.rsp.valid) begin
+        sid_cmd_busy = 1'b0;
+      end
+      if (!sid_cmd_busy) begin
+        sid_cmd = cmd_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      end
+      if (rst_n && !u_sid.init_busy && sid_op.valid && sid_op.kind == OP_HOST) begin
+        sid_cmd_busy = 1'b1;
+      end
+      sid_key_desc = desc_t'({$urandom, $urandom, $urandom, $urandom});
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        sid_port_cfg[p] = port_cfg_t'($urandom);
       end
       host_req = ($urandom_range(99) < load);
       sweep_req = ($urandom_range(99) < load);
@@ -166,7 +268,8 @@ module tb_fv;
         cmd_sel   = track[2:0];
       end
     end
-    $display("tb_fv: %0d cycles done", CYCLES);
+    $display("tb_fv: %0d cycles done, %0d ops and %0d results through the top level", CYCLES,
+             order_ops, order_results);
     $finish;
   end
 
