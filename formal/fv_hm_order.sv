@@ -9,24 +9,24 @@ module fv_hm_order
     parameter int unsigned GATES    = 2,
     parameter int unsigned GATE_LIST_LEN = 4
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic [NUM_PORTS-1:0] i_desc_valid,
-    input desc_t                i_desc        [NUM_PORTS],
-    input logic [PTP_SEC_W-1:0] i_ptp_sec,
-    input logic [ PTP_NS_W-1:0] i_ptp_ns,
-    input logic                 i_ptp_step,
-    input logic                 i_axi_awvalid,
-    input logic [         15:0] i_axi_awaddr,
-    input logic [          2:0] i_axi_awprot,
-    input logic                 i_axi_wvalid,
-    input logic [         31:0] i_axi_wdata,
-    input logic [          3:0] i_axi_wstrb,
-    input logic                 i_axi_bready,
-    input logic                 i_axi_arvalid,
-    input logic [         15:0] i_axi_araddr,
-    input logic [          2:0] i_axi_arprot,
-    input logic                 i_axi_rready
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic  [NUM_PORTS-1:0] i_desc_valid,
+    input desc_t                 i_desc       [NUM_PORTS],
+    input logic  [PTP_SEC_W-1:0] i_ptp_sec,
+    input logic  [ PTP_NS_W-1:0] i_ptp_ns,
+    input logic                  i_ptp_step,
+    input logic                  i_axi_awvalid,
+    input logic  [         15:0] i_axi_awaddr,
+    input logic  [          2:0] i_axi_awprot,
+    input logic                  i_axi_wvalid,
+    input logic  [         31:0] i_axi_wdata,
+    input logic  [          3:0] i_axi_wstrb,
+    input logic                  i_axi_bready,
+    input logic                  i_axi_arvalid,
+    input logic  [         15:0] i_axi_araddr,
+    input logic  [          2:0] i_axi_arprot,
+    input logic                  i_axi_rready
 );
 
   // Ops are followed from the dispatch outputs (stage 0) and from the
@@ -60,16 +60,16 @@ module fv_hm_order
 
   // DISPATCH RECORD
   typedef struct packed {
-    logic              valid;
-    logic              desc;
-    op_kind_e          kind;
-    logic [PORT_W-1:0] port;
+    logic               valid;
+    logic               desc;
+    op_kind_e           kind;
+    logic [PORT_W-1:0]  port;
     logic [INDEX_W-1:0] index;
   } disp_rec_t;
 
   disp_rec_t disp_now;
-  disp_rec_t disp_hist_r[1:LATENCY];
-  op_t       op_hist_r  [1:OP_HOPS];
+  disp_rec_t disp_hist_r [1:LATENCY];
+  op_t       op_hist_r   [1:OP_HOPS];
   op_t       op_lin;
   op_t       op_done;
   op_t       op_expect;
@@ -164,7 +164,7 @@ module fv_hm_order
   end
 
   assign disp_expect = disp_hist_r[LATENCY];
-  assign op_expect = op_hist_r[OP_HOPS];
+  assign op_expect   = op_hist_r[OP_HOPS];
 
   // CHECKS
   // An op leaves exactly when one was dispatched L cycles before, with its
@@ -224,21 +224,31 @@ module fv_hm_order
   a_op_after_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (disp_valid || disp_op_valid) |-> ##LATENCY op_done.valid
-        && op_done.kind == $past(disp_now.kind, LATENCY)
-        && (op_done.kind == OP_DESC ? op_done.port == $past(disp_now.port, LATENCY)
-                                    : op_done.index == $past(disp_now.index, LATENCY)));
+        && op_done.kind == $past(
+      disp_now.kind, LATENCY
+  ) && (op_done.kind == OP_DESC ? op_done.port == $past(
+      disp_now.port, LATENCY
+  ) : op_done.index == $past(
+      disp_now.index, LATENCY
+  )));
   a_op_from_dispatch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    op_done.valid |-> $past(disp_now.valid, LATENCY));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_done.valid |-> $past(
+      disp_now.valid, LATENCY
+  ));
   a_result_after_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    disp_valid |-> ##LATENCY res_valid && res_port == $past(disp_port, LATENCY));
+    disp_valid |-> ##LATENCY res_valid && res_port == $past(
+      disp_port, LATENCY
+  ));
   a_result_from_dispatch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    res_valid |-> $past(disp_valid, LATENCY));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid |-> $past(
+      disp_valid, LATENCY
+  ));
   a_op_unchanged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    op_lin.valid |-> ##OP_HOPS op_done == $past(op_lin, OP_HOPS));
+    op_lin.valid |-> ##OP_HOPS op_done == $past(
+      op_lin, OP_HOPS
+  ));
 `endif
 
 endmodule

@@ -19,22 +19,22 @@ module fv_hm_sid_row_ok
   localparam int unsigned S_SEL = S_ECC + 2;
 
   // DUT SIGNALS
-  logic                     init_busy;
-  logic                     init_done;
-  logic     [INDEX_W-1:0]   init_idx;
-  op_t                      op;
-  op_t                      op_out;
-  sid_res_t                 sid;
-  cmd_rsp_t                 rsp;
-  ecc_evt_t                 ecc;
-  logic                     evt_multi_hit;
+  logic                    init_busy;
+  logic                    init_done;
+  logic     [ INDEX_W-1:0] init_idx;
+  op_t                     op;
+  op_t                     op_out;
+  sid_res_t                sid;
+  cmd_rsp_t                rsp;
+  ecc_evt_t                ecc;
+  logic                    evt_multi_hit;
 
   // ROW ENABLES
-  logic     [SID_WAYS-1:0]  row_and;
-  logic     [SID_WAYS-1:0]  row_or;
-  logic                     differ;
-  logic                     differ_r   [S_ECC+1:S_SEL];
-  logic                     masked;
+  logic     [SID_WAYS-1:0] row_and;
+  logic     [SID_WAYS-1:0] row_or;
+  logic                    differ;
+  logic                    differ_r      [S_ECC+1:S_SEL];
+  logic                    masked;
 
   hm_init #(
       .ROWS(INIT_ROWS)
@@ -76,8 +76,8 @@ module fv_hm_sid_row_ok
   // AND would differ where an op reads rows without a lookup, and the match
   // results of that op, two stages on, must then go unread.
   assign row_and = u_dut.read_r[S_ECC] & {SID_WAYS{u_dut.look_r[S_ECC]}};
-  assign row_or = u_dut.read_r[S_ECC] | {SID_WAYS{u_dut.look_r[S_ECC]}};
-  assign differ = (row_and != row_or);
+  assign row_or  = u_dut.read_r[S_ECC] | {SID_WAYS{u_dut.look_r[S_ECC]}};
+  assign differ  = (row_and != row_or);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -217,7 +217,7 @@ module fv_hm_stats
   localparam int unsigned M_SEL_W = $clog2(NUM_METER_CNT);
 
   logic [CNT_W-1:0] shadow_hist_r[1:HIST];
-  logic [CNT_W-1:0] shadow_at[0:HIST];
+  logic [CNT_W-1:0] shadow_at    [0:HIST];
   logic [ ROWS-1:0] row_written;
   logic [      2:0] cmd_stage;
   logic             cmd_state_ok;

@@ -15,7 +15,7 @@ module fv_hm_stats_pipe
     input logic             i_track,
     input logic [ROW_W-1:0] i_track_row,
     input logic [SEL_W-1:0] i_track_sel,
-    input logic [CNT_W-1:0] i_shadow   [0:STAGES],
+    input logic [CNT_W-1:0] i_shadow     [0:STAGES],
     input logic             i_init_done,
     input logic [ ROWS-1:0] i_row_written,
 
@@ -24,23 +24,23 @@ module fv_hm_stats_pipe
     input logic [CNT_W-1:0] i_cmd_value,
 
     // Pipeline registers
-    input logic [        STAGES:1] i_valid,
-    input logic [       ROW_W-1:0] i_row         [1:STAGES],
-    input logic [    COUNTERS-1:0] i_inc         [     1:3],
-    input logic [    COUNTERS-1:0] i_clear       [     1:3],
-    input logic [       SEL_W-1:0] i_sel         [     1:3],
-    input logic [               1:0] i_inject      [     1:4],
-    input logic [ROW_DATA_W-1:0]   i_data        [     4:6],
-    input logic [             6:4] i_fwd,
-    input logic [ROW_DATA_W-1:0]   i_ram_row,
-    input logic                    i_ram_corr,
-    input logic                    i_ram_uncorr,
-    input logic                    i_corr,
-    input logic                    i_uncorr,
-    input logic [     CNT_W-1:0]   i_count,
+    input logic [      STAGES:1] i_valid,
+    input logic [     ROW_W-1:0] i_row       [1:STAGES],
+    input logic [  COUNTERS-1:0] i_inc       [     1:3],
+    input logic [  COUNTERS-1:0] i_clear     [     1:3],
+    input logic [     SEL_W-1:0] i_sel       [     1:3],
+    input logic [           1:0] i_inject    [     1:4],
+    input logic [ROW_DATA_W-1:0] i_data      [     4:6],
+    input logic [           6:4] i_fwd,
+    input logic [ROW_DATA_W-1:0] i_ram_row,
+    input logic                  i_ram_corr,
+    input logic                  i_ram_uncorr,
+    input logic                  i_corr,
+    input logic                  i_uncorr,
+    input logic [     CNT_W-1:0] i_count,
 
     // RAM wrapper
-    input logic [WORD_W-1:0] i_mem         [ROWS],
+    input logic [WORD_W-1:0] i_mem        [ROWS],
     input logic [WORD_W-1:0] i_q,
     input logic              i_fwd_d1,
     input logic [WORD_W-1:0] i_fwd_data_d1,
@@ -60,10 +60,10 @@ module fv_hm_stats_pipe
 );
 
   // RAM WORDS IN FLIGHT
-  logic [    WORD_W-1:0] word      [      1:2];
-  logic [    CODE_W-1:0] word_code [      1:2];
+  logic [    WORD_W-1:0] word       [ 1:2];
+  logic [    CODE_W-1:0] word_code  [ 1:2];
   logic [      ROWS-1:0] mem_coded;
-  logic [    CODE_W-1:0] mem_code  [ROWS];
+  logic [    CODE_W-1:0] mem_code   [ROWS];
   logic [    CODE_W-1:0] write_code;
   logic [ROW_DATA_W-1:0] cur;
 
@@ -159,7 +159,7 @@ module fv_hm_stats_pipe
     // TRACKED COUNTER IN FLIGHT
     // An op issued s cycles ago read the RAM as it was after the writes of
     // the ops issued s + 4 or more cycles ago.
-    o_read_ok = 1'b1;
+    o_read_ok   = 1'b1;
     o_shadow_ok = 1'b1;
     if (i_track) begin
       if (i_row_written[i_track_row]) begin
@@ -184,8 +184,9 @@ module fv_hm_stats_pipe
       end
       for (int s = 4; s <= STAGES; s++) begin
         on_track = i_valid[s] && (i_row[s] == i_track_row);
-        o_shadow_ok &= on_track ? (slice(i_data[s], i_track_sel) == i_shadow[s-1])
-                                : (i_shadow[s-1] == i_shadow[s]);
+        o_shadow_ok &= on_track ? (slice(
+            i_data[s], i_track_sel
+        ) == i_shadow[s-1]) : (i_shadow[s-1] == i_shadow[s]);
       end
     end
 

@@ -12,50 +12,50 @@ module tb_fv;
   localparam int unsigned STATS_ROW_W = $clog2(STATS_ROWS);
   localparam int unsigned STATS_TRACK_W = 1 + STATS_ROW_W + 3;
 
-  logic                      clk;
-  logic                      rst_n;
+  logic                           clk;
+  logic                           rst_n;
 
   // ARBITER AND FIFO STIMULUS
-  logic                      arb_en;
-  logic [       NUM_REQ-1:0] arb_req;
-  logic                      fifo_en;
-  logic                      fifo_valid;
-  logic                      fifo_pop;
+  logic                           arb_en;
+  logic      [       NUM_REQ-1:0] arb_req;
+  logic                           fifo_en;
+  logic                           fifo_valid;
+  logic                           fifo_pop;
 
   // INGRESS STIMULUS
-  logic [     NUM_PORTS-1:0] desc_valid;
-  logic [     NUM_PORTS-1:0] desc_taken;
-  logic                      host_req;
-  logic                      sweep_req;
-  logic                      scrub_req;
+  logic      [     NUM_PORTS-1:0] desc_valid;
+  logic      [     NUM_PORTS-1:0] desc_taken;
+  logic                           host_req;
+  logic                           sweep_req;
+  logic                           scrub_req;
 
   // STATS STIMULUS
-  logic                      upd_req;
-  logic                      upd_filter_valid;
-  logic [   STATS_ROW_W-1:0] upd_filter_row;
-  logic [NUM_FILTER_CNT-1:0] upd_filter_inc;
-  logic                      upd_meter_valid;
-  logic [   STATS_ROW_W-1:0] upd_meter_row;
-  logic [               1:0] upd_color;
-  logic                      cmd_req;
-  logic                      cmd_meter;
-  logic [               1:0] cmd_kind;
-  logic [     STATS_ROW_W:0] cmd_row;
-  logic [               2:0] cmd_sel;
-  logic [ STATS_TRACK_W-1:0] track;
+  logic                           upd_req;
+  logic                           upd_filter_valid;
+  logic      [   STATS_ROW_W-1:0] upd_filter_row;
+  logic      [NUM_FILTER_CNT-1:0] upd_filter_inc;
+  logic                           upd_meter_valid;
+  logic      [   STATS_ROW_W-1:0] upd_meter_row;
+  logic      [               1:0] upd_color;
+  logic                           cmd_req;
+  logic                           cmd_meter;
+  logic      [               1:0] cmd_kind;
+  logic      [     STATS_ROW_W:0] cmd_row;
+  logic      [               2:0] cmd_sel;
+  logic      [ STATS_TRACK_W-1:0] track;
 
   // TOP-LEVEL ORDER STIMULUS
-  logic [     NUM_PORTS-1:0] order_desc_valid;
-  logic [     NUM_PORTS-1:0] order_desc_taken;
-  logic [         LEN_W-1:0] order_count     [NUM_PORTS];
-  desc_t                     order_desc      [NUM_PORTS];
+  logic      [     NUM_PORTS-1:0] order_desc_valid;
+  logic      [     NUM_PORTS-1:0] order_desc_taken;
+  logic      [         LEN_W-1:0] order_count      [NUM_PORTS];
+  desc_t                          order_desc       [NUM_PORTS];
 
   // SID STIMULUS
-  op_t                       sid_op;
-  cmd_t                      sid_cmd;
-  desc_t                     sid_key_desc;
-  port_cfg_t                 sid_port_cfg    [NUM_PORTS];
-  logic                      sid_cmd_busy;
+  op_t                            sid_op;
+  cmd_t                           sid_cmd;
+  desc_t                          sid_key_desc;
+  port_cfg_t                      sid_port_cfg     [NUM_PORTS];
+  logic                           sid_cmd_busy;
 
   fv_hm_arbiter u_arbiter (
       .i_clk  (clk),
