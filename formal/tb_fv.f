@@ -1,5 +1,6 @@
 rtl/hm_pkg.sv
 rtl/hm_gate_pkg.sv
+rtl/hm_meter_pkg.sv
 rtl/hm_ram_read.sv
 rtl/hm_ram_1p_tile.sv
 rtl/hm_ram_1p.sv
@@ -26,6 +27,7 @@ rtl/hm_gate_div.sv
 rtl/hm_gate_sequence.sv
 rtl/hm_gate_boundary.sv
 rtl/hm_gate_engine.sv
+rtl/hm_gate_slot_scrub.sv
 rtl/hm_gate_window.sv
 rtl/hm_gate_decide.sv
 rtl/hm_gate_host.sv
@@ -35,6 +37,10 @@ rtl/hm_meter_time.sv
 rtl/hm_meter_mul.sv
 rtl/hm_meter_bucket.sv
 rtl/hm_meter_fwd.sv
+rtl/hm_meter_stage.sv
+rtl/hm_meter_ecc.sv
+rtl/hm_meter_carry.sv
+rtl/hm_meter_wb.sv
 rtl/hm_meter.sv
 rtl/hm_sweep.sv
 rtl/hm_action.sv

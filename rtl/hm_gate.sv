@@ -20,7 +20,7 @@ module hm_gate
     input  logic                    i_cmd_direct,
     output gate_res_t               o_gate,
     output cmd_rsp_t                o_rsp,
-    output ecc_evt_t                o_ecc,
+    output ecc_rep_t                o_ecc,
     output logic                    o_evt_latch,
     output logic                    o_evt_change
 );
@@ -78,7 +78,7 @@ module hm_gate
   logic     [      GATES-1:0] running;
   logic     [      GATES-1:0] inv_rx_latched;
   logic     [      GATES-1:0] octets_latched;
-  ecc_evt_t                   engine_ecc;
+  ecc_rep_t                   engine_ecc;
 
   hm_gate_engine #(
       .GATES   (GATES),
@@ -242,15 +242,19 @@ module hm_gate
   end
 
   // WINDOW
-  logic                  win_read;
-  logic [GATE_IDX_W-1:0] win_gate;
-  logic [    TIME_W-1:0] win_time     [SLOTS];
-  logic [   STATE_W-1:0] win_state    [SLOTS];
-  logic [   OCTET_W-1:0] win_octet_max[SLOTS];
-  logic [   STATE_W-1:0] win_before   [SLOTS];
-  logic [SLOT_IDX_W-1:0] win_oldest;
-  logic                  win_corr;
-  logic                  win_uncorr;
+  logic                      win_read;
+  logic     [GATE_IDX_W-1:0] win_gate;
+  logic     [    TIME_W-1:0] win_time       [SLOTS];
+  logic     [   STATE_W-1:0] win_state      [SLOTS];
+  logic     [   OCTET_W-1:0] win_octet_max  [SLOTS];
+  logic     [   STATE_W-1:0] win_before     [SLOTS];
+  logic     [SLOT_IDX_W-1:0] win_oldest;
+  logic                      win_corr;
+  logic                      win_uncorr;
+  logic                      win_scrub;
+  logic     [GATE_IDX_W-1:0] win_scrub_gate;
+  logic     [SLOT_IDX_W-1:0] win_scrub_slot;
+  ecc_rep_t                  window_ecc;
 
   hm_gate_window #(
       .GATES(GATES)
@@ -274,12 +278,16 @@ module hm_gate
       .o_before        (win_before),
       .o_oldest        (win_oldest),
       .o_corr          (win_corr),
-      .o_uncorr        (win_uncorr)
+      .o_uncorr        (win_uncorr),
+      .i_scrub         (win_scrub),
+      .i_scrub_gate    (win_scrub_gate),
+      .i_scrub_slot    (win_scrub_slot),
+      .o_ecc           (window_ecc)
   );
 
   // DECISION
   cmd_rsp_t clear_rsp;
-  ecc_evt_t decide_ecc;
+  ecc_rep_t decide_ecc;
 
   hm_gate_decide #(
       .GATES(GATES)
@@ -300,6 +308,9 @@ module hm_gate
       .i_win_oldest    (win_oldest),
       .i_win_corr      (win_corr),
       .i_win_uncorr    (win_uncorr),
+      .o_win_scrub     (win_scrub),
+      .o_win_scrub_gate(win_scrub_gate),
+      .o_win_scrub_slot(win_scrub_slot),
       .i_push          (push),
       .i_push_gate     (push_gate),
       .i_push_slot     (push_slot),
@@ -312,7 +323,8 @@ module hm_gate
   );
 
   // RESPONSES AND ECC EVENTS
-  ecc_evt_t side_ecc;
+  ecc_rep_t side_ecc;
+  ecc_rep_t pipe_ecc;
 
   assign o_rsp = host_rsp | clear_rsp;
 
@@ -320,14 +332,22 @@ module hm_gate
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_evt_a(engine_ecc),
-      .i_evt_b(host_side_ecc),
+      .i_evt_b(ecc_rep_of(host_side_ecc)),
       .o_evt  (side_ecc)
+  );
+
+  hm_ecc_join u_ecc_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_evt_a(decide_ecc),
+      .i_evt_b(window_ecc),
+      .o_evt  (pipe_ecc)
   );
 
   hm_ecc_join u_ecc_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_evt_a(decide_ecc),
+      .i_evt_a(pipe_ecc),
       .i_evt_b(side_ecc),
       .o_evt  (o_ecc)
   );

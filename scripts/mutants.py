@@ -125,15 +125,19 @@ def draw(args):
     pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
     keys = {f"{c[0]}:{c[1]}": c for c in pool}
     rows = list(existing)
-    for kind in ("control", "data"):
+    # Ids continue after the highest one, because rows whose line is gone leave
+    next_id = max([int(r["id"][1:]) for r in existing] or [0]) + 1
+    kinds = (args.kind,) if args.kind else ("control", "data")
+    for kind in kinds:
         names = sorted(k for k, c in keys.items() if c[2] == kind)
-        for key in shuf(names, args.count // 2, args.seed):
+        for key in shuf(names, args.count // len(kinds), args.seed):
             path, number, _, text = keys[key]
             new = mutate(text)
-            rows.append({"id": f"m{len(rows) + 1:02d}", "unit": unit_of(path), "file": path,
+            rows.append({"id": f"m{next_id:02d}", "unit": unit_of(path), "file": path,
                          "line": str(number), "class": kind, "old": text.strip(),
                          "new": new.strip(), "test": args.default_test, "in_ci": "no",
                          "note": ""})
+            next_id += 1
     write_table(table, rows)
 
 
@@ -167,7 +171,8 @@ def run_row(row, template, rtl_f, out, timeout):
     tb, test, seed = row["test"].split(":")
     tb_f = "dv/top/tb_top.f" if tb == "tb_top" else f"dv/unit/{tb}.f"
     dut = "hm_psfp" if tb == "tb_top" else tb[3:]
-    cmd = template.format(rtl_f=mutated_f, tb_f=tb_f, tb=tb, dut=dut, seed=seed, test=test)
+    cmd = template.format(rtl_f=mutated_f, tb_f=tb_f, tb=tb, top=tb, libs="", dut=dut, seed=seed,
+                          test=test)
     try:
         proc = subprocess.run(cmd, shell=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, errors="replace", timeout=timeout)
@@ -220,6 +225,7 @@ def main():
     draw_p.add_argument("--count", type=int, default=30)
     draw_p.add_argument("--seed", default="homam")
     draw_p.add_argument("--default-test", default="tb_top:smoke:1")
+    draw_p.add_argument("--kind", choices=("control", "data"), default="")
     run_p = sub.add_parser("run")
     run_p.add_argument("--table", required=True)
     run_p.add_argument("--template", required=True)
