@@ -18,8 +18,11 @@ SRAM_MACROS = \
   RM_IHPSG13_2P_1024x32_c2_bm_bist
 SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 
-# Concurrent forms of the formal properties in the simulator
-FORMAL_SIM_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv.f --top tb_fv --seed 1 +seed=1
+# Concurrent forms of the formal properties in the simulator. The top level
+# starts from random two-state values, as in the tests, because its RAM rows
+# are unknown until initialization has written them.
+FORMAL_SIM_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv.f --top tb_fv --seed 1 +seed=1 \
+  --two-state=random:1 --two-state-module hm_psfp
 
 # Elaboration check: no latch, loop, undriven or multiply driven net. The
 # macro models are trusted and stay black boxes.
