@@ -567,6 +567,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_scrub.svh"
   `include "tb_top_gate_ecc.svh"
+  `include "tb_top_ecc_count.svh"
 
   // The scrubber tests run on the build with the short scrub period
   initial begin
