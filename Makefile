@@ -73,8 +73,8 @@ $(addprefix formal-eq-,$(EQ_TASKS)): formal-eq-%:
 
 # The same properties as concurrent assertions in the simulator
 formal-sim:
-	$(FORMAL_SIM_CMD)
 	$(FORMAL_SIM_FWD_CMD)
+	$(FORMAL_SIM_CMD)
 
 # Line and branch coverage of the RTL over every listed test
 coverage:
