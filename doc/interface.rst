@@ -1010,6 +1010,13 @@ contents until the host rewrites them. ``ECC_INJECT`` flips the given low code
 bits on every table write while it is set, so one bit gives a correctable and
 two bits an uncorrectable error.
 
+A row is counted each time an op reads it from its RAM. An op that takes the
+row from an older op in flight on the same row (the meter state, the counters,
+a gate's octet count) does not read the RAM and counts nothing. A meter
+configuration row is forwarded only from a commit, so an op that reads a bad
+configuration row before the scrub's corrected write-back lands counts it
+again.
+
 The gate's own RAMs report with the gate as the index: the window as
 ``TBL_GATE_WIN``, the octet counts as ``TBL_GATE_CNT`` and the engine state as
 ``TBL_GATE_ENG``. A frame is dropped with ``REASON_ECC`` when its gate's window
@@ -1050,8 +1057,9 @@ same reports and write-back. Each RAM is visited at worst as follows.
      - Scrubbed by
      - Every row or slot visited at least once every
    * - Window, octet counts
-     - every scrub op, which reads one slot of one gate in both RAMs, gate by
-       gate and then slot by slot
+     - every scrub op, which reads one slot of one gate in both RAMs. The
+       n-th scrub op after reset reads gate ``n mod GATES``, slot
+       ``(n / GATES) mod 8``
      - ``SCRUB_PERIOD x GATES x 8`` cycles (2.7 ms by default)
    * - Engine state
      - every engine visit of the gate, which rewrites the row

@@ -93,7 +93,7 @@ module fv_hm_sid_row_ok
   end
 
   // The selected match is read for a descriptor result or a host lookup only
-  assign masked = !u_dut.desc_r[S_SEL] && !(u_dut.host_r[S_SEL] && u_dut.host_look_r[S_SEL]);
+  assign masked = !u_dut.desc_r[S_SEL] && !(u_dut.u_host.host_r[S_SEL] && u_dut.u_host.host_look_r[S_SEL]);
 
 `ifdef FORMAL
   // RESET AT START

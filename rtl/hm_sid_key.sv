@@ -122,22 +122,24 @@ module hm_sid_key
     else $error("hm_sid_key: wide fields do not fit between the halves and the tag");
   end
 
+  // The module has no reset, so an unknown input before reset passes the
+  // checks instead of failing them.
   always_comb begin
     a_wide_ip_v6 :
-    assert final (!(&o_key[KEY_W-1-:WIDE_TAG_W])
-        || ((o_fn == SID_FN_IP) && (i_desc.l3_type == L3_IPV6)))
+    assert final ((!(&o_key[KEY_W-1-:WIDE_TAG_W])
+        || ((o_fn == SID_FN_IP) && (i_desc.l3_type == L3_IPV6))) !== 1'b0)
     else $error("hm_sid_key: wide key for function %0d on class %0d", o_fn, i_desc.l3_type);
     a_narrow_high_zero :
-    assert final (wide || (o_key[KEY_W-1:HALF_KEY_W] == '0))
+    assert final ((wide || (o_key[KEY_W-1:HALF_KEY_W] == '0)) !== 1'b0)
     else $error("hm_sid_key: narrow key with bits above the narrow width");
     a_narrow_fn_code :
-    assert final (wide || (o_key[FN_LSB+:2] == o_fn))
+    assert final ((wide || (o_key[FN_LSB+:2] == o_fn)) !== 1'b0)
     else $error("hm_sid_key: narrow key without its function code");
     a_off_empty :
-    assert final ((o_fn != SID_FN_OFF) || (o_key == '0))
+    assert final (((o_fn != SID_FN_OFF) || (o_key == '0)) !== 1'b0)
     else $error("hm_sid_key: key built with the function off");
     a_unknown_port :
-    assert final ((32'(i_desc.port) < NUM_PORTS) || ((o_fn == SID_FN_OFF) && !o_default_valid))
+    assert final (((32'(i_desc.port) < NUM_PORTS) || ((o_fn == SID_FN_OFF) && !o_default_valid)) !== 1'b0)
     else $error("hm_sid_key: port %0d beyond the last port has a function", i_desc.port);
   end
 `endif

@@ -63,28 +63,30 @@ module hm_sid_match
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The module has no reset, so an unknown input before reset passes the
+  // checks instead of failing them.
   always_comb begin
     for (int p = 0; p < SID_WAYS / 2; p++) begin
       // A pair matches on its even way, holding the low half, with the same tag in both halves
       a_pair_shape :
-      assert final (!o_pair[p] || (i_row[2*p].wide && !i_row[2*p].upper && i_row[2*p+1].wide
-          && i_row[2*p+1].upper && (i_row[2*p].pair_tag == i_row[2*p+1].pair_tag)))
+      assert final ((!o_pair[p] || (i_row[2*p].wide && !i_row[2*p].upper && i_row[2*p+1].wide
+          && i_row[2*p+1].upper && (i_row[2*p].pair_tag == i_row[2*p+1].pair_tag))) !== 1'b0)
       else $error("hm_sid_match: pair %0d matched without both halves", p);
       a_pair_key :
-      assert final (!o_pair[p] || ((i_row[2*p].key_half == key_low)
-          && (i_row[2*p+1].key_half == key_high)))
+      assert final ((!o_pair[p] || ((i_row[2*p].key_half == key_low)
+          && (i_row[2*p+1].key_half == key_high))) !== 1'b0)
       else $error("hm_sid_match: pair %0d matched with a wrong key half", p);
       a_pair_not_narrow :
-      assert final (!o_pair[p] || !(o_narrow[2*p] || o_narrow[2*p+1]))
+      assert final ((!o_pair[p] || !(o_narrow[2*p] || o_narrow[2*p+1])) !== 1'b0)
       else $error("hm_sid_match: pair %0d also matched narrow", p);
     end
     for (int w = 0; w < SID_WAYS; w++) begin
       a_narrow_row :
-      assert final (!o_narrow[w] || (i_row_ok[w] && i_row[w].valid && !i_row[w].wide && high_zero
-          && (i_row[w].key_half == key_low)))
+      assert final ((!o_narrow[w] || (i_row_ok[w] && i_row[w].valid && !i_row[w].wide && high_zero
+          && (i_row[w].key_half == key_low))) !== 1'b0)
       else $error("hm_sid_match: way %0d matched narrow on a wide key or row", w);
       a_port_known :
-      assert final (!o_narrow[w] || (32'(i_port) < NUM_PORTS && i_row[w].port_mask[i_port]))
+      assert final ((!o_narrow[w] || (32'(i_port) < NUM_PORTS && i_row[w].port_mask[i_port])) !== 1'b0)
       else $error("hm_sid_match: way %0d matched on a port outside its mask", w);
     end
   end
