@@ -73,6 +73,9 @@ module hm_gate
   logic     [    OCTET_W-1:0] push_octet_max;
   logic     [    STATE_W-1:0] push_before;
   logic     [ SLOT_IDX_W-1:0] push_slot;
+  logic                       push_flush;
+  logic     [      GATES-1:0] cfg_bad;
+  logic     [      GATES-1:0] win_bad;
   logic     [      GATES-1:0] oper_bank;
   logic     [      GATES-1:0] admin_locked;
   logic     [      GATES-1:0] running;
@@ -105,6 +108,7 @@ module hm_gate
       .o_list_wdata    (eng_list_wdata),
       .i_list_rdata    (list_rdata),
       .o_push          (push),
+      .o_push_flush    (push_flush),
       .o_push_gate     (push_gate),
       .o_push_time     (push_time),
       .o_push_state    (push_state),
@@ -113,6 +117,8 @@ module hm_gate
       .o_oper_bank     (oper_bank),
       .o_admin_locked  (admin_locked),
       .o_running       (running),
+      .o_cfg_bad       (cfg_bad),
+      .i_win_bad       (win_bad),
       .o_ecc           (engine_ecc),
       .o_evt_change    (o_evt_change)
   );
@@ -264,6 +270,7 @@ module hm_gate
       .i_init_busy     (init_busy_r),
       .i_init_idx      (init_idx_r),
       .i_push          (push),
+      .i_push_flush    (push_flush),
       .i_push_gate     (push_gate),
       .i_push_time     (push_time),
       .i_push_state    (push_state),
@@ -282,7 +289,8 @@ module hm_gate
       .i_scrub         (win_scrub),
       .i_scrub_gate    (win_scrub_gate),
       .i_scrub_slot    (win_scrub_slot),
-      .o_ecc           (window_ecc)
+      .o_ecc           (window_ecc),
+      .o_bad           (win_bad)
   );
 
   // DECISION
@@ -314,6 +322,8 @@ module hm_gate
       .i_push          (push),
       .i_push_gate     (push_gate),
       .i_push_slot     (push_slot),
+      .i_push_flush    (push_flush),
+      .i_cfg_bad       (cfg_bad),
       .o_gate          (o_gate),
       .o_rsp           (clear_rsp),
       .o_ecc           (decide_ecc),
@@ -384,6 +394,12 @@ module hm_gate
         shadow_time_r[push_gate][push_slot] <= push_time;
         shadow_live_r[push_gate][push_slot] <= 1'b1;
         last_gate_r <= push_gate;
+      end
+      if (push && push_flush) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          shadow_time_r[push_gate][s] <= push_time;
+        end
+        shadow_live_r[push_gate] <= '1;
       end
     end
   end

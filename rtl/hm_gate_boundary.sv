@@ -40,6 +40,7 @@ module hm_gate_boundary
     output work_t                         o_work,
     output eng_state_t                    o_state,
     output logic                          o_push,
+    output logic                          o_push_flush,
     output logic       [      TIME_W-1:0] o_push_time,
     output logic       [SLOT_STATE_W-1:0] o_push_state,
     output logic       [     OCTET_W-1:0] o_push_octet_max,
@@ -323,6 +324,7 @@ module hm_gate_boundary
   bound_e                        kv;
   eng_state_t                    st_new;
   logic                          push_nxt;
+  logic                          push_flush_nxt;
   logic       [      TIME_W-1:0] push_time_nxt;
   logic       [SLOT_STATE_W-1:0] push_state_nxt;
   logic       [     OCTET_W-1:0] push_octet_nxt;
@@ -357,6 +359,7 @@ module hm_gate_boundary
   always_comb begin
     st_new = wv.st;
     push_nxt = 1'b0;
+    push_flush_nxt = 1'b0;
     push_time_nxt = run_start;
     push_state_nxt = entry_state;
     push_octet_nxt = entry_r.octet_max;
@@ -367,7 +370,9 @@ module hm_gate_boundary
         push_time_nxt = i_local;
         push_state_nxt = hold_state_l_r[V_LIST];
         push_octet_nxt = '0;
+        push_flush_nxt = wv.st.flush;
         st_new.force_hold = 1'b0;
+        st_new.flush = 1'b0;
       end
       B_ENTRY: begin
         push_nxt = !list_end;
@@ -429,6 +434,7 @@ module hm_gate_boundary
   assign o_work = wv;
   assign o_state = st_new;
   assign o_push = push_nxt;
+  assign o_push_flush = push_flush_nxt;
   assign o_push_time = push_time_nxt;
   assign o_push_state = push_state_nxt;
   assign o_push_octet_max = push_octet_nxt;
@@ -444,6 +450,9 @@ module hm_gate_boundary
   a_no_copy_while_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_act_valid && wr_r.st.copying) |-> (wr_r.st.chg == CHG_NONE));
+  a_flush_only_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_list_valid && push_flush_nxt) |-> (kv == B_HOLD));
   a_zero_entry_no_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_list_valid && (kv == B_ENTRY) && list_end) |-> !push_nxt);

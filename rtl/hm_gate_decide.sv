@@ -40,7 +40,10 @@ module hm_gate_decide
     input logic                  i_push,
     input logic [GATE_IDX_W-1:0] i_push_gate,
     input logic [SLOT_IDX_W-1:0] i_push_slot,
+    input logic                  i_push_flush,
 
+    // Gates with an uncorrectable configuration half
+    input logic [GATES-1:0] i_cfg_bad,
 
     output gate_res_t             o_gate,
     output cmd_rsp_t              o_rsp,
@@ -345,6 +348,7 @@ module hm_gate_decide
   logic      [OCTET_W-1:0] fwd_count;
   logic      [OCTET_W-1:0] count;
   logic                    count_bad;
+  logic                    ecc_drop;
   logic      [  OCTET_W:0] count_sum;
   logic                    over;
   logic                    latched;
@@ -379,8 +383,8 @@ module hm_gate_decide
       count = fwd_count;
       count_bad = 1'b0;
     end else begin
-      count = cnt_r[slot_r];
       count_bad = cnt_uncorr_r[slot_r];
+      count = count_bad ? '0 : cnt_r[slot_r];
     end
     count_sum = {1'b0, count} + (OCTET_W + 1)'(dec.length);
     // The limit is compared against the room left for this frame, worked out
@@ -388,6 +392,10 @@ module hm_gate_decide
     over = limited_r && (room_r[OCTET_W] || ({1'b0, count} > room_r));
   end
 
+  assign ecc_drop = win_uncorr_r[S_DEC] || i_cfg_bad[dec.gate];
+
+  // An uncorrectable count is taken as zero and written back by the frame,
+  // also when the frame is dropped, so it is reported once
   always_comb begin
     res_nxt = '0;
     res_nxt.pass = 1'b1;
@@ -395,11 +403,12 @@ module hm_gate_decide
     wr_nxt = '0;
     wr_nxt.gate = dec.gate;
     wr_nxt.slot = slot_r;
-    wr_nxt.count = count_sum[OCTET_W] ? '1 : count_sum[OCTET_W-1:0];
+    wr_nxt.count = '0;
     set_inv = 1'b0;
     set_oct = 1'b0;
     if (dec.decide) begin
-      if (win_uncorr_r[S_DEC] || (found_r && count_bad)) begin
+      wr_nxt.valid = found_r && count_bad && !ecc_drop;
+      if (ecc_drop) begin
         res_nxt.pass = 1'b0;
         res_nxt.reason = REASON_ECC;
         res_nxt.ecc_err = 1'b1;
@@ -418,6 +427,7 @@ module hm_gate_decide
         res_nxt.ipv_valid = state_r[B_IPV_VALID];
         res_nxt.ipv = state_r[B_IPV_VALID] ? state_r[2:0] : 3'd0;
         wr_nxt.valid = found_r;
+        wr_nxt.count = count_sum[OCTET_W] ? '1 : count_sum[OCTET_W-1:0];
       end
     end
   end
@@ -443,6 +453,9 @@ module hm_gate_decide
       end
       if (i_push) begin
         fresh_r[i_push_gate][i_push_slot] <= 1'b1;
+      end
+      if (i_push && i_push_flush) begin
+        fresh_r[i_push_gate] <= '1;
       end
 
       if (set_inv) begin
@@ -496,7 +509,7 @@ module hm_gate_decide
   ecc_evt_t cnt_evt_r;
   logic     cnt_used;
 
-  assign cnt_used = dec.decide && found_r && !fresh && !fwd_hit;
+  assign cnt_used = dec.decide && found_r && !fresh && !fwd_hit && !ecc_drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -504,10 +517,10 @@ module hm_gate_decide
       cnt_evt_r <= '0;
     end else begin
       win_evt_r <= '0;
-      if (win_corr_r || win_uncorr_r[S_SEL]) begin
-        win_evt_r.corr <= !win_uncorr_r[S_SEL];
-        win_evt_r.uncorr <= win_uncorr_r[S_SEL];
-        win_evt_r.tbl <= TBL_GATE_WIN;
+      // Uncorrectable window rows are reported by the window, once
+      if (win_corr_r) begin
+        win_evt_r.corr  <= 1'b1;
+        win_evt_r.tbl   <= TBL_GATE_WIN;
         win_evt_r.index <= INDEX_W'(pipe_r[S_SEL].gate);
       end
       cnt_evt_r <= '0;
@@ -529,7 +542,8 @@ module hm_gate_decide
       .SLOTS (SLOTS),
       .SLOT_W(OCTET_W),
       .LAG   (S_DEC - S_CNT),
-      .TBL   (TBL_GATE_CNT)
+      .TBL   (TBL_GATE_CNT),
+      .ZERO_UNCORR(1'b1)
   ) u_cnt_scrub (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -585,6 +599,11 @@ module hm_gate_decide
       if (i_push) begin
         model_count_r[i_push_gate][i_push_slot] <= '0;
       end
+      if (i_push && i_push_flush) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          model_count_r[i_push_gate][s] <= '0;
+        end
+      end
     end
   end
 
@@ -595,7 +614,7 @@ module hm_gate_decide
 
   a_count_forwarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (dec.decide && found_r && !count_bad && !win_uncorr_r[S_DEC])
+    (dec.decide && found_r && !count_bad && !ecc_drop)
         |-> (count == model_count_r[dec.gate][slot_r]));
   a_clear_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pipe_in.decide && pipe_in.clear));

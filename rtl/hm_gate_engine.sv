@@ -41,6 +41,7 @@ module hm_gate_engine
 
     // Window append
     output logic                  o_push,
+    output logic                  o_push_flush,      // the hold fills every slot of the gate
     output logic [GATE_IDX_W-1:0] o_push_gate,
     output logic [    TIME_W-1:0] o_push_time,
     output logic [   STATE_W-1:0] o_push_state,
@@ -51,6 +52,10 @@ module hm_gate_engine
     output logic [GATES-1:0] o_oper_bank,
     output logic [GATES-1:0] o_admin_locked,
     output logic [GATES-1:0] o_running,       // list running, next boundary near
+    output logic [GATES-1:0] o_cfg_bad,       // a configuration half is uncorrectable
+
+    // Window rows with an uncorrectable slot, cleared by the flush
+    input logic [GATES-1:0] i_win_bad,
 
     output ecc_rep_t o_ecc,
     output logic     o_evt_change
@@ -134,9 +139,12 @@ module hm_gate_engine
   logic [ TIME_W-1:0] step_ref_r;
   logic [EPOCH_W-1:0] epoch_r;
 
+  logic [ TIME_W-1:0] restart_ref_r;
+
   always_ff @(posedge i_clk) begin
-    local_r   <= i_local_ns;
+    local_r <= i_local_ns;
     horizon_r <= i_local_ns + (TIME_W'(1) << HORIZON_LOG2);
+    restart_ref_r <= i_local_ns + (TIME_W'(1) << GATE_REF_ALLOW_LOG2);
   end
 
   // The reference time of a change is taken in the cycle its command
@@ -239,28 +247,70 @@ module hm_gate_engine
       .o_uncorr(dec_uncorr[2])
   );
 
+  // PER-GATE FLAGS
+  logic       [     GATES-1:0] oper_bank_r;
+  logic       [     GATES-1:0] oper_valid_r;
+  logic       [     GATES-1:0] locked_r;
+  logic       [     GATES-1:0] sync_req_r;
+  logic       [     GATES-1:0] running_r;
+  logic       [     GATES-1:0] taken_r;  // change in the window
+  logic       [     GATES-1:0] copying_r;
+  logic       [     GATES-1:0] admin_bad_r;
+  logic       [     GATES-1:0] oper_bad_r;
+
+  // STATE ROW REBUILD
+  // A state row that cannot be corrected is replaced from the per-gate
+  // flags of the last write-back. The gate then restarts as after a step.
+  // A taken change has lost its time, so it completes at once, and a change
+  // not yet taken is recomputed. A copy-back starts again from entry 0.
+  logic       [GATE_IDX_W-1:0] rb_gate;
+  eng_state_t                  st_rebuilt;
+
+  assign rb_gate = visit_r_pipe[V_DEC-1].gate;
+
+  always_comb begin
+    st_rebuilt = '0;
+    st_rebuilt.idx = '1;
+    st_rebuilt.w1 = local_r;
+    st_rebuilt.w2 = local_r;
+    st_rebuilt.w3 = local_r;
+    if (copying_r[rb_gate]) begin
+      st_rebuilt.copying = 1'b1;
+    end else if (taken_r[rb_gate]) begin
+      st_rebuilt.chg = CHG_TAKEN;
+      st_rebuilt.chg_time = local_r;
+    end else if (locked_r[rb_gate]) begin
+      st_rebuilt.chg = CHG_REQ;
+      st_rebuilt.chg_time = restart_ref_r;
+    end
+  end
+
   eng_state_t st_d_r;
   gate_cfg_t  admin_d_r;
   gate_cfg_t  oper_d_r;
 
   always_ff @(posedge i_clk) begin
-    st_d_r <= st_dec;
+    st_d_r <= dec_uncorr[0] ? st_rebuilt : st_dec;
     admin_d_r <= admin_dec;
     oper_d_r <= oper_dec;
   end
 
-  // PER-GATE FLAGS
-  logic   [GATES-1:0] oper_bank_r;
-  logic   [GATES-1:0] oper_valid_r;
-  logic   [GATES-1:0] locked_r;
-  logic   [GATES-1:0] sync_req_r;
-  logic   [GATES-1:0] running_r;
-
   // STAGE V_DEC: commands, step, divider and completion
-  visit_t             vd;
-  work_t              wd;
+  visit_t       vd;
+  work_t        wd;
+  logic         restart;
+  logic         admin_bad;
+  logic         oper_bad;
+  logic   [2:0] dec_corr_r;
+  logic   [2:0] dec_uncorr_r;
 
   assign vd = visit_r_pipe[V_DEC];
+
+  // A bad window row restarts the gate once: the flush that clears it may
+  // wait for a visit without a command.
+  assign restart = vd.valid && (dec_uncorr_r[0] || (i_win_bad[vd.gate] && !st_d_r.flush));
+  assign admin_bad = admin_bad_r[vd.gate] || dec_uncorr_r[2];
+  assign oper_bad = oper_bad_r[vd.gate] || dec_uncorr_r[1];
 
   hm_gate_sequence #(
       .GATES   (GATES),
@@ -277,10 +327,14 @@ module hm_gate_engine
       .i_oper_valid    (oper_valid_r[vd.gate]),
       .i_bank          (oper_bank_r[vd.gate]),
       .i_sync_req      (sync_req_r[vd.gate]),
+      .i_restart       (restart),
+      .i_admin_bad     (admin_bad),
+      .i_oper_bad      (oper_bad),
       .i_inv_rx_latched(i_inv_rx_latched[vd.gate]),
       .i_octets_latched(i_octets_latched[vd.gate]),
       .i_local         (local_r),
       .i_step_ref      (step_ref_r),
+      .i_restart_ref   (restart_ref_r),
       .i_cmd_ref       (cmd_ref_r),
       .i_epoch         (epoch_r),
       .i_cmd           (i_cmd),
@@ -292,21 +346,24 @@ module hm_gate_engine
   // and a configuration half with a corrected error is repaired below.
   ecc_rep_t dec_rep_r;
   ecc_evt_t dec_last;
-  logic [2:0] dec_corr_r;
-  logic [2:0] dec_uncorr_r;
+  logic [2:0] dec_new_uncorr;
 
   always_ff @(posedge i_clk) begin
     dec_corr_r   <= dec_corr;
     dec_uncorr_r <= dec_uncorr;
   end
 
+  // A configuration half is reported when its flag is clear, so a bad
+  // half is counted once and not at every visit.
+  assign dec_new_uncorr = dec_uncorr_r & {!admin_bad_r[vd.gate], !oper_bad_r[vd.gate], 1'b1};
+
   // The log keeps an uncorrectable row, the state row first
   always_comb begin
     dec_last = '0;
     dec_last.index = INDEX_W'(vd.gate);
-    if (dec_uncorr_r != '0) begin
+    if (dec_new_uncorr != '0) begin
       dec_last.uncorr = 1'b1;
-      dec_last.tbl = dec_uncorr_r[0] ? TBL_GATE_ENG : TBL_GATE_CFG;
+      dec_last.tbl = dec_new_uncorr[0] ? TBL_GATE_ENG : TBL_GATE_CFG;
     end else begin
       dec_last.corr = 1'b1;
       dec_last.tbl  = dec_corr_r[0] ? TBL_GATE_ENG : TBL_GATE_CFG;
@@ -318,9 +375,9 @@ module hm_gate_engine
       dec_rep_r <= '0;
     end else begin
       dec_rep_r <= '0;
-      if (vd.valid && ((dec_corr_r != '0) || (dec_uncorr_r != '0))) begin
+      if (vd.valid && ((dec_corr_r != '0) || (dec_new_uncorr != '0))) begin
         dec_rep_r.corr   <= ECC_COUNT_W'($countones(dec_corr_r));
-        dec_rep_r.uncorr <= ECC_COUNT_W'($countones(dec_uncorr_r));
+        dec_rep_r.uncorr <= ECC_COUNT_W'($countones(dec_new_uncorr));
         dec_rep_r.last   <= dec_last;
       end
     end
@@ -330,6 +387,7 @@ module hm_gate_engine
   work_t                         wv;
   eng_state_t                    st_new;
   logic                          push_nxt;
+  logic                          push_flush_nxt;
   logic       [      TIME_W-1:0] push_time_nxt;
   logic       [SLOT_STATE_W-1:0] push_state_nxt;
   logic       [     OCTET_W-1:0] push_octet_nxt;
@@ -360,6 +418,7 @@ module hm_gate_engine
       .o_work          (wv),
       .o_state         (st_new),
       .o_push          (push_nxt),
+      .o_push_flush    (push_flush_nxt),
       .o_push_time     (push_time_nxt),
       .o_push_state    (push_state_nxt),
       .o_push_octet_max(push_octet_nxt),
@@ -376,6 +435,7 @@ module hm_gate_engine
   /* verilator lint_on UNUSEDSIGNAL */
   eng_state_t                  st_wb_r;
   logic                        push_r;
+  logic                        push_flush_r;
   logic       [    TIME_W-1:0] push_time_r;
   logic       [   STATE_W-1:0] push_state_r;
   logic       [   OCTET_W-1:0] push_octet_r;
@@ -397,15 +457,17 @@ module hm_gate_engine
     push_time_r <= push_time_nxt;
     push_state_r <= push_state_nxt;
     push_octet_r <= push_octet_nxt;
-    push_before_r <= wv.st.cur;
+    push_before_r <= push_flush_nxt ? push_state_nxt : wv.st.cur;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       push_r <= 1'b0;
+      push_flush_r <= 1'b0;
       flip_r <= 1'b0;
     end else begin
       push_r <= push_nxt && visit_r_pipe[V_LIST].valid;
+      push_flush_r <= push_flush_nxt && visit_r_pipe[V_LIST].valid;
       flip_r <= flip_nxt && visit_r_pipe[V_LIST].valid;
     end
   end
@@ -459,7 +521,13 @@ module hm_gate_engine
         cfg_wdata = {admin_code ^ CFG_CODE_W'(i_cmd.inject), ww_r.admin_new, CFG_HALF_W'(0)};
         cfg_wmask = {{CFG_HALF_W{1'b1}}, {CFG_HALF_W{1'b0}}};
       end else begin
-        cfg_wdata = {CFG_HALF_W'(0), oper_code, ww_r.admin};
+        // An admin half that cannot be read passes its error on to the
+        // operational half, so the copy is never taken as good
+        cfg_wdata = {
+          CFG_HALF_W'(0),
+          oper_code ^ CFG_CODE_W'({admin_bad_r[vw.gate], admin_bad_r[vw.gate]}),
+          ww_r.admin
+        };
         cfg_wmask = {{CFG_HALF_W{1'b0}}, {CFG_HALF_W{1'b1}}};
       end
       if (cfg_fix) begin
@@ -480,6 +548,10 @@ module hm_gate_engine
       locked_r <= '0;
       sync_req_r <= '0;
       running_r <= '0;
+      taken_r <= '0;
+      copying_r <= '0;
+      admin_bad_r <= '0;
+      oper_bad_r <= '0;
     end else begin
       if (vw.valid) begin
         if (flip_r) begin
@@ -488,12 +560,28 @@ module hm_gate_engine
         if (ww_r.flip_done) begin
           oper_valid_r[vw.gate] <= 1'b1;
         end
-        locked_r[vw.gate] <= (st_wb_r.chg != CHG_NONE) || st_wb_r.copying;
+        locked_r[vw.gate]  <= (st_wb_r.chg != CHG_NONE) || st_wb_r.copying;
+        taken_r[vw.gate]   <= st_wb_r.chg inside {CHG_TAKEN, CHG_REWOUND};
+        copying_r[vw.gate] <= st_wb_r.copying;
+        if (ww_r.admin_write) begin
+          admin_bad_r[vw.gate] <= 1'b0;
+        end
+        if (ww_r.flip_done) begin
+          oper_bad_r[vw.gate] <= admin_bad_r[vw.gate];
+        end
         running_r[vw.gate] <= sched_valid_wb && (ww_r.epoch == epoch_r)
             && (flip_r ? ww_r.admin.enable : ww_r.oper.enable)
             && (st_wb_r.sync == SYNC_NONE) && (st_wb_r.chg == CHG_NONE) && !far_wb_r;
         if (ww_r.sync_taken && (ww_r.epoch == epoch_r)) begin
           sync_req_r[vw.gate] <= 1'b0;
+        end
+      end
+      if (vd.valid) begin
+        if (dec_uncorr_r[2]) begin
+          admin_bad_r[vd.gate] <= 1'b1;
+        end
+        if (dec_uncorr_r[1]) begin
+          oper_bad_r[vd.gate] <= 1'b1;
         end
       end
       if (i_ptp_step) begin
@@ -523,6 +611,8 @@ module hm_gate_engine
   assign o_host_rsp = host_rsp_r;
   assign o_evt_change = evt_change_r;
   assign o_push = push_r;
+  assign o_push_flush = push_flush_r;
+  assign o_cfg_bad = admin_bad_r | oper_bad_r;
   assign o_push_gate = vw.gate;
   assign o_push_time = push_time_r;
   assign o_push_state = push_state_r;
@@ -557,6 +647,13 @@ module hm_gate_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (dec_corr_r & dec_uncorr_r) == '0);
   a_no_visit_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !visit_in.valid);
+  a_flush_is_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push_flush |-> o_push);
+  // Visits of one gate never overlap, so a flag set at decode and a
+  // write-back of the same gate never meet
+  a_flags_one_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (vd.valid && vw.valid) |-> (vd.gate != vw.gate));
   a_one_host_visit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     visit_in.host |=> !visit_in.host [* V_WB]);

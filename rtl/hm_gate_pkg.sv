@@ -42,6 +42,7 @@ package hm_gate_pkg;
     logic [TIME_W-1:0]       chg_time;
     sync_e                   sync;
     logic                    force_hold;
+    logic                    flush;        // the hold rewrites every window slot
     logic                    copying;
     logic [TIME_W-1:0]       cycle_start;
     logic [TIME_W-1:0]       next_start;   // start of entry idx

@@ -24,12 +24,16 @@ module hm_gate_sequence
     input logic       i_oper_valid,
     input logic       i_bank,
     input logic       i_sync_req,
+    input logic       i_restart,         // re-sync after an uncorrectable error
+    input logic       i_admin_bad,       // configuration half holds an uncorrectable error
+    input logic       i_oper_bad,
     input logic       i_inv_rx_latched,
     input logic       i_octets_latched,
 
     input logic [ TIME_W-1:0] i_local,
     input logic [ TIME_W-1:0] i_step_ref,
-    input logic [ TIME_W-1:0] i_cmd_ref,   // reference time of a change command
+    input logic [ TIME_W-1:0] i_restart_ref,
+    input logic [ TIME_W-1:0] i_cmd_ref,      // reference time of a change command
     input logic [EPOCH_W-1:0] i_epoch,
     // The index and code flips of the command are used elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -130,6 +134,8 @@ module hm_gate_sequence
   logic                   run_enabled;
   logic                   reached;
   logic      [TIME_W-1:0] reached_diff;
+  logic                   resync;
+  logic      [TIME_W-1:0] sync_ref;
 
   assign cmd_cfg = i_cmd.tbl == TBL_GATE_CFG;
   assign cmd_st = i_cmd.tbl == TBL_GATE_ST;
@@ -193,7 +199,7 @@ module hm_gate_sequence
             wd.rsp.err = CERR_OP;
           end else if ((i_state.chg != CHG_NONE) || i_state.copying) begin
             wd.rsp.err = CERR_PENDING;
-          end else if (cfg_range_bad(i_admin)) begin
+          end else if (cfg_range_bad(i_admin) || i_admin_bad) begin
             wd.rsp.err = CERR_RANGE;
           end else begin
             st.chg = CHG_REQ;
@@ -233,13 +239,18 @@ module hm_gate_sequence
     // This also runs in a visit that serves a command, so that every gate
     // re-syncs in its first visit, but a change that the command itself
     // issued or cancelled is left alone.
-    if (i_visit_valid && i_sync_req) begin
-      wd.sync_taken = 1'b1;
+    resync   = i_visit_valid && (i_sync_req || i_restart);
+    sync_ref = i_restart ? i_restart_ref : i_step_ref;
+    if (resync) begin
+      wd.sync_taken = i_sync_req;
       st.force_hold = 1'b1;
+      if (i_restart) begin
+        st.flush = 1'b1;
+      end
       if ((st.chg inside {CHG_REQ, CHG_DIV, CHG_KNOWN})
           && (i_state.chg inside {CHG_REQ, CHG_DIV, CHG_KNOWN})) begin
         st.chg = CHG_REQ;
-        st.chg_time = i_step_ref;
+        st.chg_time = sync_ref;
       end else if ((st.chg == CHG_TAKEN) && !reached) begin
         st.chg = CHG_REWOUND;
       end
@@ -249,13 +260,18 @@ module hm_gate_sequence
     // oper_valid and the operational row follow at the completion
     taken_view = (st.chg == CHG_TAKEN) || wd.flip_done;
     sched_cfg = taken_view ? i_admin : i_oper;
-    sched_valid = i_oper_valid || taken_view;
+    // A bad operational half is run as no operational configuration
+    sched_valid = (i_oper_valid && !i_oper_bad) || taken_view;
     run_enabled = sched_valid && sched_cfg.enable;
     wd.oper = sched_cfg;
     wd.oper_valid = sched_valid;
     wd.bank = (st.chg == CHG_REWOUND) ? !i_bank : i_bank;
-    if (i_visit_valid && i_sync_req) begin
+    // The restart reference waits in cycle_start until the divider is free
+    if (resync) begin
       st.sync = run_enabled ? SYNC_REQ : SYNC_NONE;
+      if (run_enabled) begin
+        st.cycle_start = sync_ref;
+      end
     end
 
     if (i_visit_valid && !wd.host_mod) begin
@@ -283,7 +299,7 @@ module hm_gate_sequence
           job_sync  = 1'b1;
           job_base  = sched_cfg.base_time;
           job_cycle = sched_cfg.cycle_time;
-          job_ref   = i_step_ref;
+          job_ref   = st.cycle_start;
           st.sync   = SYNC_DIV;
         end else if (st.chg == CHG_REQ) begin
           div_start = 1'b1;
@@ -317,6 +333,8 @@ module hm_gate_sequence
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
   a_pick_in_visit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (res_pick != '0) |-> i_visit_valid);
+  a_restart_in_visit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> i_visit_valid);
 `endif
 
 endmodule

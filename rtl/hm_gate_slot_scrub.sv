@@ -2,13 +2,16 @@
 module hm_gate_slot_scrub
   import hm_pkg::*;
 #(
-    parameter  int unsigned GATES      = NUM_GATES,
-    parameter  int unsigned SLOTS      = 8,
-    parameter  int unsigned SLOT_W     = 32,
-    parameter  int unsigned LAG        = 3,                                // read to capture
-    parameter  table_e      TBL        = TBL_GATE_WIN,
-    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1,
-    localparam int unsigned SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
+    parameter  int unsigned GATES       = NUM_GATES,
+    parameter  int unsigned SLOTS       = 8,
+    parameter  int unsigned SLOT_W      = 32,
+    parameter  int unsigned LAG         = 3,                                // read to capture
+    parameter  table_e      TBL         = TBL_GATE_WIN,
+    // Uncorrectable slots are rewritten with zero and reported here, or
+    // left to the owner, who reports them
+    parameter  bit          ZERO_UNCORR = 1'b0,
+    localparam int unsigned GATE_IDX_W  = (GATES > 1) ? $clog2(GATES) : 1,
+    localparam int unsigned SLOT_IDX_W  = (SLOTS > 1) ? $clog2(SLOTS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -44,8 +47,8 @@ module hm_gate_slot_scrub
   logic [SLOT_W-1:0] data;
 
   assign corr   = i_check && i_corr[i_slot] && !i_uncorr[i_slot];
-  assign uncorr = i_check && i_uncorr[i_slot];
-  assign data   = i_data[i_slot];
+  assign uncorr = i_check && i_uncorr[i_slot] && ZERO_UNCORR;
+  assign data   = uncorr ? '0 : i_data[i_slot];
 
   // HOLD
   // The owner's writes since the read refuse the capture, and its later
@@ -63,7 +66,7 @@ module hm_gate_slot_scrub
   ) u_hold (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_capture     (corr),
+      .i_capture     (corr || uncorr),
       .i_capture_addr({i_gate, i_slot}),
       .i_capture_data(data),
       .i_write       (i_owner_write),

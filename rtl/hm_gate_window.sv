@@ -15,6 +15,7 @@ module hm_gate_window
 
     // Engine append
     input  logic                  i_push,
+    input  logic                  i_push_flush,
     input  logic [GATE_IDX_W-1:0] i_push_gate,
     input  logic [    TIME_W-1:0] i_push_time,
     input  logic [   STATE_W-1:0] i_push_state,
@@ -37,7 +38,10 @@ module hm_gate_window
     input  logic                      i_scrub,
     input  logic     [GATE_IDX_W-1:0] i_scrub_gate,
     input  logic     [SLOT_IDX_W-1:0] i_scrub_slot,
-    output ecc_rep_t                  o_ecc
+    output ecc_rep_t                  o_ecc,
+
+    // Rows with an uncorrectable slot, until the engine flushes them
+    output logic [GATES-1:0] o_bad
 );
 
   // SLOT LAYOUT
@@ -106,6 +110,11 @@ module hm_gate_window
     push_slot.prior = i_push_before;
   end
 
+  // A flush writes the hold into every slot of the row
+  logic [ROW_W-1:0] push_mask;
+
+  assign push_mask = i_push_flush ? '1 : ROW_W'({SLOT_W{1'b1}}) << (SLOT_W * o_push_slot);
+
   hm_ecc_enc #(
       .DATA_W(SLOT_DATA_W)
   ) u_enc (
@@ -131,7 +140,7 @@ module hm_gate_window
       ram_we = 1'b1;
       ram_waddr = i_push_gate;
       ram_wdata = {SLOTS{push_code, push_slot}};
-      ram_wmask = ROW_W'({SLOT_W{1'b1}}) << (SLOT_W * o_push_slot);
+      ram_wmask = push_mask;
     end else begin
       ram_we = fix_we;
       ram_waddr = fix_gate;
@@ -200,12 +209,13 @@ module hm_gate_window
   end
 
   // SCRUB
-  logic                   scrub_r       [  1:3];
-  logic  [GATE_IDX_W-1:0] scrub_gate_r  [  1:3];
-  logic  [SLOT_IDX_W-1:0] scrub_slot_r  [  1:3];
-  logic  [     SLOTS-1:0] slot_corr_r;
-  logic  [     SLOTS-1:0] slot_uncorr_r;
-  slot_t                  read_slot     [SLOTS];
+  logic                      scrub_r       [  1:3];
+  logic     [GATE_IDX_W-1:0] scrub_gate_r  [  1:3];
+  logic     [SLOT_IDX_W-1:0] scrub_slot_r  [  1:3];
+  logic     [     SLOTS-1:0] slot_corr_r;
+  logic     [     SLOTS-1:0] slot_uncorr_r;
+  slot_t                     read_slot     [SLOTS];
+  ecc_rep_t                  scrub_ecc;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -262,7 +272,85 @@ module hm_gate_window
       .o_gate       (fix_gate),
       .o_slot       (fix_index),
       .o_data       (fix_slot),
-      .o_ecc        (o_ecc)
+      .o_ecc        (scrub_ecc)
+  );
+
+  // UNCORRECTABLE ROWS
+  // A row with an uncorrectable slot is flagged by the first frame or scrub
+  // read that finds it and reported only then. The engine restarts the gate
+  // and its flush rewrites the row and clears the flag. A read made before
+  // the flush but checked after it is stale and is ignored, or it would
+  // flag the clean row again.
+  logic     [GATE_IDX_W-1:0] read_gate_r  [1:3];
+  logic                      read_stale_r [2:3];
+  logic                      check_stale_r[2:3];
+  logic                      flush;
+  logic                      frame_bad;
+  logic                      scrub_bad;
+  logic                      frame_new;
+  logic                      scrub_new;
+  logic     [     GATES-1:0] bad_r;
+  ecc_evt_t                  bad_evt_r;
+  ecc_rep_t                  bad_rep;
+  logic                      bad_two_r;
+
+  assign flush = i_push && i_push_flush;
+
+  always_ff @(posedge i_clk) begin
+    read_gate_r[1]   <= i_read_gate;
+    read_gate_r[2]   <= read_gate_r[1];
+    read_gate_r[3]   <= read_gate_r[2];
+    read_stale_r[2]  <= flush && (i_push_gate == read_gate_r[1]);
+    read_stale_r[3]  <= read_stale_r[2] || (flush && (i_push_gate == read_gate_r[2]));
+    check_stale_r[2] <= flush && (i_push_gate == scrub_gate_r[1]);
+    check_stale_r[3] <= check_stale_r[2] || (flush && (i_push_gate == scrub_gate_r[2]));
+  end
+
+  assign frame_bad = o_uncorr && !read_stale_r[3] && !(flush && (i_push_gate == read_gate_r[3]));
+  assign scrub_bad = scrub_r[3] && slot_uncorr_r[scrub_slot_r[3]] && !check_stale_r[3]
+      && !(flush && (i_push_gate == scrub_gate_r[3]));
+  assign frame_new = frame_bad && !bad_r[read_gate_r[3]];
+  assign scrub_new = scrub_bad && !bad_r[scrub_gate_r[3]]
+      && !(frame_new && (read_gate_r[3] == scrub_gate_r[3]));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_r <= '0;
+      bad_evt_r <= '0;
+      bad_two_r <= 1'b0;
+    end else begin
+      if (flush) begin
+        bad_r[i_push_gate] <= 1'b0;
+      end
+      if (frame_bad) begin
+        bad_r[read_gate_r[3]] <= 1'b1;
+      end
+      if (scrub_bad) begin
+        bad_r[scrub_gate_r[3]] <= 1'b1;
+      end
+      bad_evt_r <= '0;
+      bad_two_r <= frame_new && scrub_new;
+      if (frame_new || scrub_new) begin
+        bad_evt_r.uncorr <= 1'b1;
+        bad_evt_r.tbl <= TBL_GATE_WIN;
+        bad_evt_r.index <= INDEX_W'(frame_new ? read_gate_r[3] : scrub_gate_r[3]);
+      end
+    end
+  end
+
+  assign o_bad = bad_r;
+
+  always_comb begin
+    bad_rep = ecc_rep_of(bad_evt_r);
+    bad_rep.uncorr = ECC_COUNT_W'(bad_evt_r.uncorr) + ECC_COUNT_W'(bad_two_r);
+  end
+
+  hm_ecc_join u_ecc_join (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_evt_a(bad_rep),
+      .i_evt_b(scrub_ecc),
+      .o_evt  (o_ecc)
   );
 
   // ASSERTIONS
@@ -280,6 +368,8 @@ module hm_gate_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub |-> !i_read);
   a_no_scrub_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_scrub);
+  a_flush_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |=> !bad_r[$past(i_push_gate)]);
   a_scrub_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_we |-> !(i_push || i_init_busy));
 `endif

@@ -84,6 +84,9 @@ class hm_ref_gate;
   longint unsigned applied_time_q[];
   bit inv_latch_q[];
   bit oct_latch_q[];
+  bit admin_bad_q[];  // configuration half with an uncorrectable error
+  bit oper_bad_q[];
+  bit window_bad_q[];  // window slot with an uncorrectable error, until the restart
   hm_ref_gate_sched sched[];
   int unsigned changes_applied;
   longint unsigned round_ns;  // one engine round, GATES + 16 cycles
@@ -113,6 +116,9 @@ class hm_ref_gate;
     applied_time_q = new[gates];
     inv_latch_q = new[gates];
     oct_latch_q = new[gates];
+    admin_bad_q = new[gates];
+    oper_bad_q = new[gates];
+    window_bad_q = new[gates];
     sched = new[gates];
     changes_applied = 0;
     round_ns = ((gates + 16) * PS_PER_CYCLE + 999) / 1000;
@@ -137,6 +143,9 @@ class hm_ref_gate;
       applied_time_q[g] = NEVER;
       inv_latch_q[g] = 1'b0;
       oct_latch_q[g] = 1'b0;
+      admin_bad_q[g] = 1'b0;
+      oper_bad_q[g] = 1'b0;
+      window_bad_q[g] = 1'b0;
       sched[g] = new();
       idle = new(0, 1'b0, '0, empty_list);
       idle.live_admin = 1'b1;
@@ -310,6 +319,7 @@ class hm_ref_gate;
 
   function void write_admin_cfg(int unsigned g, gate_cfg_t c);
     admin_cfg_q[g] = c;
+    admin_bad_q[g] = 1'b0;
   endfunction
 
   // Error of an admin list or configuration write, CERR_NONE when it takes effect
@@ -368,7 +378,7 @@ class hm_ref_gate;
   function cmd_err_e change(int unsigned g, longint unsigned t_accept);
     advance(t_accept);
     if (pending_q[g]) return CERR_PENDING;
-    if (cfg_err(admin_cfg_q[g]) != CERR_NONE) return CERR_RANGE;
+    if (cfg_err(admin_cfg_q[g]) != CERR_NONE || admin_bad_q[g]) return CERR_RANGE;
     pending_q[g] = 1'b1;
     change_time_q[g] = change_time_for(admin_cfg_q[g], t_accept + REF_ALLOW);
     accept_q[g] = t_accept;
@@ -443,6 +453,7 @@ class hm_ref_gate;
 
   protected function void complete(int unsigned g, longint unsigned t_done);
     pending_q[g] = 1'b0;
+    oper_bad_q[g] = admin_bad_q[g];
     oper_valid_q[g] = 1'b1;
     oper_cfg_q[g] = sched[g].change_epoch.cfg;
     oper_list_q[g] = sched[g].change_epoch.list;
@@ -578,6 +589,68 @@ class hm_ref_gate;
     return applied_time_q[g] != NEVER && t_now_q <= applied_time_q[g] + round_ns + TAKE_EDGE;
   endfunction
 
+  // UNCORRECTABLE ERRORS
+  // An engine state row or window row that cannot be corrected restarts the
+  // gate at the visit that finds it, as a step to t_visit would. When the
+  // state row was lost (lost set), a change already taken completes at once.
+  function void restart(int unsigned g, longint unsigned t_visit, bit lost);
+    bit taken;
+    taken = pending_q[g] && take_state(g, t_visit) != TAKE_NO;
+    if (taken && lost) begin
+      complete(g, t_visit);
+      taken = 1'b0;
+    end
+    step_gate(g, t_visit, taken);
+    step_open_q[g] = 1'b0;
+    window_bad_q[g] = 1'b0;
+    advance(t_visit);
+  endfunction
+
+  // What a restart at t gives: the take, the first boundary of the resumed
+  // schedule and the change time. Empty while the take is open.
+  function string restart_key(int unsigned g, longint unsigned t, bit lost);
+    take_e take;
+    gate_cfg_t cfg;
+    bit valid;
+    longint unsigned resume;
+    longint unsigned chg;
+    take = pending_q[g] ? take_state(g, t) : TAKE_NO;
+    if (take == TAKE_OPEN) return "";
+    cfg = oper_cfg_q[g];
+    valid = oper_valid_q[g];
+    if (take == TAKE_YES && lost) begin
+      cfg = sched[g].change_epoch.cfg;
+      valid = 1'b1;
+    end
+    resume = 0;
+    if (valid && cfg.enable) resume = grid_at_or_after(cfg.base_time, cfg.cycle_time, t + REF_ALLOW);
+    chg = change_time_q[g];
+    if (pending_q[g] && take == TAKE_NO) chg = change_time_for(admin_cfg_q[g], t + REF_ALLOW);
+    return $sformatf("%0d %0d %0d", take, resume, chg);
+  endfunction
+
+  // A bad octet count restarts at zero. Every count of the gate is
+  // cleared, for a test that spoils every slot of the row.
+  function void counts_lost(int unsigned g);
+    foreach (sched[g].epochs[i]) sched[g].epochs[i].octets.delete();
+  endfunction
+
+  function void admin_error(int unsigned g);
+    admin_bad_q[g] = 1'b1;
+  endfunction
+
+  function void oper_error(int unsigned g);
+    oper_bad_q[g] = 1'b1;
+  endfunction
+
+  function void window_error(int unsigned g);
+    window_bad_q[g] = 1'b1;
+  endfunction
+
+  function bit config_bad(int unsigned g);
+    return admin_bad_q[g] || oper_bad_q[g];
+  endfunction
+
   // DECISION
   function void decide(int unsigned g, longint unsigned t, int unsigned length, output bit pass,
                        output reason_e reason, output bit ipv_valid, output logic [2:0] ipv,
@@ -595,6 +668,11 @@ class hm_ref_gate;
     ipv_valid = p.ipv_valid;
     ipv = p.ipv;
     latch_set = 1'b0;
+
+    if (window_bad_q[g] || admin_bad_q[g] || oper_bad_q[g]) begin
+      reason = REASON_ECC;
+      return;
+    end
 
     if (inv_latch_q[g] || oct_latch_q[g]) begin
       reason = REASON_GATE_LATCH;

@@ -152,6 +152,7 @@ module tb_hm_gate;
   slot_t ring[RING];
   longint unsigned last_op_cyc;
   longint unsigned admin_quiet[];
+  bit muted[];  // no frames to the gate while its outcome is open
   longint unsigned step_quiet;  // no frame stamped before a step and shortly after
 
   bit cmd_busy;
@@ -419,6 +420,7 @@ module tb_hm_gate;
             err = CERR_PENDING;
           if (err == CERR_NONE) begin
             model.write_admin_cfg(g, gcfg);
+            if (cmd.inject == 2'b11) model.admin_error(g);
             note_inject(cmd.tbl, cmd.index);
             admin_quiet[g] = now_ns + ADMIN_SETTLE;
           end
@@ -611,7 +613,8 @@ module tb_hm_gate;
               done.want.ipv
               ));
         end
-        check(!gate_out.ecc_err, "o_gate.ecc_err set without an error");
+        check(gate_out.ecc_err == (done.want.reason == REASON_ECC), $sformatf(
+              "%s: ecc_err %0b with reason %s", what, gate_out.ecc_err, done.want.reason.name()));
       end
       ring[out_slot].valid = 1'b0;
       if (ecc_rep.corr != '0 || ecc_rep.uncorr != '0) ecc_event();
@@ -752,7 +755,7 @@ module tb_hm_gate;
     slot_t s;
     s = frame_slot(g, t, length);
     s.probe = probe;
-    if (frame_clear(g, s.op.in_range ? t : s.op.local_ns)) pend = s;
+    if (frame_clear(g, s.op.in_range ? t : s.op.local_ns) && !muted[g]) pend = s;
     next();
   endtask
 
@@ -1692,7 +1695,8 @@ module tb_hm_gate;
   typedef enum {
     RAM_WIN,
     RAM_CNT,
-    RAM_ENG
+    RAM_ENG,
+    RAM_CFG
   } gate_ram_e;
 
   localparam int unsigned WIN_DATA_W = TIME_W + 7 + OCTET_W + 7;
@@ -1705,6 +1709,7 @@ module tb_hm_gate;
     case (ram)
       RAM_WIN: return TBL_GATE_WIN;
       RAM_CNT: return TBL_GATE_CNT;
+      RAM_CFG: return TBL_GATE_CFG;
       default: return TBL_GATE_ENG;
     endcase
   endfunction
@@ -1714,12 +1719,14 @@ module tb_hm_gate;
       case (ram)
         RAM_WIN: return ROW_MAX_W'(dut_full.u_window.u_ram.g_array.mem[g]);
         RAM_CNT: return ROW_MAX_W'(dut_full.u_decide.u_cnt_ram.g_array.mem[g]);
+        RAM_CFG: return ROW_MAX_W'(dut_full.u_engine.u_cfg_ram.g_array.mem[g]);
         default: return ROW_MAX_W'(dut_full.u_engine.u_state_ram.g_array.mem[g]);
       endcase
     end
     case (ram)
       RAM_WIN: return ROW_MAX_W'(dut.u_window.u_ram.g_array.mem[g]);
       RAM_CNT: return ROW_MAX_W'(dut.u_decide.u_cnt_ram.g_array.mem[g]);
+      RAM_CFG: return ROW_MAX_W'(dut.u_engine.u_cfg_ram.g_array.mem[g]);
       default: return ROW_MAX_W'(dut.u_engine.u_state_ram.g_array.mem[g]);
     endcase
   endfunction
@@ -1733,6 +1740,9 @@ module tb_hm_gate;
         RAM_CNT:
         dut_full.u_decide.u_cnt_ram.g_array.mem[g] =
             row[$bits(dut_full.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
+        RAM_CFG:
+        dut_full.u_engine.u_cfg_ram.g_array.mem[g] =
+            row[$bits(dut_full.u_engine.u_cfg_ram.g_array.mem[0])-1:0];
         default:
         dut_full.u_engine.u_state_ram.g_array.mem[g] =
             row[$bits(dut_full.u_engine.u_state_ram.g_array.mem[0])-1:0];
@@ -1744,6 +1754,9 @@ module tb_hm_gate;
         RAM_CNT:
         dut.u_decide.u_cnt_ram.g_array.mem[g] =
             row[$bits(dut.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
+        RAM_CFG:
+        dut.u_engine.u_cfg_ram.g_array.mem[g] =
+            row[$bits(dut.u_engine.u_cfg_ram.g_array.mem[0])-1:0];
         default:
         dut.u_engine.u_state_ram.g_array.mem[g] =
             row[$bits(dut.u_engine.u_state_ram.g_array.mem[0])-1:0];
@@ -1762,7 +1775,7 @@ module tb_hm_gate;
                             int unsigned bits);
     logic [ROW_MAX_W-1:0] row;
     int unsigned base;
-    if (ram == RAM_ENG) begin
+    if (ram inside {RAM_ENG, RAM_CFG}) begin
       int unsigned period;
       period = gates > 16 ? gates : 16;
       while (engine_visit() != (g + 12) % period) next();
@@ -1822,15 +1835,14 @@ module tb_hm_gate;
           check(seen_count(ram, g) == 1, $sformatf(
                 "%s: %0d reports over two passes, expected 1", what, seen_count(ram, g)));
           check(ram_row(ram, g) == clean[g], {what, ": row not written back corrected"});
-        end else if (ram == RAM_ENG) begin
-          check(seen_count(ram, g) == 1, $sformatf(
-                "%s: %0d reports, expected 1 before the visit rewrites it", what, seen_count(ram, g)
-                ));
         end else begin
-          check(seen_count(ram, g) >= 1, {what, ": not reported"});
-          check(ram_row(ram, g) != clean[g], {what, ": row changed by the scrubber"});
-          // nothing rewrites it, so the testbench puts the clean row back
-          ram_put(ram, g, clean[g]);
+          // reported once, then the gate restarts (window, engine state) or
+          // the count is rewritten with zero, which is its clean value here
+          check(seen_count(ram, g) == 1, $sformatf(
+                "%s: %0d reports over two passes, expected 1", what, seen_count(ram, g)));
+          if (ram == RAM_CNT) begin
+            check(ram_row(ram, g) == clean[g], {what, ": count not rewritten with zero"});
+          end
         end
         reports_before[g] = seen_count(ram, g);
       end
@@ -1934,6 +1946,248 @@ module tb_hm_gate;
     $display("flip rounds %0d, corrected reports %0d", rounds, corr_total);
   endtask
 
+  // UNCORRECTABLE ERRORS
+  // The restart reference is the local time of the visit that finds the
+  // error plus 2^18 ns. That visit comes within span of t_first, so an
+  // error is planted only where every visit time in the span gives the
+  // same first cycle boundary.
+  function automatic bit restart_fixed(int unsigned g, longint unsigned t_first,
+                                       longint unsigned span, bit lost);
+    string key;
+    key = model.restart_key(g, t_first, lost);
+    return key != "" && key == model.restart_key(g, t_first + span, lost);
+  endfunction
+
+  task automatic wait_restart_fixed(int unsigned g, longint unsigned span, bit lost);
+    int unsigned tries;
+    tries = 0;
+    while (!restart_fixed(
+        g, now_ns, span, lost
+    ) && tries < 400) begin
+      run_for(500, 20);
+      tries++;
+    end
+    check(restart_fixed(g, now_ns, span, lost), $sformatf("gate %0d: no time found for the error", g
+          ));
+  endtask
+
+  // Stops the frames of a gate and lets those in flight leave
+  task automatic mute_gate(int unsigned g);
+    muted[g] = 1'b1;
+    probe_on[g] = 1'b0;
+    idle(OUT_DELAY + 4);
+  endtask
+
+  task automatic unmute_gate(int unsigned g, bit probe);
+    muted[g] = 1'b0;
+    if (probe) probe_start(g, now_ns);
+  endtask
+
+  function automatic longint unsigned round_span();
+    return 2 * model.round_ns + 200;
+  endfunction
+
+  function automatic longint unsigned scrub_pass_ns();
+    return longint'(scrub_period * gates * 8 + 64) * PS_PER_CYCLE / 1000;
+  endfunction
+
+  // Reports of each gate stay at the given count through two more passes
+  task automatic reports_settled(gate_ram_e ram, int unsigned g_list[], int unsigned want[]);
+    run_for(2 * scrub_pass_ns(), 20);
+    foreach (g_list[k]) begin
+      check(seen_count(ram, g_list[k]) == want[k], $sformatf(
+            "%s gate %0d: %0d reports, expected %0d",
+            ram_table(
+                ram
+            ).name(),
+            g_list[k],
+            seen_count(
+                ram, g_list[k]
+            ),
+            want[k]
+            ));
+    end
+  endtask
+
+  // Gates 0 to 5 run their lists, gate 6 is disabled and gate 7 was never
+  // configured. Gate 5 also has a change pending far ahead.
+  task automatic setup_error_gates();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    for (int unsigned g = 0; g < 6; g++) setup_random(g, 1'b0, 1'b1);
+    rand_list(c, list, 3, 1'b0);
+    c.enable = 1'b0;
+    c.inv_rx_en = 1'b0;
+    program_gate(6, c, list, BASE_FUTURE, 0);
+    change(6);
+    for (int unsigned g = 0; g < 8; g++) probe_start(g, now_ns);
+    scrub_period = 4;
+    run_for(REF_ALLOW + 40_000, 20);
+    rand_list(c, list, 2 + $urandom_range(3), 1'b0);
+    program_gate(5, c, list, BASE_FUTURE, 600_000);
+    change(5);
+    run_for(20_000, 20);
+  endtask
+
+  // Engine state row with a double error on running, pending, disabled and
+  // unconfigured gates. Reported once, then the gate holds its admin state
+  // and restarts at the first cycle boundary at or after the visit time
+  // plus 2^18 ns, and a pending change still completes at its time.
+  task automatic test_ecc_engine();
+    int unsigned targets[];
+    int unsigned ones[];
+    setup_error_gates();
+    targets = '{0, 2, 5, 6, 7};
+    ones = '{1, 1, 1, 1, 1};
+    foreach (targets[k]) begin
+      int unsigned g;
+      g = targets[k];
+      wait_restart_fixed(g, round_span(), 1'b1);
+      mute_gate(g);
+      ram_inject(RAM_ENG, g, 0, ENG_SAFE_BIT, 2);
+      model.restart(g, now_ns, 1'b1);
+      run_for(round_span(), 20);
+      unmute_gate(g, 1'b1);
+      run_for(REF_ALLOW + 60_000, 20);
+      read_status(g);
+    end
+    reports_settled(RAM_ENG, targets, ones);
+    run_until(model.change_time(5) + 60_000, 20);
+    check(!model.pending(5), "gate 5: change not completed in the model");
+    probe_stop_all();
+    scrub_period = 0;
+  endtask
+
+  // Window slot with a double error. Gates 0 and 1 run and get a frame right
+  // after the error, which is dropped with REASON_ECC and reports it. The
+  // scrubber finds the slot of gates 2, 6 and 7, which get no frames until
+  // then. Each is reported once and the gate restarts as for a bad engine
+  // state row.
+  task automatic test_ecc_window();
+    int unsigned targets[];
+    int unsigned ones[];
+    setup_error_gates();
+    targets = '{0, 1, 2, 6, 7};
+    ones = '{1, 1, 1, 1, 1};
+    foreach (targets[k]) begin
+      int unsigned g;
+      int unsigned waited;
+      g = targets[k];
+      wait_restart_fixed(g, g < 2 ? round_span() : scrub_pass_ns() + round_span(), 1'b0);
+      mute_gate(g);
+      ram_inject(RAM_WIN, g, (3 * g + 1) % 8, 5 + g, 2);
+      $display("window error on gate %0d at cycle %0d, local %0d", g, cyc, now_ns);
+      if (g < 2) begin
+        model.window_error(g);
+        muted[g] = 1'b0;
+        frame(g, op_local() - 200);
+        muted[g] = 1'b1;
+        idle(2);
+      end else begin
+        waited = 0;
+        while (seen_count(
+            RAM_WIN, g
+        ) == 0 && waited < 2 * scrub_pass_ns()) begin
+          run_for(100, 20);
+          waited += 100;
+        end
+        check(seen_count(RAM_WIN, g) == 1, $sformatf("gate %0d: window error not reported", g));
+      end
+      model.restart(g, now_ns, 1'b0);
+      $display("gate %0d restarts, %s", g, model.describe(g));
+      run_for(round_span(), 20);
+      unmute_gate(g, 1'b1);
+      run_for(REF_ALLOW + 60_000, 20);
+    end
+    reports_settled(RAM_WIN, targets, ones);
+    probe_stop_all();
+    scrub_period = 0;
+  endtask
+
+  // Every octet count slot of running gate 0 and of unconfigured gate 7 gets
+  // a double error. The counts restart at zero and frames are decided
+  // normally. Each slot is reported at most once, by a frame or the
+  // scrubber, and the scrubber rewrites the idle row with zeros.
+  task automatic test_ecc_count();
+    logic [ROW_MAX_W-1:0] clean;
+    int unsigned targets[];
+    int unsigned eights[];
+    setup_error_gates();
+    for (int unsigned g = 0; g < 8; g++) probe_on[g] = 1'b0;
+    probe_start(0, now_ns);
+    mute_gate(0);
+    clean = ram_row(RAM_CNT, 7);
+    for (int unsigned slot = 0; slot < 8; slot++) begin
+      ram_inject(RAM_CNT, 0, slot, slot + 3, 2);
+      ram_inject(RAM_CNT, 7, slot, slot + 3, 2);
+    end
+    model.counts_lost(0);
+    unmute_gate(0, 1'b1);
+    run_for(2 * scrub_pass_ns(), 40, 1_000);
+    check(seen_count(RAM_CNT, 0) >= 1 && seen_count(RAM_CNT, 0) <= 8, $sformatf(
+          "gate 0: %0d count reports for 8 bad slots", seen_count(RAM_CNT, 0)));
+    targets = '{0, 7};
+    eights  = '{seen_count(RAM_CNT, 0), 8};
+    reports_settled(RAM_CNT, targets, eights);
+    check(ram_row(RAM_CNT, 7) == clean, "gate 7: counts not rewritten with zero");
+    probe_stop_all();
+    scrub_period = 0;
+  endtask
+
+  // Configuration halves. Gate 0 gets a double error in its operational
+  // half and gate 1 an admin half written with two code bits flipped. Each
+  // is reported once, and every frame of the gate is dropped with
+  // REASON_ECC until the half is rewritten: the admin half by a write, the
+  // operational half by a config change, which is refused while the admin
+  // half is bad.
+  task automatic test_ecc_config();
+    gate_cfg_t c;
+    gate_entry_t list[];
+    int unsigned targets[];
+    int unsigned ones[];
+    setup_error_gates();
+
+    mute_gate(0);
+    ram_inject(RAM_CFG, 0, 0, 4, 2);
+    model.oper_error(0);
+    run_for(round_span(), 20);
+    unmute_gate(0, 1'b1);
+    run_for(40_000, 30);
+
+    mute_gate(1);
+    c = model.admin_config(1);
+    inject_bits = 2'b11;
+    write_cfg(1, c);
+    inject_bits = 2'b00;
+    run_for(round_span(), 20);
+    unmute_gate(1, 1'b1);
+    run_for(40_000, 30);
+    change(1);
+    check(last_err == CERR_RANGE, "gate 1: change accepted with a bad admin half");
+    mute_gate(1);
+    write_cfg(1, c);
+    run_for(round_span(), 20);
+    unmute_gate(1, 1'b1);
+    run_for(40_000, 30);
+
+    // the change that replaces the operational half of gate 0
+    rand_list(c, list, 2 + $urandom_range(3), 1'b0);
+    program_gate(0, c, list, BASE_FUTURE, 20_000);
+    change(0);
+    run_until(model.change_time(0) - 2_000, 20);
+    mute_gate(0);
+    run_until(model.change_time(0) + round_span() + PORT_LAG, 20);
+    unmute_gate(0, 1'b1);
+    run_for(60_000, 30);
+    check(!model.config_bad(0), "gate 0: operational half still bad in the model");
+
+    targets = '{0, 1};
+    ones = '{1, 1};
+    reports_settled(RAM_CFG, targets, ones);
+    probe_stop_all();
+    scrub_period = 0;
+  endtask
+
   // FINISH
   function automatic void finish();
     if (checks > 0 && errors == 0) begin
@@ -1989,6 +2243,8 @@ module tb_hm_gate;
     foreach (reason_count[i]) reason_count[i] = 0;
     admin_quiet = new[gates];
     foreach (admin_quiet[g]) admin_quiet[g] = 0;
+    muted = new[gates];
+    foreach (muted[g]) muted[g] = 1'b0;
     step_quiet = 0;
     probe_next = new[gates];
     probe_lag = new[gates];
@@ -2036,6 +2292,10 @@ module tb_hm_gate;
       "scrub_idle": test_scrub_idle();
       "scrub_busy": test_scrub_busy();
       "scrub_race": test_scrub_race();
+      "ecc_engine": test_ecc_engine();
+      "ecc_window": test_ecc_window();
+      "ecc_count": test_ecc_count();
+      "ecc_config": test_ecc_config();
       default: fail({"unknown test ", test_name});
     endcase
 
