@@ -1042,9 +1042,12 @@ reads the window.
        into the window, rewound by a backward step) and the reference time or
        ConfigChangeTime
    * - ``sync``
-     - Step re-sync state, the restart time is kept in ``cycle_start``
+     - Re-sync state. The reference time waits in ``cycle_start`` for the
+       divider, and the restart time is kept there once known
    * - ``force_hold``
-     - Append a hold boundary at the next visit (after a step)
+     - Append a hold boundary at the next visit (after a step or a restart)
+   * - ``flush``
+     - The hold boundary is written into every window slot (after a restart)
    * - ``cycle_start``
      - Start of the current cycle
    * - ``next_start``, ``idx``
@@ -1239,8 +1242,8 @@ ECC
      - per counter, 32 + 7
    * - Engine state
      - 2P
-     - ``GATES`` x 492
-     - per row, 482 + 10
+     - ``GATES`` x 493
+     - per row, 483 + 10
    * - Configuration
      - 2P
      - ``GATES`` x 304
@@ -1253,12 +1256,88 @@ each with the gate, configuration rows as ``TBL_GATE_CFG`` with the gate, list
 entries as ``TBL_GATE_ADMIN`` or ``TBL_GATE_OPER`` with
 ``gate x LIST_LEN + entry``. The three gate codes above 11 take no command.
 A visit that finds errors in both configuration halves and the state row
-counts each of them. Only window and counter errors affect a frame. A bad
-counter heals when its slot is next written, because the fresh flag makes the
-next count start from zero. ``cmd.inject`` is applied to host list writes and
+counts each of them. ``cmd.inject`` is applied to host list writes and
 admin configuration writes. Init writes zero rows, whose code is zero, to
 every RAM and row below its depth, and the engine starts with
 ``i_init_done``.
+
+Uncorrectable rows
+~~~~~~~~~~~~~~~~~~
+
+The specification gives every uncorrectable gate row a recovery. We build
+them from the step re-sync and the window append that the engine already
+has, plus a few per-gate flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag (one bit per gate)
+     - Module
+     - Set
+     - Cleared
+   * - ``taken_r``, ``copying_r``
+     - ``hm_gate_engine``
+     - at every write-back, from the state row written
+     - at every write-back
+   * - ``admin_bad_r``, ``oper_bad_r``
+     - ``hm_gate_engine``
+     - by a visit that decodes the half as uncorrectable
+     - when the visit writes that half (admin write, change completion)
+   * - ``bad_r``
+     - ``hm_gate_window``
+     - by a frame or scrub read that finds an uncorrectable slot
+     - by the flush of the gate's row
+
+Engine state. The decode stage replaces an uncorrectable state row with a
+rebuilt one before the visit register (stage 3), one more 2:1 mux after the
+decoder. The rebuilt row has its boundaries at the local time, the list index
+parked, and the change and copy-back state from the flags: a copy-back starts
+again, a taken change gets ConfigChangeTime equal to the local time so that
+the visit completes it, and an untaken change is queued with the restart
+reference. The visit then restarts the gate.
+
+Restart. ``hm_gate_sequence`` takes a restart input beside the step flag and
+runs the same re-sync code with the restart reference (local time plus 2^18
+ns, registered every cycle) instead of the step reference. A restart also sets
+``flush``. The re-sync stores its reference in ``cycle_start`` with
+``SYNC_REQ``, and the divider job reads it from there, so a job that waits
+for the divider keeps the right reference. A restart does not touch the step
+epoch or the step flags, so a step that comes at the same time still
+re-syncs the gate with the step reference at the next visit.
+
+Flush. The hold boundary of a visit with ``flush`` set is appended with a
+write mask of the whole row, and its state before the boundary is the hold
+state, so every slot holds the hold at the local time. ``hm_gate_decide``
+sets every fresh flag of the gate. The flush is a B_HOLD append, so it waits
+for a visit without a command and with the current epoch, like the hold after
+a step.
+
+Window errors. A frame read and a scrub read are checked three cycles after
+the read. The first that finds an uncorrectable slot sets ``bad_r`` and is
+reported, and later finds are not. The engine restarts a gate whose flag is
+set at its next visit, unless ``flush`` is already pending in the state row.
+A read issued before a flush of its gate and checked after it is stale and
+sets no flag, or it would flag the clean row again. The uncorrectable reports
+of the window now come from ``hm_gate_window`` alone, and the frame path of
+``hm_gate_decide`` reports only corrected window rows.
+
+Octet counts. An uncorrectable count is taken as zero. The frame that read it
+writes its count back also when it is dropped (zero, or its length when it
+passes), and the counter scrub captures zero into its hold. A frame dropped
+for its window or configuration reads no count.
+
+Configuration halves. A half is reported only while its flag is clear. The
+flags of both halves are ORed into one vector that ``hm_gate_decide`` reads at
+its decision stage, like the latches, and a set bit gives ``REASON_ECC``. A
+bad operational half clears the schedule's ``oper_valid`` in the sequence
+stage, and a bad admin half refuses ``CMD_CHANGE``. A completion while the
+admin flag is set writes the operational half with code bits 1:0 flipped, so
+the copy is never read as good.
+
+The additions are 4 x ``GATES`` flag bits in the engine, ``GATES`` in the
+window, a 64-bit restart reference register, one state bit, the stale
+pipelines of the window (about 30 flops) and one 2:1 mux on the decoded state
+row. Every new path starts and ends at a register except that mux.
 
 Scrubbing
 ~~~~~~~~~
@@ -1318,6 +1397,7 @@ Assertions
   during init. A scrub write-back of the window or counters is made only in a
   cycle without an owner write, and its gate is below ``GATES``.
 - The engine writes the state row of every gate that it visits.
+- A flush is a hold append, and it clears the window flag of its gate.
 - An entry of zero interval appends no entry boundary, and the cycle end that
   fetches one appends the hold state.
 - The count used by every frame equals a reference count kept from the
@@ -1346,9 +1426,13 @@ Known limits
   (at most one round).
 - Configuration and status commands can take up to ``GATES + 10`` cycles,
   which is above 128 cycles at the default size.
-- An engine state row that cannot be corrected is rewritten by its visit as
-  read, with a valid code, so the error is reported once and the gate's
-  schedule is undefined from there.
+- A restart holds the gate for at least 2^18 ns, also when only one window
+  slot was bad and the schedule could have gone on.
+- A frame that read a bad window row before the flush is dropped with
+  ``REASON_ECC`` even when it is decided after the flush.
+- A bad octet count read by a frame and by a scrub op before either rewrote
+  it is reported twice. This needs the scrub pointer on that slot within
+  three cycles of the frame.
 - The list banks have no guaranteed scrub rate. Their scrubber takes only the
   bank cycles that the engine and the host leave free.
 
@@ -1769,9 +1853,8 @@ on the next pass, which keeps every row within the specified
 table when its index comes round.
 
 These rows are not scrubbed: the SID CAM and the stream blocked latches (flops
-without a code), and the gate window and octet counter RAMs. The window slots
-of a running gate are rewritten as its schedule advances, and a bad octet
-counter restarts from zero when its slot is next written.
+without a code). The gate RAMs are scrubbed by the gate itself (see Stream
+gates).
 
 Host interface (hm_csr)
 -----------------------

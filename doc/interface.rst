@@ -1012,13 +1012,79 @@ two bits an uncorrectable error.
 
 The gate's own RAMs report with the gate as the index: the window as
 ``TBL_GATE_WIN``, the octet counts as ``TBL_GATE_CNT`` and the engine state as
-``TBL_GATE_ENG``. A frame is dropped with ``REASON_ECC`` when its gate's window
-row holds an uncorrectable slot, or when the octet count that it needs is
-uncorrectable. Such a window slot keeps its error until the gate appends a
-boundary to it, and such a count until a frame is counted in the next entry
-run of its slot. An engine state row that cannot be corrected is reported at
-the visit that reads it and rewritten by that visit as it was read, so the
-gate's schedule is then undefined. These RAMs take no ``ECC_INJECT``.
+``TBL_GATE_ENG``. These RAMs take no ``ECC_INJECT``.
+
+Uncorrectable gate rows
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every uncorrectable error in a gate RAM or a gate configuration half is
+reported once, and the gate returns to a defined schedule without host
+action, except for a bad configuration half, which the host rewrites.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Reported
+     - Recovery
+     - Frames of the gate
+   * - Engine state
+     - at the engine visit that reads it
+     - restart of the gate at that visit
+     - decided as after the restart
+   * - Window (any slot of the gate's row)
+     - by the first frame or scrub op that finds it, and not again until the
+       restart has rewritten the row
+     - restart of the gate at its next engine visit
+     - dropped with ``REASON_ECC`` until the restart rewrites the row, then
+       decided as after the restart
+   * - Octet count
+     - by the frame or scrub op that reads it
+     - rewritten with zero by that frame or scrub op
+     - decided normally, the count of that run restarts at zero
+   * - Configuration half (admin or operational)
+     - at the first engine visit that finds it, and not again until the half
+       is rewritten
+     - the host rewrites it (see below)
+     - dropped with ``REASON_ECC`` while either half of the gate is bad
+
+A restart re-synchronizes the gate exactly as a PTP step does (see PTP step),
+with the restart reference time in place of the step reference time. The
+restart reference time is the local time in the visit that restarts the gate
+plus 2^18 ns. The gate holds its admin gate state and IPV until the first
+cycle boundary of its operational schedule at or after that time, and then
+runs its list from entry 0. A pending change that was not yet taken into the
+schedule has its ``ConfigChangeTime`` recomputed from ``AdminBaseTime`` with
+the restart reference time. A change already taken keeps its
+``ConfigChangeTime`` and completes when the local time reaches it. When the
+engine state row itself was lost, a taken change completes at the restart
+visit instead, because its time was held in that row, and a copy-back that
+was running starts again from entry 0.
+
+The first visit of the gate from the restart on that serves no configuration
+write, change or cancel of that gate rewrites every window slot with the hold
+state at its local time. A frame decided after that rewrite and timestamped
+before the first boundary of the restarted list sees the hold state, also when
+it is timestamped before the restart, and every octet count of the gate starts
+from zero. A window row found bad is therefore rewritten
+within ``max(GATES, 16) + 24`` cycles (1.6 us by default) after the frame or
+scrub op that found it reached the gate, or one round later when that visit
+serves such a command.
+
+A configuration half that cannot be corrected is handled as follows.
+
+- The admin half is rewritten by a ``TBL_GATE_CFG`` write. While it is bad,
+  ``CMD_CHANGE`` is refused with ``CERR_RANGE``.
+- The operational half is rewritten when a config change completes. While
+  it is bad, the gate is scheduled as a gate without an operational
+  configuration, so a pending change completes at its ``ConfigChangeTime``.
+- A change that completes while the admin half is bad writes the
+  operational half with an uncorrectable code. That half then counts as bad
+  without a second report, until a change made from a good admin half
+  completes.
+- Frames are dropped from at most one engine round after the error until the
+  engine round in which the half is rewritten. Reads of a bad half return the
+  decoder's data.
 
 Scrubbing
 ~~~~~~~~~
@@ -1071,7 +1137,10 @@ window slot, a frame's write of an octet count, an engine copy-back or a host
 write of a list entry made after the scrub read cancels the write-back, and a
 later one overwrites it. A configuration half whose visit writes that row
 itself is written back at the next visit. Each of the window and octet count
-RAMs holds one corrected slot at a time, like a pipeline table.
+RAMs holds one corrected slot at a time, like a pipeline table. An
+uncorrectable octet count found by a scrub op is written back as zero in the
+same way, so when the hold is full or an owner write refuses it, it is found
+and reported again on a later pass.
 
 Reset and initialization
 ------------------------
@@ -1100,3 +1169,6 @@ Where requests meet
   command completes within ``GATES + 16`` cycles.
 - A scrub write-back and the owner's write of the same gate RAM slot or row:
   the owner's value wins (see Scrubbing).
+- A gate restart and the frames of that gate: a frame decided before the
+  window rewrite sees the old window (and is dropped with ``REASON_ECC`` when
+  it read the bad row), and a frame decided after it sees the rewritten one.
