@@ -124,27 +124,22 @@ task automatic test_scrub_gate_rams();
           tbl.name(), ": row not written back corrected"});
     irq_expect(0, 0, {tbl.name(), " after the clear"});
 
-    // Double bit: reported, and found again on every pass while it stays.
-    // The engine rewrites its state row at the next visit.
+    // Double bit: reported once over two passes. A bad window slot or
+    // engine state row restarts the gate, which rewrites the row, and a bad
+    // count is rewritten with zero, its value on a gate without frames.
     clean = gate_ram_row(tbl, GATE_ECC_DOUBLE);
     gate_ram_flip(tbl, GATE_ECC_DOUBLE, 2);
     run_cycles(2 * GATE_SCRUB_PASS + 500);
     ecc_counts(corr, uncorr);
     check(corr == corr_seen, $sformatf(
           "%s double-bit error: ECC_CORR_COUNT rose by %0d", tbl.name(), corr - corr_seen));
-    if (tbl == TBL_GATE_ENG) begin
-      check(uncorr - uncorr_seen == 1, $sformatf(
-            "%s double-bit error: ECC_UNCORR_COUNT rose by %0d, expected 1",
-            tbl.name(),
-            uncorr - uncorr_seen
-            ));
-    end else begin
-      check(uncorr - uncorr_seen >= 2, $sformatf(
-            "%s double-bit error: ECC_UNCORR_COUNT rose by %0d over two passes, expected 2 or more",
-            tbl.name(),
-            uncorr - uncorr_seen
-            ));
-      gate_ram_put(tbl, GATE_ECC_DOUBLE, clean);
+    check(uncorr - uncorr_seen == 1, $sformatf(
+          "%s double-bit error: ECC_UNCORR_COUNT rose by %0d over two passes, expected 1",
+          tbl.name(),
+          uncorr - uncorr_seen
+          ));
+    if (tbl == TBL_GATE_CNT) begin
+      check(gate_ram_row(tbl, GATE_ECC_DOUBLE) == clean, "count not rewritten with zero");
     end
     corr_seen   = corr;
     uncorr_seen = uncorr;
@@ -155,4 +150,98 @@ task automatic test_scrub_gate_rams();
     ecc_expect(0, 0, {tbl.name(), " pass after the error left"});
     irq_expect(0, 0, {tbl.name(), " pass after the error left"});
   end
+endtask
+
+// ENGINE STATE RESTART
+// A running gate loses its engine state row. It is reported once, the gate
+// holds its admin state (closed) from the visit that found it and runs its
+// list again from entry 0 at the first cycle boundary at or after that
+// visit's local time plus 2^18 ns. Frames 1 ns before and at that boundary
+// and in the hold are checked against the model.
+localparam int unsigned GATE_RESTART = 30;
+localparam longint unsigned GATE_RESTART_CYCLE = 40_000;
+// the resume, entry 1, the next cycle and its entry 1
+localparam longint unsigned GATE_RESTART_PROBES[5] = '{0, 10_000, 40_000, 50_000, 80_000};
+
+task automatic test_scrub_gate_restart();
+  gate_cfg_t       cfg;
+  desc_t           d;
+  bit              placed;
+  int unsigned     corr;
+  int unsigned     uncorr;
+  longint unsigned span;
+  longint unsigned resume;
+  longint unsigned t;
+  int unsigned     tries;
+  start_block();
+  d = stream_desc(GATE_RESTART, 1);
+  d.pcp = 0;
+  sid_place(key_of(d, 0), HANDLE_W'(GATE_RESTART), '1, placed);
+  check(placed, "no room for the gate stream");
+  filter_idx_write(GATE_RESTART, 0, GATE_RESTART);
+  filter_write(GATE_RESTART, filter_cfg(0, 0, GATE_RESTART, -1));
+  gate_entry_write(GATE_RESTART, 0, gate_entry(1, 5, 10_000, 0));
+  gate_entry_write(GATE_RESTART, 1, gate_entry(1, 2, 12_000, 0));
+  cfg = '0;
+  cfg.enable = 1;
+  cfg.admin_state = 0;
+  cfg.list_len = 2;
+  cfg.cycle_time = GATE_RESTART_CYCLE;
+  cfg.base_time = ptp_now() + (1 << GATE_REF_ALLOW_LOG2) + 100_000;
+  gate_cfg_write(GATE_RESTART, cfg);
+  simple_cmd(CMD_CHANGE, TBL_GATE_CFG, GATE_RESTART, '0, 32, CERR_NONE);
+  wait_gate_time(cfg.base_time + 3 * GATE_RESTART_CYCLE);
+  ecc_counts(corr_seen, uncorr_seen);
+
+  // a time where every visit within two rounds gives the same restart
+  span  = 2 * model.gate.round_ns + 500;
+  tries = 0;
+  while ((model.gate.restart_key(
+      GATE_RESTART, ptp_now(), 1
+  ) == "" || model.gate.restart_key(
+      GATE_RESTART, ptp_now(), 1
+  ) != model.gate.restart_key(
+      GATE_RESTART, ptp_now() + span, 1
+  )) && tries < 1_000) begin
+    run_cycles(100);
+    tries++;
+  end
+  check(tries < 1_000, "no time found for the error");
+  gate_ram_flip(TBL_GATE_ENG, GATE_RESTART, 2);
+  t = ptp_now();
+  model.gate.restart(GATE_RESTART, t, 1);
+  resume = hm_ref_gate::grid_at_or_after(cfg.base_time, cfg.cycle_time,
+                                         t + (64'd1 << GATE_REF_ALLOW_LOG2));
+  check(resume == model.gate.next_boundary(GATE_RESTART, t + span), $sformatf(
+        "restart at %0d: model resumes at %0d, expected %0d",
+        t,
+        model.gate.next_boundary(
+            GATE_RESTART, t + span
+        ),
+        resume
+        ));
+  $display("engine state lost at %0d, list resumes at %0d", t, resume);
+
+  // frames in the hold, then around the resume boundary and the next ones
+  wait_gate_time(t + span);
+  for (int k = 0; k < 4; k++) begin
+    send(k % FAST_PORTS, d, ptp_now() - 300, 300 + $urandom_range(1_500));
+    run_cycles(2_000);
+  end
+  foreach (GATE_RESTART_PROBES[k]) begin
+    longint unsigned b;
+    b = resume + GATE_RESTART_PROBES[k];
+    wait_gate_time(b - 1_500);
+    send(k % FAST_PORTS, d, b - 1, 300 + $urandom_range(1_500));
+    send(k % FAST_PORTS, d, b, 300 + $urandom_range(1_500));
+  end
+  drain();
+
+  ecc_counts(corr, uncorr);
+  check(corr == corr_seen && uncorr - uncorr_seen == 1, $sformatf(
+        "engine state loss: ECC counts rose by %0d/%0d, expected 0/1",
+        corr - corr_seen,
+        uncorr - uncorr_seen
+        ));
+  ecc_last_expect(1, TBL_GATE_ENG, GATE_RESTART, "engine state loss");
 endtask

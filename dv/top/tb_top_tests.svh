@@ -31,6 +31,7 @@ task automatic run_test(string name);
     "scrub_double":               fork test_scrub_double(); join
     "scrub_race":                 fork test_scrub_race(); join
     "scrub_gate_rams":            fork test_scrub_gate_rams(); join
+    "scrub_gate_restart":         fork test_scrub_gate_restart(); join
     "cover_gaps":                 fork test_cover_gaps(); join
     default:                      fail($sformatf("unknown test %s", name));
   endcase

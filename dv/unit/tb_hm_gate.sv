@@ -2307,9 +2307,10 @@ module tb_hm_gate;
           "%0d gate latch events, expected %0d", latch_seen, latch_expected));
     check(change_seen == model.changes_applied, $sformatf(
           "%0d config change events, expected %0d", change_seen, model.changes_applied));
-    $display("frames %0d passed %0d probes %0d closed %0d octets %0d latched %0d open cancels %0d",
-             frames, passes, probes, reason_count[REASON_GATE_CLOSED], reason_count[REASON_OCTETS],
-             reason_count[REASON_GATE_LATCH], cancel_open);
+    $display(
+        "frames %0d passed %0d probes %0d closed %0d octets %0d latched %0d ecc %0d open cancels %0d",
+        frames, passes, probes, reason_count[REASON_GATE_CLOSED], reason_count[REASON_OCTETS],
+        reason_count[REASON_GATE_LATCH], reason_count[REASON_ECC], cancel_open);
     $display("steps resolved from status %0d", step_resolved);
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
     finish();
