@@ -2029,11 +2029,25 @@ module tb_hm_gate;
     run_for(20_000, 20);
   endtask
 
+  task automatic lose_engine_state(int unsigned g);
+    mute_gate(g);
+    ram_inject(RAM_ENG, g, 0, ENG_SAFE_BIT, 2);
+    $display("engine state error on gate %0d at local %0d: take, resume, change %s", g, now_ns,
+             model.restart_key(g, now_ns, 1'b1));
+    model.restart(g, now_ns, 1'b1);
+    run_for(round_span(), 20);
+    unmute_gate(g, 1'b1);
+    run_for(REF_ALLOW + 60_000, 20);
+    read_status(g);
+  endtask
+
   // Engine state row with a double error on running, pending, disabled and
   // unconfigured gates. Reported once, then the gate holds its admin state
   // and restarts at the first cycle boundary at or after the visit time
   // plus 2^18 ns, and a pending change still completes at its time.
   task automatic test_ecc_engine();
+    gate_cfg_t c;
+    gate_entry_t list[];
     int unsigned targets[];
     int unsigned ones[];
     setup_error_gates();
@@ -2043,23 +2057,53 @@ module tb_hm_gate;
       int unsigned g;
       g = targets[k];
       wait_restart_fixed(g, round_span(), 1'b1);
-      mute_gate(g);
-      ram_inject(RAM_ENG, g, 0, ENG_SAFE_BIT, 2);
-      model.restart(g, now_ns, 1'b1);
-      run_for(round_span(), 20);
-      unmute_gate(g, 1'b1);
-      run_for(REF_ALLOW + 60_000, 20);
-      read_status(g);
+      lose_engine_state(g);
     end
+
+    // A change already taken completes at the restart visit, and a
+    // copy-back under way starts again, so the admin list reads back whole.
+    rand_list(c, list, 2 + $urandom_range(3), 1'b0);
+    program_gate(3, c, list, BASE_FUTURE, 30_000);
+    change(3);
+    while (model.pending(
+        3
+    ) && (model.take_state(
+        3, now_ns
+    ) != hm_ref_gate::TAKE_YES || !restart_fixed(
+        3, now_ns, round_span(), 1'b1
+    ))) begin
+      run_for(300, 20);
+    end
+    check(now_ns + round_span() < model.change_time(3), "gate 3: change time reached first");
+    lose_engine_state(3);
+    rand_list(c, list, list_len, 1'b0);
+    program_gate(4, c, list, BASE_FUTURE, 30_000);
+    change(4);
+    run_until(model.change_time(4) + 3 * model.round_ns, 20);
+    while (!restart_fixed(
+        4, now_ns, round_span(), 1'b1
+    ) && now_ns < model.change_time(
+        4
+    ) + 8 * model.round_ns) begin
+      run_for(50, 20);
+    end
+    check(restart_fixed(4, now_ns, round_span(), 1'b1), "gate 4: no time found for the error");
+    lose_engine_state(4);
+    targets = '{0, 2, 5, 6, 7, 3, 4};
+    ones = '{1, 1, 1, 1, 1, 1, 1};
     reports_settled(RAM_ENG, targets, ones);
     run_until(model.change_time(5) + 60_000, 20);
     check(!model.pending(5), "gate 5: change not completed in the model");
+    run_for(COPY_SPAN, 20);
+    read_back(3);
+    read_back(4);
     probe_stop_all();
     scrub_period = 0;
   endtask
 
-  // Window slot with a double error. Gates 0 and 1 run and get a frame right
-  // after the error, which is dropped with REASON_ECC and reports it. The
+  // Window slot with a double error. Gates 0 and 1 run and get three frames
+  // right after the error, which are dropped with REASON_ECC, and the first
+  // reports it. The
   // scrubber finds the slot of gates 2, 6 and 7, which get no frames until
   // then. Each is reported once and the gate restarts as for a bad engine
   // state row.
@@ -2079,8 +2123,9 @@ module tb_hm_gate;
       $display("window error on gate %0d at cycle %0d, local %0d", g, cyc, now_ns);
       if (g < 2) begin
         model.window_error(g);
+        // three frames that read the row before the flush can rewrite it
         muted[g] = 1'b0;
-        frame(g, op_local() - 200);
+        for (int k = 0; k < 3; k++) frame(g, op_local() - 200 - k);
         muted[g] = 1'b1;
         idle(2);
       end else begin
@@ -2104,17 +2149,40 @@ module tb_hm_gate;
     scrub_period = 0;
   endtask
 
-  // Every octet count slot of running gate 0 and of unconfigured gate 7 gets
-  // a double error. The counts restart at zero and frames are decided
-  // normally. Each slot is reported at most once, by a frame or the
-  // scrubber, and the scrubber rewrites the idle row with zeros.
+  // Every octet count slot of gate 0, which runs limited entries under
+  // dense frames, and of unconfigured gate 7 gets a double error. The counts
+  // restart at zero and frames are decided normally. Each slot is reported
+  // at most once, by a frame or the scrubber, and the scrubber rewrites the
+  // idle row with zeros.
+  task automatic dense_frames(int unsigned g, longint unsigned span);
+    longint unsigned t_end;
+    t_end = now_ns + span;
+    while (now_ns < t_end) begin
+      frame(g, op_local() - $urandom_range(2_000), 64 + $urandom_range(400));
+      idle(4 + $urandom_range(12));
+    end
+  endtask
+
   task automatic test_ecc_count();
     logic [ROW_MAX_W-1:0] clean;
+    gate_cfg_t c;
+    gate_entry_t list[];
     int unsigned targets[];
     int unsigned eights[];
-    setup_error_gates();
-    for (int unsigned g = 0; g < 8; g++) probe_on[g] = 1'b0;
-    probe_start(0, now_ns);
+    rand_list(c, list, 3, 1'b0);
+    foreach (list[i]) begin
+      list[i].state = 1'b1;
+      list[i].interval = 20_000;
+      list[i].octet_max = 1_500 + 500 * i;
+    end
+    c.cycle_time = 60_000;
+    c.cycle_ext  = 0;
+    c.octets_en  = 1'b0;
+    program_gate(0, c, list, BASE_PAST, 1_000_000);
+    change(0);
+    scrub_period = 4;
+    run_for(REF_ALLOW + 40_000, 0);
+    dense_frames(0, 30_000);
     mute_gate(0);
     clean = ram_row(RAM_CNT, 7);
     for (int unsigned slot = 0; slot < 8; slot++) begin
@@ -2122,15 +2190,14 @@ module tb_hm_gate;
       ram_inject(RAM_CNT, 7, slot, slot + 3, 2);
     end
     model.counts_lost(0);
-    unmute_gate(0, 1'b1);
-    run_for(2 * scrub_pass_ns(), 40, 1_000);
+    muted[0] = 1'b0;
+    dense_frames(0, 2 * scrub_pass_ns() + 60_000);
     check(seen_count(RAM_CNT, 0) >= 1 && seen_count(RAM_CNT, 0) <= 8, $sformatf(
           "gate 0: %0d count reports for 8 bad slots", seen_count(RAM_CNT, 0)));
     targets = '{0, 7};
     eights  = '{seen_count(RAM_CNT, 0), 8};
     reports_settled(RAM_CNT, targets, eights);
     check(ram_row(RAM_CNT, 7) == clean, "gate 7: counts not rewritten with zero");
-    probe_stop_all();
     scrub_period = 0;
   endtask
 
