@@ -1066,10 +1066,11 @@ write, change or cancel of that gate rewrites every window slot with the hold
 state at its local time. A frame decided after that rewrite and timestamped
 before the first boundary of the restarted list sees the hold state, also when
 it is timestamped before the restart, and every octet count of the gate starts
-from zero. A window row found bad is therefore rewritten
-within ``max(GATES, 16) + 24`` cycles (1.6 us by default) after the frame or
-scrub op that found it reached the gate, or one round later when that visit
-serves such a command.
+from zero. A window row found bad is therefore rewritten within
+``max(GATES, 16) + 24`` cycles (1.6 us by default) after the frame or scrub
+op that found it reached the gate, or one round later when that visit serves
+such a command. A PTP step that comes before the rewrite re-synchronizes the
+gate once more, with the step reference time.
 
 A configuration half that cannot be corrected is handled as follows.
 
@@ -1139,8 +1140,8 @@ later one overwrites it. A configuration half whose visit writes that row
 itself is written back at the next visit. Each of the window and octet count
 RAMs holds one corrected slot at a time, like a pipeline table. An
 uncorrectable octet count found by a scrub op is written back as zero in the
-same way, so when the hold is full or an owner write refuses it, it is found
-and reported again on a later pass.
+same way, so one found while the hold is full is reported again on a later
+pass.
 
 Reset and initialization
 ------------------------
