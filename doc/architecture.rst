@@ -1728,7 +1728,6 @@ Choices where the specification is silent
 - Host commands are checked again here (op, index, commit ranges) and refused
   with the same error codes as the host interface would give, changing
   nothing.
-- ``OP_SCRUB`` ops pass through without touching the meter RAMs.
 
 Sweep
 ~~~~~
@@ -1742,9 +1741,14 @@ ECC
 ---
 
 Every table row is stored with an extended Hamming code (``hm_ecc_enc``) and
-checked on every read (``hm_ecc_dec``). A unit that reads a row with an error
-reports one event per op on its ``o_ecc`` port, and ``hm_ecc_log`` counts the
-events and keeps the last one for ``ECC_LAST``. The rest of this note covers
+checked on every read (``hm_ecc_dec``). Every unit reports an ``ecc_rep_t`` on
+its ``o_ecc`` port each cycle: the number of rows it found corrected, the
+number it found uncorrectable, and one of them for the log, an uncorrectable
+row ahead of a corrected one. ``hm_ecc_join`` adds the counts of two sources in
+one registered stage, so two tables that report in the same cycle lose
+nothing. ``hm_ecc_log`` adds the counts of every unit into ``ECC_CORR_COUNT``
+and ``ECC_UNCORR_COUNT`` and keeps the logged row of the lowest reporting unit
+for ``ECC_LAST``. The rest of this note covers
 the scrubber, which finds errors in rows that no frame or command reads.
 
 Scrubbing
@@ -1833,8 +1837,9 @@ before the write-back. A filter-index write of any entry of the row counts as
 a write of the row. Each table holds one row, so a second corrected row found
 while the hold is full is reported but left for the next pass.
 
-The SID reports one event per op, an uncorrectable way ahead of a corrected
-one and then the lowest way, and holds the row it reported. A corrected way
+The SID counts every bad way that an op reads and logs one of them, an
+uncorrectable way ahead of a corrected one and then the lowest way, and holds
+the logged row for write-back. A corrected way
 beside an uncorrectable one at the same index is therefore written back on a
 later pass. The filter-index row has one code per entry, so
 ``hm_filter_scrub`` decodes all eight entries with their own decoders, reports
