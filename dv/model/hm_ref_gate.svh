@@ -42,6 +42,7 @@ class hm_ref_gate_snap;
   gate_cfg_t change_cfg;
   gate_entry_t change_list[];
   bit completed;  // the step completed a taken change
+  bit kept;
 endclass
 
 // What a gate does at one instant
@@ -81,6 +82,7 @@ class hm_ref_gate;
   longint unsigned change_time_q[];
   longint unsigned accept_q[];  // time the change time was last computed
   longint unsigned take_q[];  // earliest take, NEVER until computed
+  bit kept_q[];  // taken before a backward step, which it stays
   longint unsigned applied_time_q[];
   bit inv_latch_q[];
   bit oct_latch_q[];
@@ -108,6 +110,7 @@ class hm_ref_gate;
     change_time_q = new[gates];
     accept_q = new[gates];
     take_q = new[gates];
+    kept_q = new[gates];
     snap = new[gates];
     step_open_q = new[gates];
     applied_time_q = new[gates];
@@ -132,6 +135,7 @@ class hm_ref_gate;
       change_time_q[g] = 0;
       accept_q[g] = 0;
       take_q[g] = NEVER;
+      kept_q[g] = 1'b0;
       snap[g] = new();
       step_open_q[g] = 1'b0;
       applied_time_q[g] = NEVER;
@@ -142,6 +146,48 @@ class hm_ref_gate;
       idle.live_admin = 1'b1;
       sched[g].epochs.push_back(idle);
     end
+  endfunction
+
+  // COPY
+  // Epochs, snapshots and the pending change are copied, so that the copy
+  // runs on independently.
+  function hm_ref_gate copy();
+    hm_ref_gate self;
+    hm_ref_gate c;
+    hm_ref_gate_snap old_snap;
+    self = this;
+    c = new self;
+    c.sched = new[num_gates];
+    c.snap = new[num_gates];
+    for (int unsigned g = 0; g < num_gates; g++) begin
+      old_snap   = snap[g];
+      c.snap[g]  = new old_snap;
+      c.sched[g] = copy_sched(sched[g]);
+    end
+    return c;
+  endfunction
+
+  static function hm_ref_gate_epoch copy_epoch(hm_ref_gate_epoch ep);
+    hm_ref_gate_epoch c;
+    if (ep == null) return null;
+    c = new ep;
+    return c;
+  endfunction
+
+  static function hm_ref_gate_sched copy_sched(hm_ref_gate_sched s);
+    hm_ref_gate_sched c;
+    hm_ref_gate_epoch ep;
+    c = new();
+    foreach (s.epochs[i]) begin
+      ep = copy_epoch(s.epochs[i]);
+      c.epochs.push_back(ep);
+      if (s.epochs[i] == s.change_epoch) c.change_epoch = ep;
+      if (s.epochs[i] == s.change_prev) c.change_prev = ep;
+    end
+    foreach (s.change_removed[i]) c.change_removed.push_back(copy_epoch(s.change_removed[i]));
+    if (c.change_epoch == null) c.change_epoch = copy_epoch(s.change_epoch);
+    if (c.change_prev == null) c.change_prev = copy_epoch(s.change_prev);
+    return c;
   endfunction
 
   // ARITHMETIC
@@ -354,6 +400,7 @@ class hm_ref_gate;
     if (pending_q[g]) return CERR_PENDING;
     if (cfg_err(admin_cfg_q[g]) != CERR_NONE) return CERR_RANGE;
     pending_q[g] = 1'b1;
+    kept_q[g] = 1'b0;
     change_time_q[g] = change_time_for(admin_cfg_q[g], t_accept + REF_ALLOW);
     accept_q[g] = t_accept;
     install_change(g, t_accept);
@@ -392,6 +439,7 @@ class hm_ref_gate;
   function take_e take_state(int unsigned g, longint unsigned t, longint unsigned span = 0);
     longint unsigned earliest;
     if (!pending_q[g]) return TAKE_NO;
+    if (kept_q[g]) return TAKE_YES;
     if (span == 0) span = round_ns;
     earliest = take_time(g);
     if (t + TAKE_EDGE < earliest) return TAKE_NO;
@@ -420,6 +468,7 @@ class hm_ref_gate;
 
   protected function void complete(int unsigned g, longint unsigned t_done);
     pending_q[g] = 1'b0;
+    kept_q[g] = 1'b0;
     oper_valid_q[g] = 1'b1;
     oper_cfg_q[g] = sched[g].change_epoch.cfg;
     oper_list_q[g] = sched[g].change_epoch.list;
@@ -471,6 +520,7 @@ class hm_ref_gate;
     snap[g].accept = accept_q[g];
     snap[g].applied_time = applied_time_q[g];
     snap[g].completed = 1'b0;
+    snap[g].kept = kept_q[g];
     if (pending_q[g]) begin
       snap[g].change_cfg  = sched[g].change_epoch.cfg;
       snap[g].change_list = sched[g].change_epoch.list;
@@ -505,6 +555,8 @@ class hm_ref_gate;
       if (!taken) begin
         change_time_q[g] = change_time_for(admin_cfg_q[g], ref_time);
         accept_q[g] = t_after;
+      end else begin
+        kept_q[g] = 1'b1;
       end
       install_change(g, 0);
     end
@@ -523,6 +575,7 @@ class hm_ref_gate;
     change_time_q[g] = snap[g].change_time;
     accept_q[g] = snap[g].accept;
     applied_time_q[g] = snap[g].applied_time;
+    kept_q[g] = snap[g].kept;
     if (pending_q[g]) begin
       pending_epoch = new(change_time_q[g], 1'b1, snap[g].change_cfg, snap[g].change_list);
       sched[g].change_epoch = pending_epoch;

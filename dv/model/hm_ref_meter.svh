@@ -24,6 +24,12 @@ class hm_ref_meter;
   int unsigned     bound_violations;
   int unsigned     bound_checks;
 
+  // Refreshes that rebased t_last or had their elapsed time capped
+  int unsigned     refresh_rebases;
+  int unsigned     refresh_caps;
+  bit              step_rebased;
+  bit              step_capped;
+
   function new(int unsigned meters);
     num_meters = meters;
     cfg_q = new[meters];
@@ -38,6 +44,8 @@ class hm_ref_meter;
     bound_frames = new[meters];
     bound_violations = 0;
     bound_checks = 0;
+    refresh_rebases = 0;
+    refresh_caps = 0;
     for (int unsigned m = 0; m < meters; m++) begin
       cfg_q[m] = '0;
       c_q[m] = '0;
@@ -70,15 +78,19 @@ class hm_ref_meter;
   protected function longint unsigned time_step(int unsigned m, longint unsigned t, bit in_range);
     longint unsigned elapsed;
     elapsed = 0;
+    step_rebased = 1'b0;
+    step_capped = 1'b0;
     if (!in_range) return 0;
 
     if (t >= t_last_q[m]) begin
       elapsed = t - t_last_q[m];
+      step_capped = elapsed > ELAPSED_MAX;
       if (elapsed > ELAPSED_MAX) elapsed = ELAPSED_MAX;
       t_last_q[m] = t;
     end else if (t_last_q[m] >= REBASE_SPAN && t < t_last_q[m] - REBASE_SPAN) begin
       t_last_q[m]   = t;
       bound_open[m] = 1'b0;
+      step_rebased  = 1'b1;
     end
     return elapsed;
   endfunction
@@ -118,6 +130,8 @@ class hm_ref_meter;
 
   function void refresh(int unsigned m, longint unsigned t);
     refill(m, time_step(m, t, 1'b1));
+    refresh_rebases += step_rebased;
+    refresh_caps += step_capped;
   endfunction
 
   function void frame(int unsigned m, longint unsigned t, bit in_range, bit colorable,

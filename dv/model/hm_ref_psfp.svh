@@ -53,6 +53,28 @@ class hm_ref_psfp;
     meter_cfg_poison = new[meters];
   endfunction
 
+  // A copy that runs on independently of this model
+  function hm_ref_psfp copy();
+    hm_ref_psfp self;
+    hm_ref_psfp c;
+    hm_ref_sid old_sid;
+    hm_ref_filter old_filter;
+    hm_ref_stats old_stats;
+    hm_ref_meter old_meter;
+    self = this;
+    c = new self;
+    old_sid = sid;
+    old_filter = filter;
+    old_stats = stats;
+    old_meter = meter;
+    c.sid = new old_sid;
+    c.filter = new old_filter;
+    c.stats = new old_stats;
+    c.meter = new old_meter;
+    c.gate = gate.copy();
+    return c;
+  endfunction
+
   // TIME
   static function logic [TIME_W-1:0] linearize(logic [PTP_SEC_W-1:0] sec, logic [PTP_NS_W-1:0] ns);
     return sec * NS_PER_S + ns;
@@ -204,36 +226,6 @@ class hm_ref_psfp;
     res.pass   = 0;
     res.reason = REASON_ECC;
     return res;
-  endfunction
-
-  // METER STATE READ-BACK
-  // Sweep refreshes are not modelled. They are neutral, so a read-back is
-  // compared after refilling the older of the two states up to the newer
-  // t_last with the meter's configuration.
-  function meter_state_t refill_to(meter_state_t st, meter_cfg_t cfg, logic [TIME_W-1:0] t);
-    logic [127:0] elapsed;
-    logic [191:0] c;
-    logic [191:0] e;
-    logic [191:0] c_limit;
-    logic [191:0] e_limit;
-    if (t <= st.t_last) return st;
-    elapsed = t - st.t_last;
-    c_limit = 192'(cfg.cbs) * NB_PER_BYTE;
-    e_limit = 192'(cfg.ebs) * NB_PER_BYTE;
-    c = 192'(st.c_bucket) + 192'(cfg.cir) * elapsed;
-    e = 192'(st.e_bucket) + 192'(cfg.eir) * elapsed;
-    if (cfg.mode == MODE_MEF && cfg.coupling && c > c_limit) e += c - c_limit;
-    st.c_bucket = c > c_limit ? c_limit : c;
-    st.e_bucket = e > e_limit ? e_limit : e;
-    st.t_last   = t;
-    return st;
-  endfunction
-
-  function bit state_matches(int unsigned m, meter_state_t seen, output meter_state_t exp);
-    meter_state_t own;
-    own = meter.state(m);
-    exp = refill_to(own, meter.cfg(m), seen.t_last);
-    return refill_to(seen, meter.cfg(m), own.t_last) == exp;
   endfunction
 
   // HOST COMMANDS

@@ -14,6 +14,7 @@ module tb_top;
   localparam int unsigned GATE_LIST = LIST_LEN;
   localparam int unsigned ERROR_PRINT_LIMIT = 30;
   localparam int unsigned FAST_SCRUB_PERIOD = 4;
+  localparam int unsigned FAST_SWEEP_PERIOD = 8;
 
   // DUT SIGNALS
   logic                    clk;
@@ -53,78 +54,120 @@ module tb_top;
   logic    [ HANDLE_W-1:0] res_handle;
   logic                    disp_valid;
   logic    [   PORT_W-1:0] disp_port;
+  logic                    disp_op_valid;
+  logic    [          1:0] disp_op_kind;
+  logic    [  INDEX_W-1:0] disp_op_index;
   logic                    irq;
 
-  // A second build of the block with a short scrub period. Only the
-  // selected instance is clocked, and its outputs drive the testbench.
+  // Second and third builds of the block with a short scrub period and a
+  // short sweep period. Only the selected instance is clocked, and its
+  // outputs drive the testbench.
   bit                      fast_scrub;
+  bit                      fast_sweep;
   logic                    clk_main;
   logic                    clk_scrub;
+  logic                    clk_sweep;
 
-  assign clk_main  = clk & !fast_scrub;
+  assign clk_main  = clk & !fast_scrub & !fast_sweep;
   assign clk_scrub = clk & fast_scrub;
+  assign clk_sweep = clk & fast_sweep;
 
   logic    [NUM_PORTS-1:0] desc_ready_main;
   logic    [NUM_PORTS-1:0] desc_ready_scrub;
+  logic    [NUM_PORTS-1:0] desc_ready_sweep;
   logic                    axi_awready_main;
   logic                    axi_awready_scrub;
+  logic                    axi_awready_sweep;
   logic                    axi_wready_main;
   logic                    axi_wready_scrub;
+  logic                    axi_wready_sweep;
   logic                    axi_bvalid_main;
   logic                    axi_bvalid_scrub;
+  logic                    axi_bvalid_sweep;
   logic    [          1:0] axi_bresp_main;
   logic    [          1:0] axi_bresp_scrub;
+  logic    [          1:0] axi_bresp_sweep;
   logic                    axi_arready_main;
   logic                    axi_arready_scrub;
+  logic                    axi_arready_sweep;
   logic                    axi_rvalid_main;
   logic                    axi_rvalid_scrub;
+  logic                    axi_rvalid_sweep;
   logic    [         31:0] axi_rdata_main;
   logic    [         31:0] axi_rdata_scrub;
+  logic    [         31:0] axi_rdata_sweep;
   logic    [          1:0] axi_rresp_main;
   logic    [          1:0] axi_rresp_scrub;
+  logic    [          1:0] axi_rresp_sweep;
   logic                    res_valid_main;
   logic                    res_valid_scrub;
+  logic                    res_valid_sweep;
   logic    [   PORT_W-1:0] res_port_main;
   logic    [   PORT_W-1:0] res_port_scrub;
+  logic    [   PORT_W-1:0] res_port_sweep;
   logic                    res_pass_main;
   logic                    res_pass_scrub;
+  logic                    res_pass_sweep;
   reason_e                 res_reason_main;
   reason_e                 res_reason_scrub;
+  reason_e                 res_reason_sweep;
   logic    [          2:0] res_ipv_main;
   logic    [          2:0] res_ipv_scrub;
+  logic    [          2:0] res_ipv_sweep;
   logic                    res_de_main;
   logic                    res_de_scrub;
+  logic                    res_de_sweep;
   logic                    res_handle_valid_main;
   logic                    res_handle_valid_scrub;
+  logic                    res_handle_valid_sweep;
   logic    [ HANDLE_W-1:0] res_handle_main;
   logic    [ HANDLE_W-1:0] res_handle_scrub;
+  logic    [ HANDLE_W-1:0] res_handle_sweep;
   logic                    disp_valid_main;
   logic                    disp_valid_scrub;
+  logic                    disp_valid_sweep;
   logic    [   PORT_W-1:0] disp_port_main;
   logic    [   PORT_W-1:0] disp_port_scrub;
+  logic    [   PORT_W-1:0] disp_port_sweep;
+  logic                    disp_op_valid_main;
+  logic                    disp_op_valid_scrub;
+  logic                    disp_op_valid_sweep;
+  logic    [          1:0] disp_op_kind_main;
+  logic    [          1:0] disp_op_kind_scrub;
+  logic    [          1:0] disp_op_kind_sweep;
+  logic    [  INDEX_W-1:0] disp_op_index_main;
+  logic    [  INDEX_W-1:0] disp_op_index_scrub;
+  logic    [  INDEX_W-1:0] disp_op_index_sweep;
   logic                    irq_main;
   logic                    irq_scrub;
+  logic                    irq_sweep;
 
-  assign desc_ready = fast_scrub ? desc_ready_scrub : desc_ready_main;
-  assign axi_awready = fast_scrub ? axi_awready_scrub : axi_awready_main;
-  assign axi_wready = fast_scrub ? axi_wready_scrub : axi_wready_main;
-  assign axi_bvalid = fast_scrub ? axi_bvalid_scrub : axi_bvalid_main;
-  assign axi_bresp = fast_scrub ? axi_bresp_scrub : axi_bresp_main;
-  assign axi_arready = fast_scrub ? axi_arready_scrub : axi_arready_main;
-  assign axi_rvalid = fast_scrub ? axi_rvalid_scrub : axi_rvalid_main;
-  assign axi_rdata = fast_scrub ? axi_rdata_scrub : axi_rdata_main;
-  assign axi_rresp = fast_scrub ? axi_rresp_scrub : axi_rresp_main;
-  assign res_valid = fast_scrub ? res_valid_scrub : res_valid_main;
-  assign res_port = fast_scrub ? res_port_scrub : res_port_main;
-  assign res_pass = fast_scrub ? res_pass_scrub : res_pass_main;
-  assign res_reason = fast_scrub ? res_reason_scrub : res_reason_main;
-  assign res_ipv = fast_scrub ? res_ipv_scrub : res_ipv_main;
-  assign res_de = fast_scrub ? res_de_scrub : res_de_main;
-  assign res_handle_valid = fast_scrub ? res_handle_valid_scrub : res_handle_valid_main;
-  assign res_handle = fast_scrub ? res_handle_scrub : res_handle_main;
-  assign disp_valid = fast_scrub ? disp_valid_scrub : disp_valid_main;
-  assign disp_port = fast_scrub ? disp_port_scrub : disp_port_main;
-  assign irq = fast_scrub ? irq_scrub : irq_main;
+  assign desc_ready = fast_scrub ? desc_ready_scrub : fast_sweep ? desc_ready_sweep : desc_ready_main;
+  assign axi_awready = fast_scrub ? axi_awready_scrub : fast_sweep ? axi_awready_sweep : axi_awready_main;
+  assign axi_wready = fast_scrub ? axi_wready_scrub : fast_sweep ? axi_wready_sweep : axi_wready_main;
+  assign axi_bvalid = fast_scrub ? axi_bvalid_scrub : fast_sweep ? axi_bvalid_sweep : axi_bvalid_main;
+  assign axi_bresp = fast_scrub ? axi_bresp_scrub : fast_sweep ? axi_bresp_sweep : axi_bresp_main;
+  assign axi_arready = fast_scrub ? axi_arready_scrub : fast_sweep ? axi_arready_sweep : axi_arready_main;
+  assign axi_rvalid = fast_scrub ? axi_rvalid_scrub : fast_sweep ? axi_rvalid_sweep : axi_rvalid_main;
+  assign axi_rdata = fast_scrub ? axi_rdata_scrub : fast_sweep ? axi_rdata_sweep : axi_rdata_main;
+  assign axi_rresp = fast_scrub ? axi_rresp_scrub : fast_sweep ? axi_rresp_sweep : axi_rresp_main;
+  assign res_valid = fast_scrub ? res_valid_scrub : fast_sweep ? res_valid_sweep : res_valid_main;
+  assign res_port = fast_scrub ? res_port_scrub : fast_sweep ? res_port_sweep : res_port_main;
+  assign res_pass = fast_scrub ? res_pass_scrub : fast_sweep ? res_pass_sweep : res_pass_main;
+  assign res_reason = fast_scrub ? res_reason_scrub : fast_sweep ? res_reason_sweep : res_reason_main;
+  assign res_ipv = fast_scrub ? res_ipv_scrub : fast_sweep ? res_ipv_sweep : res_ipv_main;
+  assign res_de = fast_scrub ? res_de_scrub : fast_sweep ? res_de_sweep : res_de_main;
+  assign res_handle_valid = fast_scrub ? res_handle_valid_scrub : fast_sweep ? res_handle_valid_sweep : res_handle_valid_main;
+  assign res_handle = fast_scrub ? res_handle_scrub : fast_sweep ? res_handle_sweep : res_handle_main;
+  assign disp_valid = fast_scrub ? disp_valid_scrub : fast_sweep ? disp_valid_sweep : disp_valid_main;
+  assign disp_port = fast_scrub ? disp_port_scrub : fast_sweep ? disp_port_sweep : disp_port_main;
+  assign disp_op_valid = fast_scrub ? disp_op_valid_scrub : fast_sweep ? disp_op_valid_sweep :
+      disp_op_valid_main;
+  assign disp_op_kind = fast_scrub ? disp_op_kind_scrub : fast_sweep ? disp_op_kind_sweep :
+      disp_op_kind_main;
+  assign disp_op_index = fast_scrub ? disp_op_index_scrub : fast_sweep ? disp_op_index_sweep :
+      disp_op_index_main;
+  assign irq = fast_scrub ? irq_scrub : fast_sweep ? irq_sweep : irq_main;
 
   hm_psfp #(
       .NUM_STREAMS  (STREAMS),
@@ -171,6 +214,9 @@ module tb_top;
       .o_res_handle      (res_handle_main),
       .o_disp_valid      (disp_valid_main),
       .o_disp_port       (disp_port_main),
+      .o_disp_op_valid   (disp_op_valid_main),
+      .o_disp_op_kind    (disp_op_kind_main),
+      .o_disp_op_index   (disp_op_index_main),
       .o_irq             (irq_main)
   );
 
@@ -220,15 +266,70 @@ module tb_top;
       .o_res_handle      (res_handle_scrub),
       .o_disp_valid      (disp_valid_scrub),
       .o_disp_port       (disp_port_scrub),
+      .o_disp_op_valid   (disp_op_valid_scrub),
+      .o_disp_op_kind    (disp_op_kind_scrub),
+      .o_disp_op_index   (disp_op_index_scrub),
       .o_irq             (irq_scrub)
+  );
+
+  hm_psfp #(
+      .NUM_STREAMS  (STREAMS),
+      .SID_ROWS     (ROWS),
+      .FILTERS      (FILTERS),
+      .METERS       (METERS),
+      .GATES        (GATES),
+      .GATE_LIST_LEN(GATE_LIST),
+      .SWEEP_PERIOD (FAST_SWEEP_PERIOD)
+  ) u_dut_sweep (
+      .i_clk             (clk_sweep),
+      .i_rst_n           (rst_n),
+      .i_desc_valid      (desc_valid),
+      .o_desc_ready      (desc_ready_sweep),
+      .i_desc            (desc),
+      .i_ptp_sec         (ptp_sec),
+      .i_ptp_ns          (ptp_ns),
+      .i_ptp_step        (ptp_step),
+      .i_axi_awvalid     (axi_awvalid),
+      .o_axi_awready     (axi_awready_sweep),
+      .i_axi_awaddr      (axi_awaddr),
+      .i_axi_awprot      (3'b000),
+      .i_axi_wvalid      (axi_wvalid),
+      .o_axi_wready      (axi_wready_sweep),
+      .i_axi_wdata       (axi_wdata),
+      .i_axi_wstrb       (axi_wstrb),
+      .o_axi_bvalid      (axi_bvalid_sweep),
+      .i_axi_bready      (axi_bready),
+      .o_axi_bresp       (axi_bresp_sweep),
+      .i_axi_arvalid     (axi_arvalid),
+      .o_axi_arready     (axi_arready_sweep),
+      .i_axi_araddr      (axi_araddr),
+      .i_axi_arprot      (3'b000),
+      .o_axi_rvalid      (axi_rvalid_sweep),
+      .i_axi_rready      (axi_rready),
+      .o_axi_rdata       (axi_rdata_sweep),
+      .o_axi_rresp       (axi_rresp_sweep),
+      .o_res_valid       (res_valid_sweep),
+      .o_res_port        (res_port_sweep),
+      .o_res_pass        (res_pass_sweep),
+      .o_res_reason      (res_reason_sweep),
+      .o_res_ipv         (res_ipv_sweep),
+      .o_res_de          (res_de_sweep),
+      .o_res_handle_valid(res_handle_valid_sweep),
+      .o_res_handle      (res_handle_sweep),
+      .o_disp_valid      (disp_valid_sweep),
+      .o_disp_port       (disp_port_sweep),
+      .o_disp_op_valid   (disp_op_valid_sweep),
+      .o_disp_op_kind    (disp_op_kind_sweep),
+      .o_disp_op_index   (disp_op_index_sweep),
+      .o_irq             (irq_sweep)
   );
 
   // TESTBENCH STATE
   hm_ref_psfp      model;
-  tb_port          ports                 [NUM_PORTS];
-  tb_frame_t       current               [NUM_PORTS];
-  tb_frame_t       accepted              [NUM_PORTS]    [$];
-  tb_expect_t      expected              [        $];
+  tb_port          ports             [NUM_PORTS];
+  tb_frame_t       current           [NUM_PORTS];
+  tb_frame_t       accepted          [NUM_PORTS]    [$];
+  tb_expect_t      expected          [        $];
 
   string           test_name;
   int unsigned     errors;
@@ -252,20 +353,10 @@ module tb_top;
   int unsigned     bound_errors;
   int unsigned     ready_low_errors;
   int unsigned     host_commands;
-  int unsigned     window_tolerated;
 
   // Scoreboard options
-  bit              tolerate_latch_window;
-  bit              skip_counter_compare;
   bit              trace;
-  int unsigned     stream_kind           [int unsigned];
-
-  // Latch clear in flight: frames of one handle may still show the latch
-  reason_e         window_reason;
-  int unsigned     window_handle;
-  bit              window_clean_seen;
-  longint unsigned window_first_cycle;
-  longint unsigned window_last_cycle;
+  int unsigned     stream_kind       [int unsigned];
 
   function automatic void fail(string message);
     errors++;
@@ -373,6 +464,7 @@ module tb_top;
       foreach (accepted[p]) accepted[p].delete();
       foreach (current[p]) current[p].check_bound = 0;
       expected.delete();
+      order_reset();
       init_seen   = 0;
       ports_muted = 1;
     end else begin
@@ -385,6 +477,7 @@ module tb_top;
       // already sees the new local time.
       if (ptp_step) begin
         model.gate.step(ptp_now());
+        order_step(ptp_now());
         for (int p = 0; p < NUM_PORTS; p++) begin
           for (int i = 0; i < accepted[p].size(); i++) accepted[p][i].check_bound = 0;
         end
@@ -433,12 +526,16 @@ module tb_top;
                   ));
           end
           entry.res = model.descriptor(disp_port, frame.desc, t_local);
+          order_desc(disp_port, frame.desc, t_local, entry.res);
           entry.disp_cycle = cycle;
           entry.desc = frame.desc;
           entry.t_local = t_local;
           expected.push_back(entry);
         end
       end
+
+      // Commands, refreshes and scrubs in their place among the descriptors
+      if (disp_op_valid) order_op(op_kind_e'(disp_op_kind), disp_op_index, disp_valid);
 
       // Acceptance, and ready for ports that keep to their line rate
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -464,16 +561,6 @@ module tb_top;
       $display("RESULT cycle %0d port %0d reason %s ipv %0d de %0d handle %0d/%0d expected %s",
                entry.disp_cycle, res_port, res_reason.name(), res_ipv, res_de, res_handle_valid,
                res_handle, exp.reason.name());
-    end
-    if (tolerate_latch_window && entry.disp_cycle >= window_first_cycle &&
-        entry.disp_cycle <= window_last_cycle && exp.handle_valid && exp.handle == window_handle) begin
-      if (ok) begin
-        window_clean_seen = 1;
-      end else if (!window_clean_seen && !res_pass && res_reason == window_reason &&
-                   res_port == exp.port && res_handle == exp.handle) begin
-        window_tolerated++;
-        return;
-      end
     end
     if (!ok) begin
       mismatches++;
@@ -562,15 +649,18 @@ module tb_top;
   ));
 
   // HOST, ENVIRONMENT AND TESTS
+  `include "tb_top_order.svh"
   `include "tb_top_host.svh"
   `include "tb_top_env.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_scrub.svh"
+  `include "tb_top_order_tests.svh"
 
-  // The scrubber tests run on the build with the short scrub period
+  // The scrubber and sweep tests run on the builds with the short periods
   initial begin
     string name;
     fast_scrub = $value$plusargs("TEST=%s", name) && name.substr(0, 5) == "scrub_";
+    fast_sweep = $value$plusargs("TEST=%s", name) && name.substr(0, 5) == "sweep_";
   end
 
   // MAIN
@@ -610,13 +700,8 @@ module tb_top;
     bound_errors = 0;
     ready_low_errors = 0;
     host_commands = 0;
-    window_tolerated = 0;
     ports_muted = 0;
-    tolerate_latch_window = 0;
-    skip_counter_compare = 0;
     trace = $test$plusargs("TRACE");
-    window_first_cycle = '1;
-    window_last_cycle = 0;
     init_seen = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("TIMEOUT=%d", timeout)) timeout = 2_000_000;

@@ -337,8 +337,7 @@ task automatic finish_test();
   $display("MEASURE %s mismatches=%0d bucket_mismatches=%0d green_checks=%0d green_violations=%0d",
            test_name, mismatches, bucket_mismatches, model.meter.green_checks(), bound_errors);
   if (gate_cmd_max > 0) $display("MEASURE %s gate_command_cycles_max=%0d", test_name, gate_cmd_max);
-  if (window_tolerated > 0)
-    $display("MEASURE %s latched_in_clear_window=%0d", test_name, window_tolerated);
+  order_report();
   if (measured_mpps > 0.0) begin
     $display("MEASURE %s rate_mpps=%0.2f host_commands=%0d", test_name, measured_mpps,
              host_commands);

@@ -66,8 +66,8 @@ endtask
 localparam int unsigned GATE_CMD_LIMIT = GATES + 16 + 8;
 longint unsigned gate_cmd_max;
 
-// The command is applied to the model when its completion is seen, which is
-// when a held read of DATA[0] returns.
+// A pipeline command is applied to the model at its dispatch, any other at
+// its completion, which is when a held read of DATA[0] returns.
 task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned index,
                         input logic [DATA_W-1:0] wdata, input int unsigned words,
                         output cmd_err_e err, output logic [DATA_W-1:0] rdata);
@@ -85,11 +85,11 @@ task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned
   cmd.index = index;
   cmd.inject = model.ecc_inject;
   cmd.wdata = wdata;
-  if (skip_counter_compare && op == CMD_READ_CLEAR) cmd.op = CMD_READ;
   if (op inside {CMD_WRITE, CMD_COMMIT, CMD_LOOKUP}) begin
     for (int k = 0; k < words; k++) reg_write(REG_DATA + 16'(4 * k), wdata[32*k+:32]);
   end
   reg_write(REG_CMD_INDEX, 32'(index));
+  order_begin(cmd);
   reg_write(REG_CMD, {20'd0, 4'(tbl), 4'd0, 4'(op)});
   issued = cycle;
   reg_read(REG_DATA, word);
@@ -101,7 +101,7 @@ task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned
     check(cycle - issued <= GATE_CMD_LIMIT, $sformatf(
           "%s on %s[%0d] took %0d cycles", op.name(), tbl.name(), index, cycle - issued));
   end
-  exp_err = model.command(cmd, ptp_now(), exp_data, data_valid);
+  exp_err = order_end(ptp_now(), exp_data, data_valid);
   host_commands++;
 
   reg_read(REG_CMD_STATUS, status);
@@ -125,8 +125,7 @@ task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned
     end
 
     // Meter and gate state are compared by their own checks
-    if (data_valid && !(tbl inside {TBL_METER_ST, TBL_GATE_ST}) &&
-        !(skip_counter_compare && tbl inside {TBL_FILTER_CNT, TBL_METER_CNT})) begin
+    if (data_valid && !(tbl inside {TBL_METER_ST, TBL_GATE_ST})) begin
       for (int k = 0; k < words; k++) begin
         check(rdata[32*k+:32] == exp_data[32*k+:32], $sformatf(
               "%s of %s[%0d] word %0d: 0x%08h, expected 0x%08h",
@@ -159,7 +158,7 @@ task automatic table_read(table_e tbl, int unsigned index, int unsigned bits,
   host_cmd(CMD_READ, tbl, index, '0, words_of(bits), err, rdata);
 endtask
 
-// Meter state read-back against the model, refilled to the read-back time
+// Meter state read-back against the model at the read's dispatch
 task automatic meter_state_check(int unsigned m);
   cmd_err_e                  err;
   logic         [DATA_W-1:0] rdata;
@@ -169,8 +168,9 @@ task automatic meter_state_check(int unsigned m);
   host_cmd(CMD_READ, TBL_METER_ST, m, '0, words_of($bits(meter_state_t) + 1), err, rdata);
   seen  = rdata[$bits(meter_state_t)-1:0];
   latch = rdata[$bits(meter_state_t)];
+  exp   = cmd_exp_data[$bits(meter_state_t)-1:0];
   checks++;
-  if (!model.state_matches(m, seen, exp) || latch != model.meter.latch(m)) begin
+  if (seen != exp || latch != cmd_exp_data[$bits(meter_state_t)]) begin
     bucket_mismatches++;
     fail($sformatf(
          "meter %0d state C %0d E %0d t %0d latch %0d, expected C %0d E %0d t %0d latch %0d",
@@ -182,9 +182,9 @@ task automatic meter_state_check(int unsigned m);
          exp.c_bucket,
          exp.e_bucket,
          exp.t_last,
-         model.meter.latch(
-             m
-         )
+         cmd_exp_data[$bits(
+             meter_state_t
+         )]
          ));
   end
 endtask

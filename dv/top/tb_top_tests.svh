@@ -28,7 +28,7 @@ task automatic run_test(string name);
     "scrub_double":               test_scrub_double();
     "scrub_race":                 test_scrub_race();
     "cover_gaps":                 test_cover_gaps();
-    default:                      fail($sformatf("unknown test %s", name));
+    default:                      order_test(name);
   endcase
 endtask
 
@@ -219,16 +219,19 @@ task automatic test_random_traffic();
                  meter_of
                  ));
   end
-  // Refill on commit: an idle meter committed without refill starts from
-  // the commit time, which the testbench knows only to within the command.
-  for (int m = 0; m < streams / 2; m++) meter_commit(m, random_meter_cfg(), 1);
+  for (int m = 0; m < streams / 2; m++) meter_commit(m, random_meter_cfg(), $urandom_range(1));
 
-  // Traffic across the change times
+  // Traffic across the change times, with commits and state reads of
+  // meters in use
   for (int p = 0; p < NUM_PORTS; p++) begin
     traffic_on(p, 4 * p, 4, p % 3, MIN_FRAME, MAX_FRAME, p < 4 ? 300 : 3_000);
     ports[p].dei_random = 1;
   end
-  run_cycles(150_000);
+  for (int i = 0; i < 30; i++) begin
+    run_cycles(5_000);
+    meter_commit($urandom_range(streams / 2 - 1), random_meter_cfg(), $urandom_range(1));
+    meter_state_check($urandom_range(streams / 2 - 1));
+  end
   drain();
   check_all_counters(streams, streams / 2);
 endtask
@@ -515,9 +518,7 @@ task automatic test_sdu_block();
 endtask
 
 // LATCH CLEARS UNDER TRAFFIC
-// Each latch is set, then cleared while its stream keeps arriving. A frame
-// dispatched while the clear is in flight may still see the latch, but
-// once one frame saw it clear, every later frame must.
+// Each latch is set, then cleared while its stream keeps arriving.
 task automatic test_latch_clear();
   desc_t     d;
   gate_cfg_t gcfg;
@@ -559,69 +560,43 @@ task automatic test_latch_clear();
   traffic_on(1, 1, 1, 1, MIN_FRAME, MIN_FRAME, 0);
   traffic_on(2, 2, 1, 1, MIN_FRAME, 200, 0);
   run_cycles(500);
-  tolerate_latch_window = 1;
-  latch_clear_cmd(TBL_FILTER, 0, 0, REASON_BLOCKED);
+  simple_cmd(CMD_CLEAR, TBL_FILTER, 0, '0, 0, CERR_NONE);
   run_cycles(300);
-  latch_clear_cmd(TBL_METER_ST, 1, 1, REASON_RED);
+  simple_cmd(CMD_CLEAR, TBL_METER_ST, 1, '0, 0, CERR_NONE);
   run_cycles(300);
-  latch_clear_cmd(TBL_GATE_ST, 0, 2, REASON_GATE_LATCH);
+  simple_cmd(CMD_CLEAR, TBL_GATE_ST, 0, '0, 0, CERR_NONE);
   run_cycles(300);
   drain();
-  tolerate_latch_window = 0;
-endtask
-
-// The model takes the clear at issue; frames dispatched before the
-// completion may show the old latch, in one run from the first of them.
-task automatic latch_clear_cmd(table_e tbl, int unsigned index, int unsigned handle,
-                               reason_e latched);
-  cmd_t              cmd;
-  logic [DATA_W-1:0] rdata;
-  bit                valid;
-  logic [      31:0] word;
-  cmd = '0;
-  cmd.op = CMD_CLEAR;
-  cmd.tbl = tbl;
-  cmd.index = index;
-  reg_write(REG_CMD_INDEX, index);
-  window_reason = latched;
-  window_handle = handle;
-  window_clean_seen = 0;
-  window_first_cycle = cycle;
-  window_last_cycle = '1;
-  void'(model.command(cmd, ptp_now(), rdata, valid));
-  reg_write(REG_CMD, {20'd0, 4'(tbl), 4'd0, 4'(CMD_CLEAR)});
-  reg_read(REG_DATA, word);
-  window_last_cycle = cycle;
-  reg_expect(REG_CMD_STATUS, 32'd0, "clear status");
-  host_commands++;
 endtask
 
 // STATISTICS
-// Two ports send one stream back to back; every counter is read and
-// cleared mid-burst and read again at the end.
+// Four ports send one stream back to back; every counter is read and
+// cleared mid-burst and read again at the end. Each value is checked
+// against the model at the command's dispatch.
 task automatic test_stats_clear();
   logic        [CNT_W-1:0] first   [NUM_FILTER_CNT + NUM_METER_CNT];
   logic        [CNT_W-1:0] last    [NUM_FILTER_CNT + NUM_METER_CNT];
   logic        [CNT_W-1:0] at_issue[NUM_FILTER_CNT + NUM_METER_CNT];
   logic        [CNT_W-1:0] at_done [NUM_FILTER_CNT + NUM_METER_CNT];
-  logic        [CNT_W-1:0] total   [NUM_FILTER_CNT + NUM_METER_CNT];
   table_e                  tbl;
   int unsigned             index;
+  int unsigned             split;
   start_block();
   stream_setup(0, 1, filter_cfg(1_000, 0, -1, 0));
   meter_commit(0, meter_cfg(MODE_RFC2698, 2 * GBPS, 3_000, 6 * GBPS, 9_000), 1);
   for (int p = 0; p < 4; p++) traffic_on(p, 0, 1, 1, MIN_FRAME, 1_200, 0);
   run_cycles(3_000);
 
-  // The model keeps counting through the clears; the design's cleared
-  // value plus its final count must equal the model's total.
-  skip_counter_compare = 1;
+  split = 0;
   for (int c = 0; c < NUM_FILTER_CNT + NUM_METER_CNT; c++) begin
     tbl = c < NUM_FILTER_CNT ? TBL_FILTER_CNT : TBL_METER_CNT;
     index = c < NUM_FILTER_CNT ? c : c - NUM_FILTER_CNT;
     at_issue[c] = model.stats.read(tbl, index, 0);
     counter_read(tbl, index, 1, first[c]);
     at_done[c] = model.stats.read(tbl, index, 0);
+    check(first[c] >= at_issue[c], $sformatf(
+          "counter %0d: cleared value %0d below %0d at issue", c, first[c], at_issue[c]));
+    if (first[c] > at_issue[c] && at_done[c] > 0) split++;
   end
   run_cycles(3_000);
   drain();
@@ -629,23 +604,10 @@ task automatic test_stats_clear();
     tbl   = c < NUM_FILTER_CNT ? TBL_FILTER_CNT : TBL_METER_CNT;
     index = c < NUM_FILTER_CNT ? c : c - NUM_FILTER_CNT;
     counter_read(tbl, index, 0, last[c]);
-    total[c] = model.stats.read(tbl, index, 0);
-    check(first[c] + last[c] == total[c], $sformatf(
-          "counter %0d: %0d read and cleared plus %0d after, expected %0d in all",
-          c,
-          first[c],
-          last[c],
-          total[c]
-          ));
-    check(first[c] >= at_issue[c] && first[c] <= at_done[c], $sformatf(
-          "counter %0d: cleared value %0d outside [%0d, %0d] of the command window",
-          c,
-          first[c],
-          at_issue[c],
-          at_done[c]
-          ));
   end
-  skip_counter_compare = 0;
+  check(first[FCNT_MATCH] > 0 && last[FCNT_MATCH] > 0, "no frames counted around the clear");
+  check(split > 0, "no clear had increments landing on both sides of it");
+  $display("MEASURE %s clears_with_increments_on_both_sides=%0d", test_name, split);
   meter_state_check(0);
 endtask
 
@@ -723,6 +685,9 @@ task automatic test_cmd_hold();
   bit                       busy_after_write;
   int unsigned              busy_polls;
   int unsigned              busy_total;
+  cmd_t                     cmd;
+  logic        [DATA_W-1:0] unused;
+  bit                       valid;
   start_block();
   busy_total = 0;
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -736,6 +701,12 @@ task automatic test_cmd_hold();
       reg_write(REG_DATA + 16'(4 * k), DATA_W'(cfg) >> (32 * k));
     end
     reg_write(REG_CMD_INDEX, 32'(round));
+    cmd = '0;
+    cmd.op = CMD_WRITE;
+    cmd.tbl = TBL_FILTER;
+    cmd.index = round;
+    cmd.wdata = DATA_W'(cfg);
+    order_begin(cmd);
     reg_write(REG_CMD, {20'd0, 4'(TBL_FILTER), 4'd0, 4'(CMD_WRITE)});
     write_done = 0;
     busy_after_write = 0;
@@ -753,17 +724,7 @@ task automatic test_cmd_hold();
         end while (status[0]);
       end
     join
-    begin
-      cmd_t              cmd;
-      logic [DATA_W-1:0] unused;
-      bit                valid;
-      cmd = '0;
-      cmd.op = CMD_WRITE;
-      cmd.tbl = TBL_FILTER;
-      cmd.index = round;
-      cmd.wdata = DATA_W'(cfg);
-      void'(model.command(cmd, ptp_now(), unused, valid));
-    end
+    void'(order_end(ptp_now(), unused, valid));
     check(!busy_after_write, "DATA write answered while the command was busy");
     busy_total += busy_polls;
     table_read(TBL_FILTER, round, $bits(filter_cfg_t) + 1, rdata);
@@ -869,16 +830,13 @@ task automatic test_reset_traffic();
   reg_expect(REG_ECC_UNCORR_COUNT, 0, "ECC_UNCORR_COUNT after init");
   run_cycles(2_000);
 
-  // Tables came back empty. Identification is turned on under traffic,
-  // which only adds handles, then the filters are set up with traffic
-  // stopped because a write in flight leaves the frames around it open.
+  // Tables came back empty. Identification and the filters are set up
+  // under traffic.
   for (int p = 0; p < NUM_PORTS; p++) set_port_cfg(p, default_port_cfg());
   run_cycles(1_000);
-  drain();
   for (int s = 0; s < 12; s++) begin
     stream_setup(s, 1, filter_cfg(0, 0, -1, s));
   end
-  for (int p = 0; p < NUM_PORTS; p++) ports[p].start(now_ps);
   run_cycles(2_000);
   drain();
   check_all_counters(12, 12);
@@ -935,9 +893,7 @@ task automatic test_meter_cases();
   meter_state_check(2);
   meter_state_check(3);
 
-  // CIR rewrites while frames of the meter are in flight. The bucket stays
-  // full at every frame under both rates, so the result does not depend on
-  // which side of a frame the commit lands.
+  // CIR rewrites while frames of the meter are in flight
   stream_setup(4, 1, filter_cfg(0, 0, -1, 4));
   meter_commit(4, meter_cfg(MODE_MEF, 10 * GBPS, 3_000, 1 * GBPS, 3_000), 1);
   traffic_on(4, 4, 1, 1, MIN_FRAME, MIN_FRAME, 0);
@@ -949,16 +905,13 @@ task automatic test_meter_cases();
   drain();
   meter_state_check(4);
 
-  // A commit right after a frame of a draining meter: its time lies before
-  // the frame's, so it installs the new rate with zero elapsed time. A burst
+  // A commit right behind frames of a draining meter: its time lies before
+  // theirs, so it installs the new rate with zero elapsed time. A burst
   // after its completion then shows the new rate.
   for (int i = 0; i < 3; i++) begin
     d = stream_desc(4, 1);
     d.length = 1_500;
     send(0, d, ptp_now(), 0);
-  end
-  while (expected.size() != 0 || accepted[0].size() != 0 || ports[0].queue.size() != 0) begin
-    @(posedge clk);
   end
   meter_commit(4, meter_cfg(MODE_MEF, 300 * MBPS, 3_000, 100 * MBPS, 3_000), 0);
   for (int i = 0; i < 12; i++) begin

@@ -1,0 +1,268 @@
+// COMMAND, REFRESH AND SCRUB ORDER
+// One command runs at a time. A pipeline command is applied to the model
+// when its op is dispatched, and its expected result is kept for the
+// completion. Direct gate commands and statically refused commands are not
+// dispatched and are applied at completion.
+localparam int unsigned SLOT_SLACK = 32;  // calendar slots between a request and its dispatch
+localparam int unsigned DEFAULT_SWEEP_PERIOD = 1024;
+
+cmd_t order_cmd;
+bit order_active;
+bit order_pipeline;
+int unsigned order_dispatches;
+cmd_err_e order_err;
+logic [DATA_W-1:0] order_data;
+bit order_data_valid;
+
+// Expected result of the last completed command
+logic [DATA_W-1:0] cmd_exp_data;
+bit cmd_exp_valid;
+
+// Sweep and scrub sequence
+bit sweep_seen;
+int unsigned sweep_last;
+longint unsigned sweep_last_cycle;
+longint unsigned sweep_gap_max;
+longint unsigned refreshes;
+bit scrub_seen;
+int unsigned scrub_last;
+int unsigned scrub_wrap;
+longint unsigned scrubs;
+longint unsigned commands_dispatched;
+int unsigned sweep_period;
+
+// Model copies of the order probes
+bit probing;
+hm_ref_psfp early_model;
+hm_ref_psfp late_model;
+cmd_err_e early_err;
+logic [DATA_W-1:0] early_data;
+int unsigned early_diffs;
+int unsigned late_diffs;
+int unsigned probed;
+
+function automatic bit pipeline_cmd(cmd_t c);
+  if (model.static_error(c) != CERR_NONE) return 0;
+  if (!model.filter_row_ok(c)) return 0;
+  if (c.tbl == TBL_METER_CFG && c.op == CMD_COMMIT && !hm_ref_psfp::meter_cfg_ok(
+          meter_cfg_t'(c.wdata)
+      )) begin
+    return 0;
+  end
+  if (c.tbl inside {TBL_GATE_ADMIN, TBL_GATE_OPER, TBL_GATE_CFG}) return 0;
+  if (c.tbl == TBL_GATE_ST && c.op != CMD_CLEAR) return 0;
+  return 1;
+endfunction
+
+// Before the write of CMD
+function automatic void order_begin(cmd_t c);
+  check(!order_active, "a command started while another one runs");
+  order_cmd = c;
+  order_active = 1;
+  order_pipeline = pipeline_cmd(c);
+  order_dispatches = 0;
+  order_err = CERR_NONE;
+  order_data = '0;
+  order_data_valid = 0;
+  probe_begin();
+endfunction
+
+// After the completion: the expected error, data and whether the data is known
+function automatic cmd_err_e order_end(longint unsigned t_local, output logic [DATA_W-1:0] data,
+                                       output bit data_valid);
+  cmd_err_e err;
+  if (order_pipeline) begin
+    check(order_dispatches == 1, $sformatf(
+          "%s on %s[%0d] dispatched %0d times",
+          order_cmd.op.name(),
+          order_cmd.tbl.name(),
+          order_cmd.index,
+          order_dispatches
+          ));
+    err = order_err;
+    data = order_data;
+    data_valid = order_data_valid && order_dispatches == 1;
+  end else begin
+    check(order_dispatches == 0, $sformatf(
+          "%s on %s[%0d] is not a pipeline op but was dispatched",
+          order_cmd.op.name(),
+          order_cmd.tbl.name(),
+          order_cmd.index
+          ));
+    err = model.command(order_cmd, t_local, data, data_valid);
+  end
+  probe_end(t_local, err, data);
+  order_active  = 0;
+  cmd_exp_data  = data;
+  cmd_exp_valid = data_valid;
+  return err;
+endfunction
+
+function automatic void order_reset();
+  order_active = 0;
+  early_model  = null;
+  late_model   = null;
+  sweep_seen   = 0;
+  scrub_seen   = 0;
+endfunction
+
+// One op from the dispatch trace, in the cycle it entered the pipeline
+function automatic void order_op(op_kind_e kind, logic [INDEX_W-1:0] index, bit desc_too);
+  longint unsigned t_local;
+  t_local = ptp_now();
+  check(!desc_too, $sformatf("op %s dispatched in the cycle of a descriptor", kind.name()));
+  case (kind)
+    OP_HOST: begin
+      commands_dispatched++;
+      check(index == 0, $sformatf("command dispatched with index %0d", index));
+      if (!order_active) begin
+        fail("command dispatched with none running");
+      end else begin
+        order_dispatches++;
+        if (order_dispatches == 1 && order_pipeline) begin
+          probe_dispatch();
+          order_err = model.command(order_cmd, t_local, order_data, order_data_valid);
+          probe_dispatched(order_err, order_data);
+        end
+      end
+    end
+    OP_SWEEP: begin
+      refreshes++;
+      if (index >= model.meters) begin
+        fail($sformatf("refresh of meter %0d", index));
+      end else begin
+        if (sweep_seen) begin
+          check(index == (sweep_last + 1) % model.meters, $sformatf(
+                "refresh of meter %0d after meter %0d", index, sweep_last));
+          if (cycle - sweep_last_cycle > sweep_gap_max) sweep_gap_max = cycle - sweep_last_cycle;
+          check(cycle - sweep_last_cycle <= sweep_period + SLOT_SLACK, $sformatf(
+                "refresh %0d cycles after the previous one", cycle - sweep_last_cycle));
+        end
+        model.meter.refresh(index, t_local - (64'd1 << REFRESH_LAG_LOG2));
+        if (early_model != null)
+          early_model.meter.refresh(index, t_local - (64'd1 << REFRESH_LAG_LOG2));
+        if (late_model != null)
+          late_model.meter.refresh(index, t_local - (64'd1 << REFRESH_LAG_LOG2));
+      end
+      sweep_seen = 1;
+      sweep_last = index;
+      sweep_last_cycle = cycle;
+    end
+    OP_SCRUB: begin
+      scrubs++;
+      if (!scrub_seen) begin
+        check(index == 0, $sformatf("first scrub after reset at row %0d", index));
+      end else if (index != scrub_last + 1) begin
+        check(index == 0 && (scrub_wrap == 0 || scrub_wrap == scrub_last), $sformatf(
+              "scrub of row %0d after row %0d", index, scrub_last));
+        scrub_wrap = scrub_last;
+      end
+      scrub_seen = 1;
+      scrub_last = index;
+    end
+    default: fail($sformatf("op of kind %0d dispatched", kind));
+  endcase
+endfunction
+
+function automatic void order_report();
+  $display("MEASURE %s commands_dispatched=%0d refreshes=%0d refresh_gap_max=%0d scrubs=%0d",
+           test_name, commands_dispatched, refreshes, sweep_gap_max, scrubs);
+endfunction
+
+initial begin
+  order_active = 0;
+  probing = 0;
+  sweep_seen = 0;
+  scrub_seen = 0;
+  scrub_wrap = 0;
+  sweep_gap_max = 0;
+  refreshes = 0;
+  scrubs = 0;
+  commands_dispatched = 0;
+  cmd_exp_valid = 0;
+  sweep_period = fast_sweep_build() ? FAST_SWEEP_PERIOD : DEFAULT_SWEEP_PERIOD;
+end
+
+function automatic bit fast_sweep_build();
+  string name;
+  return $value$plusargs("TEST=%s", name) && name.substr(0, 5) == "sweep_";
+endfunction
+
+// ORDER PROBES
+// While probing, a pipeline command is also applied to two copies of the
+// model, one at the write of CMD and one at the completion. A copy's
+// result that differs from the model's, in read data or in a later frame,
+// shows that the dispatch point decides the outcome.
+
+function automatic void probe_start();
+  probing = 1;
+  early_diffs = 0;
+  late_diffs = 0;
+  probed = 0;
+endfunction
+
+function automatic void probe_stop();
+  probing = 0;
+  early_model = null;
+  late_model = null;
+endfunction
+
+function automatic void probe_begin();
+  bit valid;
+  if (!probing || !order_pipeline) return;
+  probed++;
+  early_model = model.copy();
+  early_err   = early_model.command(order_cmd, ptp_now(), early_data, valid);
+  late_model  = null;
+endfunction
+
+// The copy for the completion is taken before the model applies the command
+function automatic void probe_dispatch();
+  if (probing) late_model = model.copy();
+endfunction
+
+function automatic void probe_dispatched(cmd_err_e err, logic [DATA_W-1:0] data);
+  if (probing && early_model != null && (early_err != err || early_data != data)) early_diffs++;
+endfunction
+
+// Direct commands reach the copies at the same point as the model
+function automatic void probe_end(longint unsigned t_local, cmd_err_e err, logic [DATA_W-1:0] data);
+  logic     [DATA_W-1:0] late_data;
+  cmd_err_e              late_err;
+  bit                    valid;
+  if (!order_pipeline) begin
+    if (early_model != null) void'(early_model.command(order_cmd, t_local, late_data, valid));
+    if (late_model != null) void'(late_model.command(order_cmd, t_local, late_data, valid));
+  end else if (probing && late_model != null) begin
+    late_err = late_model.command(order_cmd, t_local, late_data, valid);
+    if (late_err != err || late_data != data) late_diffs++;
+  end
+endfunction
+
+function automatic void order_desc(int unsigned port, desc_t d, longint unsigned t_local,
+                                   result_t res);
+  result_t copy_res;
+  if (early_model != null) begin
+    copy_res = early_model.descriptor(port, d, t_local);
+    if (copy_res != res) early_diffs++;
+  end
+  if (late_model != null) begin
+    copy_res = late_model.descriptor(port, d, t_local);
+    if (copy_res != res) late_diffs++;
+  end
+endfunction
+
+function automatic void order_step(longint unsigned t_local);
+  if (early_model != null) early_model.gate.step(t_local);
+  if (late_model != null) late_model.gate.step(t_local);
+endfunction
+
+// Both copies must have differed from the model
+function automatic void probe_check(string what);
+  $display("MEASURE %s %s probed=%0d differ_if_at_issue=%0d differ_if_at_completion=%0d",
+           test_name, what, probed, early_diffs, late_diffs);
+  check(probed > 0, {what, ": no command probed"});
+  check(early_diffs > 0, {what, ": applying the commands at their issue changes nothing"});
+  check(late_diffs > 0, {what, ": applying the commands at their completion changes nothing"});
+  probe_stop();
+endfunction
