@@ -1600,6 +1600,50 @@ module tb_hm_gate;
     end
   endtask
 
+  // Backward step a microsecond before the first pending change, once most
+  // gates have taken theirs into the schedule. A taken change keeps its
+  // time, so the gate runs its old list again from the step reference and
+  // changes over when the local time comes back to the change time. A
+  // change not yet taken is recomputed from the step reference.
+  task automatic test_step_rewind();
+    for (int unsigned g = 0; g < gates; g += 2) setup_random(g, 1'b0, 1'b0);
+    run_for(REF_ALLOW + 150_000, 10);
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned first;
+      longint unsigned last;
+      int unsigned taken;
+      for (int unsigned g = 0; g < gates; g++) begin
+        gate_cfg_t   c;
+        gate_entry_t list[];
+        rand_list(c, list, 1 + $urandom_range(3), 1'b0);
+        program_gate(g, c, list, BASE_FUTURE, 60_000 + (gates - g) * 400);
+        change(g);
+      end
+      first = hm_ref_gate::NEVER;
+      last  = 0;
+      for (int unsigned g = 0; g < gates; g++) begin
+        if (!model.pending(g)) continue;
+        if (model.change_time(g) < first) first = model.change_time(g);
+        if (model.change_time(g) > last) last = model.change_time(g);
+      end
+      run_until(first - 1_000, 10);
+      taken = 0;
+      for (int unsigned g = 0; g < gates; g++) begin
+        taken += model.take_state(g, now_ns) == hm_ref_gate::TAKE_YES;
+      end
+      $display("rewind round %0d: %0d of %0d changes taken at the step", round, taken, gates);
+      check(taken >= gates / 2, $sformatf("only %0d changes taken before the step", taken));
+      ptp_step_now(-longint'(REF_ALLOW + 100_000 + $urandom_range(50_000)));
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+      run_until(last + 100_000, 10);
+      probe_stop_all();
+      for (int unsigned g = 0; g < gates; g++) begin
+        check(!model.pending(g), $sformatf("gate %0d: change still pending after its time", g));
+        read_back(g);
+      end
+    end
+  endtask
+
   // FINISH
   function automatic void finish();
     if (checks > 0 && errors == 0) begin
@@ -1695,6 +1739,7 @@ module tb_hm_gate;
       "change_all_step": test_change_all_step();
       "cmd_errors": test_cmd_errors();
       "step_take_window": test_step_take_window();
+      "step_rewind": test_step_rewind();
       default: fail({"unknown test ", test_name});
     endcase
 
