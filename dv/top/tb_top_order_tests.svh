@@ -481,11 +481,29 @@ function automatic int unsigned slot_of(int unsigned way, logic [KEY_W-1:0] key)
   return way * ROWS + model.sid.row_of(way, key);
 endfunction
 
+// Other pair of the wide entry in a slot, both rows free and outside keep
+function automatic bit wide_movable(int unsigned slot, int unsigned keep[$]);
+  logic [KEY_W-1:0] key;
+  int unsigned even;
+  key  = wide_key[slot_row(slot).pair_tag];
+  even = slot / ROWS < 2 ? 2 : 0;
+  return !slot_row(
+      slot_of(even, key)
+  ).valid && !slot_row(
+      slot_of(even + 1, key)
+  ).valid && !(slot_of(
+      even, key
+  ) inside {keep}) && !(slot_of(
+      even + 1, key
+  ) inside {keep});
+endfunction
+
 // Chain of slots from start to a free slot, each occupant moving one step
-// on; slots in keep are never used. Returns an empty chain when none is
+// on; slots in keep are never used. The chain may also end at a wide entry
+// whose other pair is free (wide_end). Returns an empty chain when none is
 // found.
 function automatic void narrow_chain(int unsigned start, int unsigned keep[$],
-                                     output int unsigned chain[$]);
+                                     output int unsigned chain[$], output bit wide_end);
   int unsigned parent[int unsigned];
   int unsigned queue[$];
   int unsigned node;
@@ -493,6 +511,7 @@ function automatic void narrow_chain(int unsigned start, int unsigned keep[$],
   int unsigned visited;
   sid_way_row_t occupant;
   chain.delete();
+  wide_end = 0;
   if (!slot_row(start).valid) begin
     chain.push_back(start);
     return;
@@ -509,7 +528,8 @@ function automatic void narrow_chain(int unsigned start, int unsigned keep[$],
       if (w == node / ROWS) continue;
       target = slot_of(w, KEY_W'(occupant.key_half));
       if (target inside {keep} || parent.exists(target)) continue;
-      if (!slot_row(target).valid) begin
+      if (!slot_row(target).valid || (slot_row(target).wide && wide_movable(target, keep))) begin
+        wide_end = slot_row(target).valid;
         chain.push_front(target);
         while (node != NO_SLOT) begin
           chain.push_front(node);
@@ -525,8 +545,31 @@ function automatic void narrow_chain(int unsigned start, int unsigned keep[$],
   end
 endfunction
 
+// Copies the wide entry in a slot to its other pair under a new tag, then
+// deletes both old halves. The rows of the other pair must be free.
+task automatic move_wide(int unsigned slot);
+  sid_way_row_t low;
+  sid_way_row_t high;
+  logic [KEY_W-1:0] key;
+  int unsigned even;
+  key = wide_key[slot_row(slot).pair_tag];
+  even = slot / ROWS < 2 ? 2 : 0;
+  low = slot_row(slot_of(even ^ 2, key));
+  high = slot_row(slot_of((even ^ 2) + 1, key));
+  low.pair_tag = 12'(pair_tag_next);
+  high.pair_tag = 12'(pair_tag_next);
+  wide_key[pair_tag_next] = key;
+  pair_tag_next++;
+  table_write(TBL_SID_WAY, slot_of(even, key), DATA_W'(low), $bits(sid_way_row_t));
+  table_write(TBL_SID_WAY, slot_of(even + 1, key), DATA_W'(high), $bits(sid_way_row_t));
+  table_write(TBL_SID_WAY, slot_of(even ^ 2, key), '0, $bits(sid_way_row_t));
+  table_write(TBL_SID_WAY, slot_of((even ^ 2) + 1, key), '0, $bits(sid_way_row_t));
+  place_wide_moves++;
+endtask
+
 // Moves along a chain from its free end, so every key stays installed
-task automatic run_chain(int unsigned chain[$]);
+task automatic run_chain(int unsigned chain[$], bit wide_end);
+  if (wide_end) move_wide(chain[$]);
   for (int i = chain.size() - 1; i > 0; i--) begin
     table_write(TBL_SID_WAY, chain[i], DATA_W'(slot_row(chain[i-1])), $bits(sid_way_row_t));
     place_moves++;
@@ -542,61 +585,48 @@ task automatic free_slot(int unsigned slot, int unsigned keep[$], output bit fre
   int unsigned chain_low[$];
   int unsigned chain_high[$];
   int unsigned other_keep[$];
-  sid_way_row_t row;
-  sid_way_row_t low;
-  sid_way_row_t high;
+  bit wide_end;
+  bit low_wide_end;
+  bit high_wide_end;
   logic [KEY_W-1:0] key;
   int unsigned even;
   int unsigned low_slot;
   int unsigned high_slot;
-  int unsigned old_low;
-  int unsigned old_high;
   freed = 0;
-  row   = slot_row(slot);
-  if (!row.valid) begin
+  if (!slot_row(slot).valid) begin
     freed = 1;
     return;
   end
-  if (!row.wide) begin
-    narrow_chain(slot, keep, chain);
+  if (!slot_row(slot).wide) begin
+    narrow_chain(slot, keep, chain, wide_end);
     if (chain.size() > 0) begin
-      run_chain(chain);
+      run_chain(chain, wide_end);
       freed = 1;
     end
     return;
   end
 
-  key = wide_key[row.pair_tag];
+  key = wide_key[slot_row(slot).pair_tag];
   even = slot / ROWS < 2 ? 2 : 0;
-  old_low = slot_of(even ^ 2, key);
-  old_high = slot_of((even ^ 2) + 1, key);
   low_slot = slot_of(even, key);
   high_slot = slot_of(even + 1, key);
   other_keep = keep;
-  other_keep.push_back(old_low);
-  other_keep.push_back(old_high);
+  other_keep.push_back(slot_of(even ^ 2, key));
+  other_keep.push_back(slot_of((even ^ 2) + 1, key));
   other_keep.push_back(high_slot);
-  narrow_chain(low_slot, other_keep, chain_low);
+  narrow_chain(low_slot, other_keep, chain_low, low_wide_end);
   if (chain_low.size() == 0) return;
   other_keep.push_back(low_slot);
   foreach (chain_low[i]) other_keep.push_back(chain_low[i]);
-  narrow_chain(high_slot, other_keep, chain_high);
+  narrow_chain(high_slot, other_keep, chain_high, high_wide_end);
   if (chain_high.size() == 0) return;
-  run_chain(chain_low);
-  run_chain(chain_high);
+  run_chain(chain_low, low_wide_end);
+  run_chain(chain_high, high_wide_end);
 
-  // Copy under a new tag, then delete both old halves
-  low = slot_row(old_low);
-  high = slot_row(old_high);
-  low.pair_tag = 12'(pair_tag_next);
-  high.pair_tag = 12'(pair_tag_next);
-  wide_key[pair_tag_next] = key;
-  pair_tag_next++;
-  table_write(TBL_SID_WAY, low_slot, DATA_W'(low), $bits(sid_way_row_t));
-  table_write(TBL_SID_WAY, high_slot, DATA_W'(high), $bits(sid_way_row_t));
-  table_write(TBL_SID_WAY, old_low, '0, $bits(sid_way_row_t));
-  table_write(TBL_SID_WAY, old_high, '0, $bits(sid_way_row_t));
-  place_wide_moves++;
+  // Copies left behind by the chains go before the move
+  if (slot_row(low_slot).valid) table_write(TBL_SID_WAY, low_slot, '0, $bits(sid_way_row_t));
+  if (slot_row(high_slot).valid) table_write(TBL_SID_WAY, high_slot, '0, $bits(sid_way_row_t));
+  move_wide(slot);
   freed = 1;
 endtask
 
@@ -679,6 +709,7 @@ task automatic test_sid_placement(int unsigned ipv6_share);
   int unsigned                placed_count;
   int unsigned                cam_used;
   int unsigned                wide_count;
+  int unsigned                wide_missed;
   int unsigned                found;
   bit                         placed;
   bit                         handle_valid;
@@ -687,6 +718,7 @@ task automatic test_sid_placement(int unsigned ipv6_share);
   start_block();
   placed_count = 0;
   wide_count = 0;
+  wide_missed = 0;
   place_moves = 0;
   place_wide_moves = 0;
   place_path_max = 0;
@@ -696,6 +728,7 @@ task automatic test_sid_placement(int unsigned ipv6_share);
     wide_count += d.l3_type == L3_IPV6;
     place_identity(key_of(d, 0), id, placed);
     placed_count += placed;
+    wide_missed += !placed && d.l3_type == L3_IPV6;
   end
   cam_used = 0;
   foreach (model.sid.cam[i]) cam_used += model.sid.cam[i].valid;
@@ -708,8 +741,8 @@ task automatic test_sid_placement(int unsigned ipv6_share);
     void'(model.sid.identify(0, d, handle_valid, handle));
     found += handle_valid && handle == id;
   end
-  $display("MEASURE %s placed=%0d of %0d ipv6=%0d cam_used=%0d identified=%0d", test_name,
-           placed_count, NUM_HANDLES, wide_count, cam_used, found);
+  $display("MEASURE %s placed=%0d of %0d ipv6=%0d ipv6_missed=%0d cam_used=%0d identified=%0d",
+           test_name, placed_count, NUM_HANDLES, wide_count, wide_missed, cam_used, found);
   $display("MEASURE %s moves=%0d wide_moves=%0d chain_max=%0d", test_name, place_moves,
            place_wide_moves, place_path_max);
   check(found == placed_count, "a placed identity is not identified by the table");
