@@ -40,6 +40,10 @@ logic [DATA_W-1:0] early_data;
 int unsigned early_diffs;
 int unsigned late_diffs;
 int unsigned probed;
+table_e probe_table;
+int unsigned table_probed[table_e];
+int unsigned table_early_diffs[table_e];
+int unsigned table_late_diffs[table_e];
 
 function automatic bit pipeline_cmd(cmd_t c);
   if (model.static_error(c) != CERR_NONE) return 0;
@@ -199,6 +203,19 @@ function automatic void probe_start();
   early_diffs = 0;
   late_diffs = 0;
   probed = 0;
+  table_probed.delete();
+  table_early_diffs.delete();
+  table_late_diffs.delete();
+endfunction
+
+function automatic void count_diff(bit late);
+  if (late) begin
+    late_diffs++;
+    table_late_diffs[probe_table]++;
+  end else begin
+    early_diffs++;
+    table_early_diffs[probe_table]++;
+  end
 endfunction
 
 function automatic void probe_stop();
@@ -211,6 +228,13 @@ function automatic void probe_begin();
   bit valid;
   if (!probing || !order_pipeline) return;
   probed++;
+  probe_table = order_cmd.tbl;
+  if (!table_probed.exists(probe_table)) begin
+    table_probed[probe_table] = 0;
+    table_early_diffs[probe_table] = 0;
+    table_late_diffs[probe_table] = 0;
+  end
+  table_probed[probe_table]++;
   early_model = model.copy();
   early_err   = early_model.command(order_cmd, ptp_now(), early_data, valid);
   late_model  = null;
@@ -222,7 +246,7 @@ function automatic void probe_dispatch();
 endfunction
 
 function automatic void probe_dispatched(cmd_err_e err, logic [DATA_W-1:0] data);
-  if (probing && early_model != null && (early_err != err || early_data != data)) early_diffs++;
+  if (probing && early_model != null && (early_err != err || early_data != data)) count_diff(0);
 endfunction
 
 // Direct commands reach the copies at the same point as the model
@@ -235,7 +259,7 @@ function automatic void probe_end(longint unsigned t_local, cmd_err_e err, logic
     if (late_model != null) void'(late_model.command(order_cmd, t_local, late_data, valid));
   end else if (probing && late_model != null) begin
     late_err = late_model.command(order_cmd, t_local, late_data, valid);
-    if (late_err != err || late_data != data) late_diffs++;
+    if (late_err != err || late_data != data) count_diff(1);
   end
 endfunction
 
@@ -244,11 +268,11 @@ function automatic void order_desc(int unsigned port, desc_t d, longint unsigned
   result_t copy_res;
   if (early_model != null) begin
     copy_res = early_model.descriptor(port, d, t_local);
-    if (copy_res != res) early_diffs++;
+    if (copy_res != res) count_diff(0);
   end
   if (late_model != null) begin
     copy_res = late_model.descriptor(port, d, t_local);
-    if (copy_res != res) late_diffs++;
+    if (copy_res != res) count_diff(1);
   end
 endfunction
 
@@ -257,12 +281,17 @@ function automatic void order_step(longint unsigned t_local);
   if (late_model != null) late_model.gate.step(t_local);
 endfunction
 
-// Both copies must have differed from the model
+// Both copies must have differed from the model for every table probed
 function automatic void probe_check(string what);
-  $display("MEASURE %s %s probed=%0d differ_if_at_issue=%0d differ_if_at_completion=%0d",
-           test_name, what, probed, early_diffs, late_diffs);
   check(probed > 0, {what, ": no command probed"});
-  check(early_diffs > 0, {what, ": applying the commands at their issue changes nothing"});
-  check(late_diffs > 0, {what, ": applying the commands at their completion changes nothing"});
+  foreach (table_probed[tbl]) begin
+    $display("MEASURE %s %s %s probed=%0d differ_if_at_issue=%0d differ_if_at_completion=%0d",
+             test_name, what, tbl.name(), table_probed[tbl], table_early_diffs[tbl],
+             table_late_diffs[tbl]);
+    check(table_early_diffs[tbl] > 0, $sformatf(
+          "%s on %s: applying the commands at their issue changes nothing", what, tbl.name()));
+    check(table_late_diffs[tbl] > 0, $sformatf(
+          "%s on %s: applying the commands at their completion changes nothing", what, tbl.name()));
+  end
   probe_stop();
 endfunction

@@ -130,14 +130,16 @@ task automatic test_order_latch_clear();
   host_cmd(CMD_CHANGE, TBL_GATE_CFG, 0, '0, 0, err, rdata);
   wait_gate_time(model.gate.change_time(0) + 1_000);
 
-  traffic_on(0, 0, 1, 1, MIN_FRAME, 900, 0);
-  traffic_on(1, 1, 1, 1, MIN_FRAME, 200, 0);
-  traffic_on(2, 2, 1, 1, MIN_FRAME, 200, 0);
+  traffic_on(0, 0, 1, 1, MIN_FRAME, 300, 0);
+  traffic_on(1, 0, 1, 1, MIN_FRAME, 300, 0);
+  traffic_on(2, 1, 1, 1, MIN_FRAME, 200, 0);
   traffic_on(3, 2, 1, 1, MIN_FRAME, 200, 0);
+  traffic_on(6, 1, 1, 1, MIN_FRAME, 200, 0);
+  traffic_on(7, 2, 1, 1, MIN_FRAME, 200, 0);
   run_cycles(500);
 
   probe_start();
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 6; round++) begin
     d = stream_desc(0, 1);
     d.length = 1_200;
     send(4, d, ptp_now(), 0);

@@ -281,8 +281,8 @@ endtask
 
 // FILTER READS UNDER TRAFFIC
 // Line-rate traffic on streams 0 to 23 while the host writes and reads
-// back filter-index entries and filter rows of handles and filters that
-// no frame uses
+// back filter-index entries and filter rows, those of the streams in use
+// among them
 task automatic test_filter_reads_under_traffic();
   filter_idx_t              entry;
   filter_cfg_t              cfg;
@@ -300,12 +300,12 @@ task automatic test_filter_reads_under_traffic();
   end
   run_cycles(1_000);
   for (int i = 0; i < 200; i++) begin
-    handle = $urandom_range(2_000, STREAMS - 1);
+    handle = $urandom_range(3) == 0 ? $urandom_range(23) : $urandom_range(STREAMS - 1);
     pcp = $urandom_range(NUM_PRIOS - 1);
     entry.valid = $urandom_range(3) != 0;
     entry.filter_id = FILTER_W'($urandom_range(FILTERS - 1));
     table_write(TBL_FILTER_IDX, handle * NUM_PRIOS + pcp, DATA_W'(entry), $bits(filter_idx_t));
-    f = $urandom_range(100, FILTERS - 1);
+    f = $urandom_range(3) == 0 ? $urandom_range(23) : $urandom_range(FILTERS - 1);
     cfg = filter_cfg(
         $urandom_range(
             64, 9_000

@@ -97,7 +97,7 @@ endtask
 
 // LINE RATE
 // Minimum-size frames on every port while the host rewrites filter-index
-// rows of handles that no traffic uses, back to back
+// rows back to back, those of the streams in use among them
 task automatic test_line_rate();
   int unsigned cycles;
   bit          host_run;
@@ -117,13 +117,13 @@ task automatic test_line_rate();
   fork
     begin
       int unsigned handle;
-      handle = STREAMS - 1;
+      handle = 40;
       while (host_run) begin
         entry.valid = 1;
         entry.filter_id = FILTER_W'(FILTERS - 1 - handle % 16);
         table_write(TBL_FILTER_IDX, handle * NUM_PRIOS + handle % NUM_PRIOS, DATA_W'(entry), $bits(
                     filter_idx_t));
-        handle = handle == 3_000 ? STREAMS - 1 : handle - 1;
+        handle = handle == 0 ? STREAMS - 1 : handle - 1;
       end
     end
     begin
