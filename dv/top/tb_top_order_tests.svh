@@ -1,18 +1,20 @@
 // TEST SELECTION
 task automatic order_test(string name);
+  // verilog_format: off
   case (name)
-    "order_commit":          test_order_commit();
-    "order_commit_keep":     test_order_commit_keep();
-    "order_read_clear":      test_order_read_clear();
-    "order_latch_clear":     test_order_latch_clear();
-    "order_sid_move":        test_order_sid_move();
-    "order_filter_idx":      test_order_filter_idx();
-    "sweep_ptp_steps":       test_sweep_ptp_steps();
-    "gate_step_rewind":      test_gate_step_rewind();
-    "sid_placement_quarter": test_sid_placement(4);
-    "sid_placement_half":    test_sid_placement(2);
+    "order_commit":          fork test_order_commit(); join
+    "order_commit_keep":     fork test_order_commit_keep(); join
+    "order_read_clear":      fork test_order_read_clear(); join
+    "order_latch_clear":     fork test_order_latch_clear(); join
+    "order_sid_move":        fork test_order_sid_move(); join
+    "order_filter_idx":      fork test_order_filter_idx(); join
+    "sweep_ptp_steps":       fork test_sweep_ptp_steps(); join
+    "gate_step_rewind":      fork test_gate_step_rewind(); join
+    "sid_placement_quarter": fork test_sid_placement(4); join
+    "sid_placement_half":    fork test_sid_placement(2); join
     default:                 fail($sformatf("unknown test %s", name));
   endcase
+  // verilog_format: on
 endtask
 
 // COMMIT UNDER TRAFFIC
