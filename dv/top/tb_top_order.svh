@@ -37,8 +37,6 @@ hm_ref_psfp early_model;
 hm_ref_psfp late_model;
 cmd_err_e early_err;
 logic [DATA_W-1:0] early_data;
-int unsigned early_diffs;
-int unsigned late_diffs;
 int unsigned probed;
 table_e probe_table;
 int unsigned table_probed[table_e];
@@ -126,7 +124,7 @@ function automatic void order_op(op_kind_e kind, logic [INDEX_W-1:0] index, bit 
         if (order_dispatches == 1 && order_pipeline) begin
           probe_dispatch();
           order_err = model.command(order_cmd, t_local, order_data, order_data_valid);
-          probe_dispatched(order_err, order_data);
+          probe_dispatched(t_local, order_err, order_data);
         end
       end
     end
@@ -193,29 +191,31 @@ function automatic bit fast_sweep_build();
 endfunction
 
 // ORDER PROBES
-// While probing, a pipeline command is also applied to two copies of the
-// model, one at the write of CMD and one at the completion. A copy's
-// result that differs from the model's, in read data or in a later frame,
-// shows that the dispatch point decides the outcome.
+// While probing, a pipeline command on one of the probed tables is also
+// applied to two copies of the model, one at the write of CMD and one at
+// the completion. A copy's result that differs from the model's, in read
+// data or in a later frame, shows that the dispatch point decides the
+// outcome. Every other command reaches the copies at the same point as the
+// model.
 
-function automatic void probe_start();
+function automatic void probe_start(table_e first, table_e second = first, table_e third = first);
   probing = 1;
-  early_diffs = 0;
-  late_diffs = 0;
-  probed = 0;
+  probed  = 0;
   table_probed.delete();
   table_early_diffs.delete();
   table_late_diffs.delete();
+  table_probed[first]  = 0;
+  table_probed[second] = 0;
+  table_probed[third]  = 0;
+  foreach (table_probed[tbl]) begin
+    table_early_diffs[tbl] = 0;
+    table_late_diffs[tbl]  = 0;
+  end
 endfunction
 
 function automatic void count_diff(bit late);
-  if (late) begin
-    late_diffs++;
-    table_late_diffs[probe_table]++;
-  end else begin
-    early_diffs++;
-    table_early_diffs[probe_table]++;
-  end
+  if (late) table_late_diffs[probe_table]++;
+  else table_early_diffs[probe_table]++;
 endfunction
 
 function automatic void probe_stop();
@@ -224,16 +224,15 @@ function automatic void probe_stop();
   late_model = null;
 endfunction
 
+function automatic bit probed_cmd();
+  return probing && order_pipeline && table_probed.exists(order_cmd.tbl);
+endfunction
+
 function automatic void probe_begin();
   bit valid;
-  if (!probing || !order_pipeline) return;
+  if (!probed_cmd()) return;
   probed++;
   probe_table = order_cmd.tbl;
-  if (!table_probed.exists(probe_table)) begin
-    table_probed[probe_table] = 0;
-    table_early_diffs[probe_table] = 0;
-    table_late_diffs[probe_table] = 0;
-  end
   table_probed[probe_table]++;
   early_model = model.copy();
   early_err   = early_model.command(order_cmd, ptp_now(), early_data, valid);
@@ -242,14 +241,21 @@ endfunction
 
 // The copy for the completion is taken before the model applies the command
 function automatic void probe_dispatch();
-  if (probing) late_model = model.copy();
+  if (probed_cmd()) late_model = model.copy();
 endfunction
 
-function automatic void probe_dispatched(cmd_err_e err, logic [DATA_W-1:0] data);
-  if (probing && early_model != null && (early_err != err || early_data != data)) count_diff(0);
+function automatic void probe_dispatched(longint unsigned t_local, cmd_err_e err,
+                                         logic [DATA_W-1:0] data);
+  logic [DATA_W-1:0] copy_data;
+  bit                valid;
+  if (probed_cmd()) begin
+    if (early_model != null && (early_err != err || early_data != data)) count_diff(0);
+  end else begin
+    if (early_model != null) void'(early_model.command(order_cmd, t_local, copy_data, valid));
+    if (late_model != null) void'(late_model.command(order_cmd, t_local, copy_data, valid));
+  end
 endfunction
 
-// Direct commands reach the copies at the same point as the model
 function automatic void probe_end(longint unsigned t_local, cmd_err_e err, logic [DATA_W-1:0] data);
   logic     [DATA_W-1:0] late_data;
   cmd_err_e              late_err;
@@ -257,7 +263,7 @@ function automatic void probe_end(longint unsigned t_local, cmd_err_e err, logic
   if (!order_pipeline) begin
     if (early_model != null) void'(early_model.command(order_cmd, t_local, late_data, valid));
     if (late_model != null) void'(late_model.command(order_cmd, t_local, late_data, valid));
-  end else if (probing && late_model != null) begin
+  end else if (probed_cmd() && late_model != null) begin
     late_err = late_model.command(order_cmd, t_local, late_data, valid);
     if (late_err != err || late_data != data) count_diff(1);
   end
@@ -281,7 +287,7 @@ function automatic void order_step(longint unsigned t_local);
   if (late_model != null) late_model.gate.step(t_local);
 endfunction
 
-// Both copies must have differed from the model for every table probed
+// Both copies must have differed from the model on every probed table
 function automatic void probe_check(string what);
   check(probed > 0, {what, ": no command probed"});
   foreach (table_probed[tbl]) begin

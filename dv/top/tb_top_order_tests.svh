@@ -34,7 +34,7 @@ task automatic test_order_commit();
   for (int p = 0; p < FAST_PORTS; p++) traffic_on(p, 0, 1, 1, MIN_FRAME, 256, 0);
   run_cycles(2_000);
 
-  probe_start();
+  probe_start(TBL_METER_CFG);
   for (int i = 0; i < 12; i++) begin
     meter_commit(0, i % 2 ? slow : fast, 1);
     run_cycles($urandom_range(100, 400));
@@ -61,7 +61,7 @@ task automatic test_order_commit_keep();
   for (int p = 0; p < 2; p++) traffic_on(p, 0, 1, 1, MIN_FRAME, 1_500, 400);
   run_cycles(1_000);
 
-  probe_start();
+  probe_start(TBL_METER_CFG);
   for (int i = 0; i < 16; i++) begin
     meter_commit(0, i % 2 ? high : low, 0);
     run_cycles($urandom_range(200, 900));
@@ -84,7 +84,7 @@ task automatic test_order_read_clear();
   for (int p = 0; p < FAST_PORTS; p++) traffic_on(p, 0, 1, 1, MIN_FRAME, 128, 0);
   run_cycles(1_000);
 
-  probe_start();
+  probe_start(TBL_FILTER_CNT, TBL_METER_CNT);
   for (int i = 0; i < 6; i++) begin
     counter_read(TBL_FILTER_CNT, FCNT_MATCH, 1, value);
     counter_read(TBL_FILTER_CNT, FCNT_SDU_PASS, 1, value);
@@ -134,14 +134,13 @@ task automatic test_order_latch_clear();
 
   traffic_on(0, 0, 1, 1, MIN_FRAME, 300, 0);
   traffic_on(1, 0, 1, 1, MIN_FRAME, 300, 0);
-  traffic_on(2, 1, 1, 1, MIN_FRAME, 200, 0);
+  traffic_on(2, 1, 1, 1, MIN_FRAME, 100, 0);
   traffic_on(3, 2, 1, 1, MIN_FRAME, 200, 0);
-  traffic_on(6, 1, 1, 1, MIN_FRAME, 200, 0);
-  traffic_on(7, 2, 1, 1, MIN_FRAME, 200, 0);
+  for (int p = 6; p < 12; p++) traffic_on(p, 1 + p % 2, 1, 1, MIN_FRAME, 200, 0);
   run_cycles(500);
 
-  probe_start();
-  for (int round = 0; round < 6; round++) begin
+  probe_start(TBL_FILTER, TBL_METER_ST, TBL_GATE_ST);
+  for (int round = 0; round < 8; round++) begin
     d = stream_desc(0, 1);
     d.length = 1_200;
     send(4, d, ptp_now(), 0);
@@ -236,7 +235,7 @@ task automatic test_order_sid_move();
   check(both_frames > 0, "no frame dispatched while both copies were installed");
 
   // Handle rewrites in place
-  probe_start();
+  probe_start(TBL_SID_WAY);
   for (int i = 0; i < 8; i++) begin
     for (int w = 0; w < SID_WAYS; w++) begin
       if (model.sid.way_row[w][model.sid.row_of(w, key)].valid) begin
@@ -271,7 +270,7 @@ task automatic test_order_filter_idx();
   for (int p = 0; p < FAST_PORTS; p++) traffic_on(p, 3, 1, 1, MIN_FRAME, 300, 0);
   run_cycles(1_000);
 
-  probe_start();
+  probe_start(TBL_FILTER_IDX);
   for (int i = 0; i < 12; i++) begin
     filter_idx_write(3, pcp, i % 2 ? 3 : 4);
     run_cycles($urandom_range(60, 300));
