@@ -30,6 +30,9 @@ int unsigned scrub_wrap;
 longint unsigned scrubs;
 longint unsigned commands_dispatched;
 int unsigned sweep_period;
+int unsigned watched_meters;  // refreshes of meters below this one are counted
+int unsigned watched_rebases;
+int unsigned watched_caps;
 
 // Model copies of the order probes
 bit probing;
@@ -141,6 +144,10 @@ function automatic void order_op(op_kind_e kind, logic [INDEX_W-1:0] index, bit 
                 "refresh %0d cycles after the previous one", cycle - sweep_last_cycle));
         end
         model.meter.refresh(index, t_local - (64'd1 << REFRESH_LAG_LOG2));
+        if (index < watched_meters) begin
+          watched_rebases += model.meter.step_rebased;
+          watched_caps += model.meter.step_capped;
+        end
         if (early_model != null)
           early_model.meter.refresh(index, t_local - (64'd1 << REFRESH_LAG_LOG2));
         if (late_model != null)
@@ -181,6 +188,9 @@ initial begin
   refreshes = 0;
   scrubs = 0;
   commands_dispatched = 0;
+  watched_meters = 0;
+  watched_rebases = 0;
+  watched_caps = 0;
   cmd_exp_valid = 0;
   sweep_period = fast_sweep_build() ? FAST_SWEEP_PERIOD : DEFAULT_SWEEP_PERIOD;
 end

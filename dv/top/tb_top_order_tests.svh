@@ -307,8 +307,6 @@ task automatic test_sweep_ptp_steps();
       -2 * longint'(NS_PER_S),
       5 * NS_PER_S
   };
-  int unsigned rebases;
-  int unsigned caps;
   start_block();
   for (int s = 0; s < STEP_STREAMS; s++) begin
     stream_setup(s, 1 + s % 2, filter_cfg(0, 0, -1, s));
@@ -319,8 +317,9 @@ task automatic test_sweep_ptp_steps();
     ports[p].dei_random = 1;
   end
   run_cycles(3 * METERS * FAST_SWEEP_PERIOD);
-  rebases = model.meter.refresh_rebases;
-  caps = model.meter.refresh_caps;
+  watched_meters = STEP_STREAMS;
+  watched_rebases = 0;
+  watched_caps = 0;
 
   foreach (steps[i]) begin
     step_request = steps[i];
@@ -330,12 +329,10 @@ task automatic test_sweep_ptp_steps();
   drain();
   for (int m = 0; m < STEP_STREAMS; m++) meter_state_check(m);
   check_all_counters(STEP_STREAMS, STEP_STREAMS);
-  rebases = model.meter.refresh_rebases - rebases;
-  caps = model.meter.refresh_caps - caps;
-  $display("MEASURE %s steps=%0d refresh_rebases=%0d refresh_caps=%0d", test_name, steps.size(),
-           rebases, caps);
-  check(rebases > 0, "no refresh rebased a meter after a backward step");
-  check(caps > 0, "no refresh was capped after a forward step");
+  $display("MEASURE %s steps=%0d refresh_rebases=%0d refresh_caps=%0d of meters in use", test_name,
+           steps.size(), watched_rebases, watched_caps);
+  check(watched_rebases > 0, "no refresh rebased a meter in use after a backward step");
+  check(watched_caps > 0, "no refresh of a meter in use was capped after a forward step");
   check(model.meter.green_checks() > 0, "no green frame reached the bound check");
 endtask
 
