@@ -151,10 +151,11 @@ task automatic test_order_latch_clear();
     simple_cmd(CMD_CLEAR, TBL_FILTER, 0, '0, 0, CERR_NONE);
     simple_cmd(CMD_CLEAR, TBL_METER_ST, 1, '0, 0, CERR_NONE);
 
-    // Gate latch: set in a closed half, cleared early in an open one
+    // Gate latch: set in a closed half and cleared in the open half after
+    // it, once frames stamped in the closed half are past the port lag
     t = model.gate.next_boundary(0, ptp_now());
     if (model.gate.point(0, t).open) t = model.gate.next_boundary(0, t);
-    wait_gate_time(t + LATCH_HALF + 500);
+    wait_gate_time(t + LATCH_HALF + LAG_MAX_NS + 500);
     simple_cmd(CMD_CLEAR, TBL_GATE_ST, 0, '0, 0, CERR_NONE);
     run_cycles(200);
   end
