@@ -655,6 +655,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_scrub.svh"
   `include "tb_top_order_tests.svh"
+  `include "tb_top_gate_ecc.svh"
 
   // The scrubber and sweep tests run on the builds with the short periods
   initial begin
