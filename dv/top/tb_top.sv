@@ -142,24 +142,34 @@ module tb_top;
   logic                    irq_scrub;
   logic                    irq_sweep;
 
-  assign desc_ready = fast_scrub ? desc_ready_scrub : fast_sweep ? desc_ready_sweep : desc_ready_main;
-  assign axi_awready = fast_scrub ? axi_awready_scrub : fast_sweep ? axi_awready_sweep : axi_awready_main;
-  assign axi_wready = fast_scrub ? axi_wready_scrub : fast_sweep ? axi_wready_sweep : axi_wready_main;
-  assign axi_bvalid = fast_scrub ? axi_bvalid_scrub : fast_sweep ? axi_bvalid_sweep : axi_bvalid_main;
+  assign desc_ready = fast_scrub ? desc_ready_scrub :
+      fast_sweep ? desc_ready_sweep : desc_ready_main;
+  assign axi_awready = fast_scrub ? axi_awready_scrub :
+      fast_sweep ? axi_awready_sweep : axi_awready_main;
+  assign axi_wready = fast_scrub ? axi_wready_scrub :
+      fast_sweep ? axi_wready_sweep : axi_wready_main;
+  assign axi_bvalid = fast_scrub ? axi_bvalid_scrub :
+      fast_sweep ? axi_bvalid_sweep : axi_bvalid_main;
   assign axi_bresp = fast_scrub ? axi_bresp_scrub : fast_sweep ? axi_bresp_sweep : axi_bresp_main;
-  assign axi_arready = fast_scrub ? axi_arready_scrub : fast_sweep ? axi_arready_sweep : axi_arready_main;
-  assign axi_rvalid = fast_scrub ? axi_rvalid_scrub : fast_sweep ? axi_rvalid_sweep : axi_rvalid_main;
+  assign axi_arready = fast_scrub ? axi_arready_scrub :
+      fast_sweep ? axi_arready_sweep : axi_arready_main;
+  assign axi_rvalid = fast_scrub ? axi_rvalid_scrub :
+      fast_sweep ? axi_rvalid_sweep : axi_rvalid_main;
   assign axi_rdata = fast_scrub ? axi_rdata_scrub : fast_sweep ? axi_rdata_sweep : axi_rdata_main;
   assign axi_rresp = fast_scrub ? axi_rresp_scrub : fast_sweep ? axi_rresp_sweep : axi_rresp_main;
   assign res_valid = fast_scrub ? res_valid_scrub : fast_sweep ? res_valid_sweep : res_valid_main;
   assign res_port = fast_scrub ? res_port_scrub : fast_sweep ? res_port_sweep : res_port_main;
   assign res_pass = fast_scrub ? res_pass_scrub : fast_sweep ? res_pass_sweep : res_pass_main;
-  assign res_reason = fast_scrub ? res_reason_scrub : fast_sweep ? res_reason_sweep : res_reason_main;
+  assign res_reason = fast_scrub ? res_reason_scrub :
+      fast_sweep ? res_reason_sweep : res_reason_main;
   assign res_ipv = fast_scrub ? res_ipv_scrub : fast_sweep ? res_ipv_sweep : res_ipv_main;
   assign res_de = fast_scrub ? res_de_scrub : fast_sweep ? res_de_sweep : res_de_main;
-  assign res_handle_valid = fast_scrub ? res_handle_valid_scrub : fast_sweep ? res_handle_valid_sweep : res_handle_valid_main;
-  assign res_handle = fast_scrub ? res_handle_scrub : fast_sweep ? res_handle_sweep : res_handle_main;
-  assign disp_valid = fast_scrub ? disp_valid_scrub : fast_sweep ? disp_valid_sweep : disp_valid_main;
+  assign res_handle_valid = fast_scrub ? res_handle_valid_scrub :
+      fast_sweep ? res_handle_valid_sweep : res_handle_valid_main;
+  assign res_handle = fast_scrub ? res_handle_scrub :
+      fast_sweep ? res_handle_sweep : res_handle_main;
+  assign disp_valid = fast_scrub ? disp_valid_scrub :
+      fast_sweep ? disp_valid_sweep : disp_valid_main;
   assign disp_port = fast_scrub ? disp_port_scrub : fast_sweep ? disp_port_sweep : disp_port_main;
   assign disp_op_valid = fast_scrub ? disp_op_valid_scrub : fast_sweep ? disp_op_valid_sweep :
       disp_op_valid_main;
