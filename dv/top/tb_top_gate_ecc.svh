@@ -13,6 +13,18 @@ localparam int unsigned GATE_ENG_SAFE_BIT = 2;  // in copy_buf, unused while no 
 localparam int unsigned GATE_ROW_MAX_W = 1024;
 localparam logic [31:0] ECC_IRQ_BITS = (32'd1 << IRQ_ECC_CORR) | (32'd1 << IRQ_ECC_UNCORR);
 
+// The tiled build holds these RAMs in macro models without the flop array,
+// so its tests cannot reach them.
+`ifdef HM_RAM_TILES
+function automatic logic [GATE_ROW_MAX_W-1:0] gate_ram_row(table_e tbl, int unsigned g);
+  fail("gate RAM rows are reached only in the flop RAM build");
+  return '0;
+endfunction
+
+function automatic void gate_ram_put(table_e tbl, int unsigned g, logic [GATE_ROW_MAX_W-1:0] row);
+  fail("gate RAM rows are reached only in the flop RAM build");
+endfunction
+`else
 function automatic logic [GATE_ROW_MAX_W-1:0] gate_ram_row(table_e tbl, int unsigned g);
   case (tbl)
     TBL_GATE_WIN: return GATE_ROW_MAX_W'(u_dut_scrub.u_gate.u_window.u_ram.g_array.mem[g]);
@@ -34,6 +46,7 @@ function automatic void gate_ram_put(table_e tbl, int unsigned g, logic [GATE_RO
         row[$bits(u_dut_scrub.u_gate.u_engine.u_state_ram.g_array.mem[0])-1:0];
   endcase
 endfunction
+`endif
 
 // An engine state row is flipped just after its gate's visit wrote it back,
 // so that the next visit reads the flipped row.

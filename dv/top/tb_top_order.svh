@@ -208,15 +208,15 @@ endfunction
 // outcome. Every other command reaches the copies at the same point as the
 // model.
 
-function automatic void probe_start(table_e first, table_e second = first, table_e third = first);
+function automatic void probe_start(table_e first, int second = -1, int third = -1);
   probing = 1;
   probed  = 0;
   table_probed.delete();
   table_early_diffs.delete();
   table_late_diffs.delete();
-  table_probed[first]  = 0;
-  table_probed[second] = 0;
-  table_probed[third]  = 0;
+  table_probed[first] = 0;
+  if (second >= 0) table_probed[table_e'(second)] = 0;
+  if (third >= 0) table_probed[table_e'(third)] = 0;
   foreach (table_probed[tbl]) begin
     table_early_diffs[tbl] = 0;
     table_late_diffs[tbl]  = 0;
