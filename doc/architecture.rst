@@ -1623,12 +1623,15 @@ Errors
 ~~~~~~
 
 - Uncorrectable state row: the op restarts the meter with empty buckets and
-  ``t_last`` equal to the time it is metered at, ignores every older op's
-  buckets, and writes the clean row back. A descriptor is dropped with
-  ``ecc_err`` and not colored.
+  ``t_last`` at its local time plus 2^10, ignores every older op's buckets,
+  and writes the clean row back. ``hm_meter_stage`` forms the restart time
+  from the op's local time at stage 18, one adder ahead of the time step. A
+  descriptor is dropped with ``ecc_err`` and not colored.
 - Uncorrectable configuration row: the op makes no time step and keeps the
-  buckets unchanged (no refill and no clamp). A descriptor is dropped with
-  ``ecc_err``. A commit then installs the new configuration as usual.
+  buckets unchanged (no refill and no clamp). The buckets are compared against
+  limits that no bucket reaches, so the unknown limits never clamp them. A
+  descriptor is dropped with ``ecc_err``. A commit makes the time step with
+  the elapsed time forced to zero, then installs and clamps as usual.
 - Correctable errors are corrected and reported. The configuration row keeps
   its error until the next commit, so it is reported by every op that reads
   it.
@@ -1644,7 +1647,8 @@ Choices where the specification is silent
 - Host commands are checked again here (op, index, commit ranges) and refused
   with the same error codes as the host interface would give, changing
   nothing.
-- ``OP_SCRUB`` ops pass through without touching the meter RAMs.
+- A scrub op whose index is not below ``METERS`` passes through without
+  touching the meter RAMs.
 
 Sweep
 ~~~~~

@@ -657,7 +657,8 @@ Commit
 ~~~~~~
 
 ``CMD_COMMIT`` on ``TBL_METER_CFG`` is a pipeline op at ``T_local - 2^13``. It
-makes the time step and refill with the old configuration, installs the new
+makes the time step and refill with the old configuration (with no refill
+when that row is uncorrectable, see Meter rows under ECC), installs the new
 one, clamps ``C`` and ``E`` to the new limits, and sets both buckets full when
 ``COMMIT_REFILL_BIT`` of the data is set. Ops dispatched before the commit use
 the old configuration and ops after it the new one. A commit with ``cir`` or
@@ -1000,15 +1001,41 @@ and raises ``IRQ_ECC_UNCORR``. A frame that read such a row is dropped with
 ``REASON_ECC``. Every row found in error is counted, also when one op reads
 several bad rows (the four SID ways) or several tables report in the same
 cycle. ``ECC_LAST`` then logs one of the rows of that cycle, and which one is
-free. A meter state row that cannot be corrected is rewritten with
-empty buckets and ``t_last`` equal to the time the op is metered at. That is
-``T_local`` for an out-of-range descriptor, the descriptor's own time ``t``
-for an in-range one, and ``T_local - 2^13`` for refreshes, commits and every
-other op that reads the row (host reads and clears of the state, scrubs). A
-counter row that cannot be corrected is cleared. Other rows keep their
-contents until the host rewrites them. ``ECC_INJECT`` flips the given low code
-bits on every table write while it is set, so one bit gives a correctable and
-two bits an uncorrectable error.
+free. A counter row that cannot be corrected is cleared. Other rows keep
+their contents until the host rewrites them, except the meter rows below.
+``ECC_INJECT`` flips the given low code bits on every table write while it is
+set, so one bit gives a correctable and two bits an uncorrectable error.
+
+Meter rows
+~~~~~~~~~~
+
+A meter state row that cannot be corrected is rewritten by the op that finds
+it, with empty buckets and ``t_last = T_local + 2^10``, where ``T_local`` is
+the local time at that op's dispatch. This holds for every kind of op (a
+descriptor in range or not, a refresh, a commit, a scrub, and host reads and
+clears of the state). No in-range descriptor dispatched up to then can carry a
+later time, so the restart never refills time that an earlier op has already
+metered. The op then goes on from the restarted state: a commit clamps or
+fills the buckets, a clear clears the latch, and a descriptor is dropped.
+
+A meter whose configuration row cannot be corrected keeps its state until a
+commit rewrites that row:
+
+- A descriptor is dropped with ``REASON_ECC`` and is not colored.
+- A refresh, a scrub, and host reads and clears of the state leave the buckets
+  and ``t_last`` unchanged. A clear still clears the latch.
+- A host read of the configuration returns the stored data bits uncorrected,
+  without a command error.
+- A commit reports the old row like any other reader, makes the time step with
+  zero elapsed time, installs the new configuration and clamps the buckets to
+  its limits, or fills them when ``COMMIT_REFILL_BIT`` is set. The time before
+  the commit is therefore never refilled, at the old rate or the new one.
+
+When both rows of a meter are lost, the state row is restarted first and the
+rules for the configuration row then apply to the restarted state.
+
+Gate RAMs
+~~~~~~~~~
 
 The gate's own RAMs report with the gate as the index: the window as
 ``TBL_GATE_WIN``, the octet counts as ``TBL_GATE_CNT`` and the engine state as

@@ -50,6 +50,7 @@ module hm_meter
   logic                                   color_ok;
   logic                                   clear;
   logic       [   TIME_W-1:0]             op_time;
+  logic       [   TIME_W-1:0]             restart_time;
   logic       [    LEN_W-1:0]             op_len;
   logic                                   op_dei;
   meter_cfg_t                             cmt_cfg;
@@ -87,6 +88,7 @@ module hm_meter
       .o_color_ok  (color_ok),
       .o_clear     (clear),
       .o_time      (op_time),
+      .o_restart   (restart_time),
       .o_length    (op_len),
       .o_dei       (op_dei),
       .o_cmt_cfg   (cmt_cfg),
@@ -292,18 +294,23 @@ module hm_meter
   );
 
   // TIME STEP
+  // An op on a lost configuration row keeps the state as it was, except a
+  // commit, which rewrites the row. It steps the time without refill, so the
+  // new rate never applies to the time before it.
   logic [ELAPSED_W-1:0] elapsed;
 
   hm_meter_time u_time (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_step   (step && !cfg_bad),
-      .i_reinit (reinit[S_TIME]),
-      .i_hit    (hit),
-      .i_t_base (t_base_r),
-      .i_time   (op_time),
-      .o_t_last (t_step),
-      .o_elapsed(elapsed)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_step     (step && (!cfg_bad || commit_r[S_TIME])),
+      .i_no_refill(cfg_bad),
+      .i_reinit   (reinit[S_TIME]),
+      .i_hit      (hit),
+      .i_t_base   (t_base_r),
+      .i_time     (op_time),
+      .i_restart  (restart_time),
+      .o_t_last   (t_step),
+      .o_elapsed  (elapsed)
   );
 
   // STATE AND CONFIGURATION TO THE BUCKET STEP
@@ -519,16 +526,22 @@ module hm_meter
   a_no_init_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !(wb_st || i_op.valid));
 
-  // A lost state row restarts at the time the op is metered at
-  logic [TIME_W-1:0] op_time_q;
+  // A lost state row restarts at the local time of the op plus the range ahead
+  logic [TIME_W-1:0] local_time_q[S_RD+1:S_TIME+1];
 
   always_ff @(posedge i_clk) begin
-    op_time_q <= op_time;
+    local_time_q[S_RD+1] <= i_op.local_ns;
+    for (int s = S_RD + 2; s <= S_TIME + 1; s++) begin
+      local_time_q[s] <= local_time_q[s-1];
+    end
   end
 
   a_reinit_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reinit[S_TIME] |=> (t_step == op_time_q));
+    reinit[S_TIME] |=> (t_step == local_time_q[S_TIME+1] + (TIME_W'(1) << RANGE_AHEAD_LOG2)));
+  a_lost_cfg_keeps_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cfg_bad && !commit_r[S_TIME] && !reinit[S_TIME]) |=> (elapsed == '0));
 
   c_time_feedback :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) hit);
@@ -537,6 +550,8 @@ module hm_meter
     st_op_r[S_BKT] && wb_st && (wb_meter == meter_r[S_BKT]));
   c_reinit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) reinit[S_TIME]);
+  c_commit_lost_cfg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cfg_bad && commit_r[S_TIME]);
 `endif
 
 endmodule

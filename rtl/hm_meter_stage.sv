@@ -37,9 +37,10 @@ module hm_meter_stage
     output logic                             o_clear,     // gate stage
 
     // Op data
-    output logic [TIME_W-1:0] o_time,    // time stage
-    output logic [ LEN_W-1:0] o_length,  // time stage
-    output logic              o_dei,     // gate stage
+    output logic [TIME_W-1:0] o_time,     // time stage
+    output logic [TIME_W-1:0] o_restart,  // time stage, t_last of a lost state row
+    output logic [ LEN_W-1:0] o_length,   // time stage
+    output logic              o_dei,      // gate stage
 
     // Command in flight
     output meter_cfg_t               o_cmt_cfg,
@@ -73,7 +74,6 @@ module hm_meter_stage
   logic                    rd_step;
   logic                    rd_colorable;
   logic       [ADDR_W-1:0] rd_meter;
-  logic       [TIME_W-1:0] rd_time;
   meter_cfg_t              cmd_cfg;
 
   assign cmd_cfg = meter_cfg_t'(i_cmd.wdata[CFG_W-1:0]);
@@ -126,10 +126,6 @@ module hm_meter_stage
       rd_meter = ADDR_W'(i_cmd.index);
     end
   end
-
-  // An out-of-range descriptor is metered at the local time, as the gate
-  // decides it, so that a lost state row never restarts at a stale time.
-  assign rd_time = i_op.in_range ? i_op.time_ns : i_op.local_ns;
 
   assign o_rd_meter = rd_meter;
   assign o_rd_st_op = rd_st_op;
@@ -235,7 +231,7 @@ module hm_meter_stage
   logic              op_dei_r [ S_RD+1:S_PRE];
 
   always_ff @(posedge i_clk) begin
-    op_time_r[S_RD+1] <= rd_time;
+    op_time_r[S_RD+1] <= i_op.time_ns;
     op_len_r[S_RD+1]  <= i_op.length;
     op_dei_r[S_RD+1]  <= i_op.dei;
     for (int s = S_RD + 2; s <= S_TIME; s++) begin
@@ -294,6 +290,20 @@ module hm_meter_stage
   assign o_sid  = sid_d_r[S_OUT];
   assign o_flt  = flt_d_r[S_OUT];
   assign o_gate = gate_d_r[S_OUT];
+
+  // RESTART TIME
+  // A lost state row restarts at the latest time that an in-range op
+  // dispatched up to now can carry, so no op has stepped the meter past it
+  // and the restart adds no refill.
+  localparam logic [TIME_W-1:0] AHEAD = TIME_W'(1) << RANGE_AHEAD_LOG2;
+
+  logic [TIME_W-1:0] restart_r;
+
+  always_ff @(posedge i_clk) begin
+    restart_r <= op_d_r[S_DEC].local_ns + AHEAD;
+  end
+
+  assign o_restart = restart_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -4,11 +4,13 @@ module hm_meter_time
 (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
-    input  logic                 i_step,    // op may advance the meter time
-    input  logic                 i_reinit,  // state row lost, restart at i_time
-    input  logic                 i_hit,     // op one stage ahead is on the same meter
-    input  logic [   TIME_W-1:0] i_t_base,  // last update seen by older stages or the RAM
+    input  logic                 i_step,       // op may advance the meter time
+    input  logic                 i_no_refill,  // step without elapsed time
+    input  logic                 i_reinit,     // state row lost, restart at i_restart
+    input  logic                 i_hit,        // op one stage ahead is on the same meter
+    input  logic [   TIME_W-1:0] i_t_base,     // last update seen by older stages or the RAM
     input  logic [   TIME_W-1:0] i_time,
+    input  logic [   TIME_W-1:0] i_restart,
     output logic [   TIME_W-1:0] o_t_last,
     output logic [ELAPSED_W-1:0] o_elapsed
 );
@@ -39,10 +41,10 @@ module hm_meter_time
     t_last_nxt  = t_prev;
     elapsed_nxt = '0;
     if (i_reinit) begin
-      t_last_nxt = i_time;
+      t_last_nxt = i_restart;
     end else if (i_step && later) begin
       t_last_nxt  = i_time;
-      elapsed_nxt = diff_sat;
+      elapsed_nxt = i_no_refill ? '0 : diff_sat;
     end else if (i_step && rebase) begin
       t_last_nxt = i_time;
     end
@@ -62,16 +64,20 @@ module hm_meter_time
 
   logic [TIME_W-1:0] prev_q;
   logic [TIME_W-1:0] time_q;
+  logic [TIME_W-1:0] restart_q;
   logic              step_q;
+  logic              no_refill_q;
   logic              reinit_q;
   logic [TIME_W-1:0] advance;
   logic [TIME_W-1:0] retreat;
 
   always_ff @(posedge i_clk) begin
-    prev_q   <= t_prev;
-    time_q   <= i_time;
-    step_q   <= i_step;
-    reinit_q <= i_reinit;
+    prev_q      <= t_prev;
+    time_q      <= i_time;
+    restart_q   <= i_restart;
+    step_q      <= i_step;
+    no_refill_q <= i_no_refill;
+    reinit_q    <= i_reinit;
   end
 
   assign advance = t_last_r - prev_q;
@@ -83,7 +89,7 @@ module hm_meter_time
         || ((advance > ELAPSED_MAX) && (TIME_W'(elapsed_r) == ELAPSED_MAX)))));
   a_forward_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (step_q && !reinit_q && (t_last_r > prev_q)) |-> (elapsed_r != '0));
+    (step_q && !no_refill_q && !reinit_q && (t_last_r > prev_q)) |-> (elapsed_r != '0));
   a_backward_by_rebase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (t_last_r < prev_q) |-> (reinit_q || (step_q && (retreat > TIME_W'(REBASE)))));
@@ -98,7 +104,9 @@ module hm_meter_time
     (!step_q && !reinit_q) |-> (t_last_r == prev_q));
   a_reinit_restarts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reinit_q |-> ((t_last_r == time_q) && (elapsed_r == '0)));
+    reinit_q |-> ((t_last_r == restart_q) && (elapsed_r == '0)));
+  a_no_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) no_refill_q |-> (elapsed_r == '0));
 `endif
 
 endmodule
