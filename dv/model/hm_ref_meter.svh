@@ -15,7 +15,8 @@ class hm_ref_meter;
   bit              latch_q          [];
 
   // GREEN-BYTES BOUND
-  // One epoch per meter, restarted by a commit, a rebase and an ECC reinit.
+  // One epoch per meter, restarted by a commit, a rebase and an ECC restart
+  // that moves the time back.
   bit              bound_open       [];
   longint unsigned bound_t0         [];
   wide_t           bound_green      [];  // charged green nano-bits so far in the epoch
@@ -100,10 +101,15 @@ class hm_ref_meter;
   endfunction
 
   // OPS
-  function void commit(int unsigned m, meter_cfg_t cfg, bit refill_flag, longint unsigned t);
+  // A commit over a lost configuration row makes the time step but adds no
+  // refill, because the old rates are unknown.
+  function void commit(int unsigned m, meter_cfg_t cfg, bit refill_flag, longint unsigned t,
+                       bit cfg_lost = 1'b0);
     wide_t cbs_nb;
     wide_t ebs_nb;
-    refill(m, time_step(m, t, 1'b1));
+    longint unsigned elapsed;
+    elapsed = time_step(m, t, 1'b1);
+    if (!cfg_lost) refill(m, elapsed);
     cfg_q[m] = cfg;
     cbs_nb   = burst_nb(cfg.cbs);
     ebs_nb   = burst_nb(cfg.ebs);
@@ -176,11 +182,13 @@ class hm_ref_meter;
     latch_q[m] = 1'b0;
   endfunction
 
+  // A lost state row restarts empty. A restart no earlier than the last
+  // update adds no refill, so the green-bytes epoch runs on across it.
   function void ecc_reinit(int unsigned m, longint unsigned t);
     c_q[m] = '0;
     e_q[m] = '0;
+    if (t < t_last_q[m]) bound_open[m] = 1'b0;
     t_last_q[m] = t;
-    bound_open[m] = 1'b0;
   endfunction
 
   // READERS

@@ -321,6 +321,25 @@ module tb_hm_meter;
     end
   endfunction
 
+  // Green frames of one meter as the unit colored them, for a bound check
+  // that does not rely on the model
+  typedef struct {
+    longint unsigned t;
+    int unsigned length;
+  } green_frame_t;
+
+  bit watch_green;
+  int unsigned watch_meter;
+  green_frame_t green_log[$];
+
+  function automatic void log_green(slot_t done);
+    if (!watch_green || done.op.kind != OP_DESC || !done.flt.meter_valid) return;
+    if (done.flt.meter_id != watch_meter) return;
+    if (mtr_out.metered && mtr_out.color == COLOR_GREEN) begin
+      green_log.push_back('{done.op.time_ns, done.op.length});
+    end
+  endfunction
+
   // Plain hit counts of the cover points, printed at the end of the run
   int unsigned cover_hits[string];
 
@@ -329,20 +348,12 @@ module tb_hm_meter;
     cover_hits[name]++;
   endfunction
 
-  // A descriptor is metered at its own time when it is in range and at the
-  // local time of dispatch when it is not. Every other op carries the local
-  // time less the refresh lag as its time.
-  function automatic longint unsigned metered_time(slot_t s);
-    longint unsigned t;
-    longint unsigned t_local;
-    t = s.op.time_ns;
-    t_local = s.op.local_ns;
-    if (s.op.kind != OP_DESC) return t;
-    return (t + BEHIND >= t_local && t <= t_local + AHEAD) ? t : t_local;
+  // A lost state row restarts empty at the local time of the op that finds
+  // it plus the range ahead, whatever the kind of op
+  function automatic longint unsigned restart_time(slot_t s);
+    return s.op.local_ns + AHEAD;
   endfunction
 
-  // A state row with two flipped code bits restarts empty at the time the
-  // op that reads it is metered at
   function automatic void reinit_if_lost(int unsigned m, longint unsigned t);
     if (!state_poisoned[m]) return;
     model.ecc_reinit(m, t);
@@ -363,10 +374,10 @@ module tb_hm_meter;
       OP_DESC: begin
         if (s.flt.filter_valid && s.flt.meter_valid && (cfg_poisoned[s.flt.meter_id]
             || state_poisoned[s.flt.meter_id])) begin
-          // An uncorrectable row drops the frame, and a bad state row
-          // restarts the meter empty at the frame's time.
+          // An uncorrectable row drops the frame and leaves the meter as it
+          // was, except that a lost state row restarts empty.
           s.ecc_err = 1'b1;
-          reinit_if_lost(s.flt.meter_id, metered_time(s));
+          reinit_if_lost(s.flt.meter_id, restart_time(s));
           cover_hit("ecc frame dropped");
           track_rows(s.flt.meter_id, 1'b0, 1'b0, 2'b00);
         end else if (s.flt.filter_valid && s.flt.meter_valid) begin
@@ -392,13 +403,15 @@ module tb_hm_meter;
       OP_SWEEP: begin
         track_rows(s.op.index, 1'b0, 1'b0, 2'b00);
         if (state_poisoned[s.op.index]) begin
-          reinit_if_lost(s.op.index, metered_time(s));
+          reinit_if_lost(s.op.index, restart_time(s));
+        end else if (cfg_poisoned[s.op.index]) begin
+          cover_hit("refresh on a lost configuration row");
         end else begin
           model.refresh(s.op.index, s.op.time_ns);
         end
       end
       OP_SCRUB: begin
-        if (s.op.index < meters) reinit_if_lost(s.op.index, metered_time(s));
+        if (s.op.index < meters) reinit_if_lost(s.op.index, restart_time(s));
       end
       OP_HOST: model_cmd(s);
       default: ;
@@ -430,7 +443,8 @@ module tb_hm_meter;
       {
         TBL_METER_CFG, CMD_READ
       } : begin
-        rsp_check_data = !cfg_poisoned[m];
+        // a lost row is returned as stored, and injection flips code bits only
+        rsp_check_data = 1'b1;
         rsp_data[$bits(meter_cfg_t)-1:0] = model.cfg(m);
       end
       {
@@ -440,8 +454,9 @@ module tb_hm_meter;
         rsp_err = hm_ref_meter::commit_err(cfg);
         if (rsp_err == CERR_NONE) begin
           track_rows(m, 1'b1, 1'b1, cmd.inject);
-          reinit_if_lost(m, metered_time(s));
-          model.commit(m, cfg, cmd.wdata[COMMIT_REFILL_BIT], s.op.time_ns);
+          reinit_if_lost(m, restart_time(s));
+          if (cfg_poisoned[m]) cover_hit("commit over a lost configuration row");
+          model.commit(m, cfg, cmd.wdata[COMMIT_REFILL_BIT], s.op.time_ns, cfg_poisoned[m]);
           note_inject(TBL_METER_CFG, m);
           note_inject(TBL_METER_ST, m);
         end
@@ -449,7 +464,7 @@ module tb_hm_meter;
       {
         TBL_METER_ST, CMD_READ
       } : begin
-        reinit_if_lost(m, metered_time(s));
+        reinit_if_lost(m, restart_time(s));
         st = model.state(m);
         rsp_check_data = 1'b1;
         rsp_data[$bits(meter_state_t)-1:0] = st;
@@ -459,7 +474,7 @@ module tb_hm_meter;
         TBL_METER_ST, CMD_CLEAR
       } : begin
         track_rows(m, 1'b1, 1'b0, cmd.inject);
-        reinit_if_lost(m, metered_time(s));
+        reinit_if_lost(m, restart_time(s));
         model.clear_latch(m);
         note_inject(TBL_METER_ST, m);
       end
@@ -513,6 +528,7 @@ module tb_hm_meter;
       check(op_out.valid == done.valid, $sformatf(
             "o_op.valid %0b, expected %0b", op_out.valid, done.valid));
       if (done.valid && op_out.valid) begin
+        log_green(done);
         check(op_out == done.op, $sformatf("o_op %p, expected %p", op_out, done.op));
         check(sid_out == done.sid, "o_sid differs from its input");
         check(flt_out == done.flt, "o_flt differs from its input");
@@ -1406,8 +1422,8 @@ module tb_hm_meter;
   endtask
 
   // The same lost state row first read by a host read, a clear, a commit
-  // without refill, a scrub or a refresh, each at the local time less the
-  // refresh lag, then frames and a read of the state
+  // without refill, a scrub or a refresh, then frames that lag the local
+  // time and a read of the state
   task automatic test_ecc_reinit_ops();
     string reader[5] = '{"host read", "clear", "commit", "scrub", "refresh"};
     commit_all(1'b1);
@@ -1447,6 +1463,180 @@ module tb_hm_meter;
       read_state(m);
       cover_hit($sformatf("lost row first read by %s", reader[kind]));
     end
+  endtask
+
+  // Green charge of the logged frames in every window between two of them
+  // against CBS plus CIR times the window, in nano-bits
+  function automatic void check_green_bound(meter_cfg_t cfg, string what);
+    logic [127:0] green;
+    logic [127:0] limit;
+    foreach (green_log[a]) begin
+      foreach (green_log[b]) begin
+        if (green_log[b].t < green_log[a].t) continue;
+        green = '0;
+        foreach (green_log[k]) begin
+          if (green_log[k].t >= green_log[a].t && green_log[k].t <= green_log[b].t) begin
+            green += 128'(green_log[k].length) * 128'(64'd8_000_000_000);
+          end
+        end
+        limit = 128'(cfg.cbs) * 128'(64'd8_000_000_000)
+            + 128'(cfg.cir) * 128'(green_log[b].t - green_log[a].t);
+        check(green <= limit, $sformatf(
+              "%s: %0d green nano-bits in [%0d, %0d], bound %0d",
+              what,
+              green,
+              green_log[a].t,
+              green_log[b].t,
+              limit
+              ));
+      end
+    end
+  endfunction
+
+  // A full meter gives its whole burst to one frame, then loses its state
+  // row. A frame (variant 0) or a refresh (variant 1) finds the row, and a
+  // frame 500 ns after the first one must not see refill from before the
+  // restart. Refill resumes from the restart time.
+  task automatic test_ecc_restart_bound();
+    meter_cfg_t cfg;
+    cfg = '0;
+    cfg.mode = MODE_MEF;
+    cfg.cir = 64'd1_000_000_000;
+    cfg.cbs = 1_500;
+    for (int unsigned variant = 0; variant < 2; variant++) begin
+      int unsigned m;
+      longint unsigned base;
+      longint unsigned restart;
+      m = variant;
+      base = now_ns + 1_000_000;
+      green_log.delete();
+      watch_meter = m;
+      watch_green = 1'b1;
+
+      now_ns = base;
+      commit(m, cfg, 1'b1);
+      wait_cmd();
+      now_ns = base + 3_000;
+      frame(m, base, 1_500);
+
+      inject_bits = 2'b11;
+      start_cmd(CMD_CLEAR, TBL_METER_ST, m);
+      inject_bits = 2'b00;
+      wait_cmd();
+
+      now_ns  = base + 3_200;
+      restart = now_ns + AHEAD;
+      if (variant == 0) frame(m, base - 500, 64);
+      else refresh(m);
+      now_ns = base + 3_300;
+      frame(m, base + 500, variant == 0 ? 125 : 600);
+
+      now_ns = restart + 1_000;
+      frame(m, now_ns, 125);
+      frame(m, now_ns, 1);
+      read_state(m);
+      wait_cmd();
+      idle(OUT_DELAY + 4);
+      watch_green = 1'b0;
+
+      check(green_log.size() == 2, $sformatf(
+            "%s restart: %0d green frames, expected the first and the one after the restart",
+            variant == 0 ? "frame" : "refresh",
+            green_log.size()
+            ));
+      check_green_bound(cfg, variant == 0 ? "frame restart" : "refresh restart");
+      cover_hit(variant == 0 ? "restart bound by a frame" : "restart bound by a refresh");
+    end
+  endtask
+
+  // Meter 3 restarts empty at t0 with its configuration row lost. Frames,
+  // a refresh, reads and a scrub leave it as it is. A commit at t0 + 0.1 s
+  // rewrites the row, and the frames 1 us later get 1 us of refill at the
+  // new rate. Meter 4 takes a commit with refill over a lost row just after
+  // its state restarted ahead of the commit time.
+  task automatic test_ecc_cfg_uncorr();
+    localparam longint unsigned TENTH = SEC / 10;
+    meter_cfg_t idle_cfg;
+    meter_cfg_t new_cfg;
+    longint unsigned t0;
+    logic [127:0] green;
+    idle_cfg = '0;
+    idle_cfg.mode = MODE_MEF;
+    idle_cfg.cbs = 1_500;
+    idle_cfg.ebs = 1_500;
+    new_cfg = '0;
+    new_cfg.mode = MODE_MEF;
+    new_cfg.cir = 64'd1_000_000_000;
+    new_cfg.cbs = 100_000;
+    t0 = (now_ns / SEC + 2) * SEC;
+
+    // both rows lost, then a clear restarts the state row at t0
+    now_ns = t0 - 60_000;
+    commit(3, idle_cfg, 1'b0);
+    wait_cmd();
+    inject_bits = 2'b11;
+    now_ns = t0 - 30_000;
+    commit(3, idle_cfg, 1'b0);
+    inject_bits = 2'b00;
+    wait_cmd();
+    now_ns = t0 - AHEAD;
+    start_cmd(CMD_CLEAR, TBL_METER_ST, 3);
+    wait_cmd();
+    check(model.t_last(3) == t0 && model.c_bucket(3) == 0, "meter 3 is not empty at t0");
+
+    // ops on the lost configuration row
+    now_ns = t0 + TENTH / 2;
+    frame(3, now_ns - 200, 500);
+    refresh(3);
+    frame(3, now_ns, 64, 1'b0, 1'b0);
+    start_cmd(CMD_READ, TBL_METER_CFG, 3);
+    read_state(3);
+    scrub(3);
+    wait_cmd();
+
+    // the commit rewrites the row
+    now_ns = t0 + TENTH + LAG;
+    commit(3, new_cfg, 1'b0);
+    wait_cmd();
+    read_state(3);
+    wait_cmd();
+    idle(OUT_DELAY + 4);
+
+    green_log.delete();
+    watch_meter = 3;
+    watch_green = 1'b1;
+    now_ns = t0 + TENTH + 1_000;
+    frame(3, now_ns, 1_000);
+    frame(3, now_ns, 125);
+    frame(3, now_ns, 1);
+    read_state(3);
+    wait_cmd();
+    idle(OUT_DELAY + 4);
+    watch_green = 1'b0;
+    green = '0;
+    foreach (green_log[k]) green += 128'(green_log[k].length);
+    check(green == 125, $sformatf(
+          "%0d green octets 1 us after the commit over a lost row, expected 125", green));
+
+    // meter 4: commit with refill while the restart time is ahead of it
+    now_ns += 100_000;
+    commit(4, idle_cfg, 1'b0);
+    wait_cmd();
+    inject_bits = 2'b11;
+    commit(4, idle_cfg, 1'b0);
+    inject_bits = 2'b00;
+    wait_cmd();
+    now_ns += 2_000;
+    frame(4, now_ns - 300, 200);
+    commit(4, new_cfg, 1'b1);
+    wait_cmd();
+    read_state(4);
+    for (int n = 0; n < 20; n++) begin
+      now_ns += $urandom_range(2_000);
+      frame(4, now_ns - $urandom_range(300), 64 + $urandom_range(1_400));
+    end
+    read_state(4);
+    start_cmd(CMD_READ, TBL_METER_CFG, 4);
   endtask
 
   function automatic longint unsigned rand_upto(longint unsigned limit);
@@ -1568,6 +1758,8 @@ module tb_hm_meter;
     colored_count = 0;
     color_count = '{0, 0, 0};
     inject_bits = 2'b00;
+    watch_green = 1'b0;
+    watch_meter = 0;
     spare_clock_on = 1'b1;
     reset_left = 5;
     rst_n = 1'b0;
@@ -1605,6 +1797,8 @@ module tb_hm_meter;
       "excess_boundary": test_excess_boundary();
       "ecc_stale_reinit": test_ecc_stale_reinit();
       "ecc_reinit_ops": test_ecc_reinit_ops();
+      "ecc_restart_bound": test_ecc_restart_bound();
+      "ecc_cfg_uncorr": test_ecc_cfg_uncorr();
       default: fail({"unknown test ", test_name});
     endcase
 
