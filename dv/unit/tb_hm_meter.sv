@@ -1193,6 +1193,9 @@ module tb_hm_meter;
       if (m % 2 == 0) frame(m, t, rand_length());
       else refresh(m);
       idle(12);
+      // The read comes later than the restart time, so a row lost again
+      // restarts at a time that the read shows.
+      now_ns += 1_000 + $urandom_range(1_000);
       read_state(m);
       for (int n = 0; n < 30; n++) begin
         now_ns += $urandom_range(3_000);
