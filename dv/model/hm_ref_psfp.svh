@@ -386,7 +386,7 @@ class hm_ref_psfp;
               err = CERR_RANGE;
             end else begin
               meter.commit(c.index, mcfg, c.wdata[COMMIT_REFILL_BIT],
-                           t_local - (1 << REFRESH_LAG_LOG2));
+                           t_local - (1 << REFRESH_LAG_LOG2), meter_cfg_poison[c.index]);
               meter_cfg_poison[c.index] = double_inject();
             end
           end
