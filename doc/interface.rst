@@ -658,9 +658,9 @@ Commit
 
 ``CMD_COMMIT`` on ``TBL_METER_CFG`` is a pipeline op at ``T_local - 2^13``. It
 makes the time step and refill with the old configuration (with no refill
-when that row is uncorrectable, see Meter rows under ECC), installs the new
-one, clamps ``C`` and ``E`` to the new limits, and sets both buckets full when
-``COMMIT_REFILL_BIT`` of the data is set. Ops dispatched before the commit use
+when that row is uncorrectable, see Uncorrectable meter rows), installs the
+new one, clamps ``C`` and ``E`` to the new limits, and sets both buckets full
+when ``COMMIT_REFILL_BIT`` of the data is set. Ops dispatched before the commit use
 the old configuration and ops after it the new one. A commit with ``cir`` or
 ``eir`` above 40 Gb/s, or ``cbs`` or ``ebs`` above 2^24 octets, is refused with
 ``CERR_RANGE``.
@@ -1001,13 +1001,25 @@ and raises ``IRQ_ECC_UNCORR``. A frame that read such a row is dropped with
 ``REASON_ECC``. Every row found in error is counted, also when one op reads
 several bad rows (the four SID ways) or several tables report in the same
 cycle. ``ECC_LAST`` then logs one of the rows of that cycle, and which one is
-free. A counter row that cannot be corrected is cleared. Other rows keep
-their contents until the host rewrites them, except the meter rows below.
-``ECC_INJECT`` flips the given low code bits on every table write while it is
-set, so one bit gives a correctable and two bits an uncorrectable error.
+free. A counter row that cannot be corrected is cleared, and meter and gate
+rows are handled as described below. Other rows keep their contents until the
+host rewrites them. ``ECC_INJECT`` flips the given low code bits on every table
+write while it is set, so one bit gives a correctable and two bits an
+uncorrectable error.
 
-Meter rows
-~~~~~~~~~~
+A row is counted each time an op reads it from its RAM. An op that takes the
+row from an older op in flight on the same row (the meter state, the counters,
+a gate's octet count) does not read the RAM and counts nothing. A meter
+configuration row is forwarded only from a commit, so an op that reads a bad
+configuration row before the scrub's corrected write-back lands counts it
+again.
+
+The gate's own RAMs report with the gate as the index: the window as
+``TBL_GATE_WIN``, the octet counts as ``TBL_GATE_CNT`` and the engine state as
+``TBL_GATE_ENG``. These RAMs take no ``ECC_INJECT``.
+
+Uncorrectable meter rows
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 A meter state row that cannot be corrected is rewritten by the op that finds
 it, with empty buckets and ``t_last = T_local + 2^10``, where ``T_local`` is
@@ -1033,20 +1045,6 @@ commit rewrites that row:
 
 When both rows of a meter are lost, the state row is restarted first and the
 rules for the configuration row then apply to the restarted state.
-
-Gate RAMs
-~~~~~~~~~
-
-A row is counted each time an op reads it from its RAM. An op that takes the
-row from an older op in flight on the same row (the meter state, the counters,
-a gate's octet count) does not read the RAM and counts nothing. A meter
-configuration row is forwarded only from a commit, so an op that reads a bad
-configuration row before the scrub's corrected write-back lands counts it
-again.
-
-The gate's own RAMs report with the gate as the index: the window as
-``TBL_GATE_WIN``, the octet counts as ``TBL_GATE_CNT`` and the engine state as
-``TBL_GATE_ENG``. These RAMs take no ``ECC_INJECT``.
 
 Uncorrectable gate rows
 ~~~~~~~~~~~~~~~~~~~~~~~
