@@ -20,7 +20,9 @@ module fv_hm_gate_octets
     input logic                      i_win_uncorr,
     input logic                      i_push,
     input logic     [GATE_IDX_W-1:0] i_push_gate,
-    input logic     [           2:0] i_push_slot
+    input logic     [           2:0] i_push_slot,
+    input logic                      i_push_flush,
+    input logic     [     GATES-1:0] i_cfg_bad
 );
 
   localparam int unsigned SLOTS = 8;
@@ -29,8 +31,11 @@ module fv_hm_gate_octets
   localparam int unsigned COUNT_W = OCTET_W + ecc_code_w(OCTET_W);  // one slot of a count row
   localparam int unsigned RETIRE = ST_GATE_OUT - ST_FLT_OUT;  // op age at the gate result
 
-  // Age of an op at the window data, at the decision and at its count write
+  // Age of an op at the window data, the count RAM data, the decision and
+  // its count write. The RAM read is issued at age 2, and a count written
+  // at age 2 or before reaches the op through the RAM.
   localparam int unsigned AT_WIN = 3;
+  localparam int unsigned AT_RAM = 4;
   localparam int unsigned AT_DEC = 5;
   localparam int unsigned AT_WR = 6;
 
@@ -110,6 +115,8 @@ module fv_hm_gate_octets
       .i_push          (i_push),
       .i_push_gate     (i_push_gate),
       .i_push_slot     (i_push_slot),
+      .i_push_flush    (i_push_flush),
+      .i_cfg_bad       (i_cfg_bad),
       .o_gate          (res),
       .o_rsp           (rsp),
       .o_ecc           (),
@@ -221,8 +228,10 @@ module fv_hm_gate_octets
   // REFERENCE DECISION
   // The count of every gate and slot as a one-op-at-a-time reference holds
   // it after each decision, and the result the reference gives. A slot
-  // rewritten by the engine starts again at zero for every later decision.
-  logic      [   OCTET_W-1:0] model         [          GATES] [SLOTS];
+  // rewritten by the engine, every slot of a flushed gate and a count read
+  // as uncorrectable start again at zero. A frame dropped for a bad window
+  // or configuration leaves its count alone.
+  logic      [   OCTET_W-1:0] model           [          GATES] [SLOTS];
   logic      [GATE_IDX_W-1:0] dec_gate;
   logic      [   OCTET_W-1:0] dec_count;
   logic      [     OCTET_W:0] dec_sum;
@@ -231,10 +240,14 @@ module fv_hm_gate_octets
   logic                       dec_over;
   gate_res_t                  want;
   logic                       want_count_wr;
-  gate_res_t                  want_r        [AT_DEC+1:RETIRE];
+  logic                       want_count_zero;
+  logic                       ecc_drop;
+  logic                       taken_lost;
+  gate_res_t                  want_r          [AT_DEC+1:RETIRE];
 
   assign dec_gate = age_gate_r[AT_DEC];
-  assign dec_count = model[dec_gate][slot_r];
+  assign dec_count = taken_lost ? '0 : model[dec_gate][slot_r];
+  assign ecc_drop = win_bad_r || i_cfg_bad[dec_gate];
   assign dec_sum = {1'b0, dec_count} + (OCTET_W + 1)'(age_len_r[AT_DEC]);
   assign dec_latched = inv_rx_latched[dec_gate] || octets_latched[dec_gate];
   // Count plus length above the maximum, written as count above the room left
@@ -246,8 +259,9 @@ module fv_hm_gate_octets
     want.pass = 1'b1;
     want.reason = REASON_NONE;
     want_count_wr = 1'b0;
+    want_count_zero = age_decide_r[AT_DEC] && taken_lost && !ecc_drop;
     if (age_decide_r[AT_DEC]) begin
-      if (win_bad_r) begin
+      if (ecc_drop) begin
         want.pass = 1'b0;
         want.reason = REASON_ECC;
         want.ecc_err = 1'b1;
@@ -274,9 +288,16 @@ module fv_hm_gate_octets
     end
     if (rst_n && want_count_wr) begin
       model[dec_gate][slot_r] <= dec_sum[OCTET_W] ? '1 : dec_sum[OCTET_W-1:0];
+    end else if (rst_n && want_count_zero) begin
+      model[dec_gate][slot_r] <= '0;
     end
     if (rst_n && i_push) begin
       model[i_push_gate][i_push_slot] <= '0;
+    end
+    if (rst_n && i_push && i_push_flush) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        model[i_push_gate][s] <= '0;
+      end
     end
   end
 
@@ -298,17 +319,91 @@ module fv_hm_gate_octets
   logic [(8*COUNT_W)-1:0] cnt_wdata;
   logic [(8*COUNT_W)-1:0] cnt_wmask;
   logic [    OCTET_W-1:0] used_count;
-  logic [    OCTET_W-1:0] left           [GATES][SLOTS];
+  logic [    OCTET_W-1:0] left            [   GATES] [SLOTS];
   logic [    OCTET_W-1:0] got_count_r;
   logic                   wr_found_r;
   logic [ SLOT_IDX_W-1:0] wr_slot_r;
   logic                   push_r;
+  logic                   push_flush_r;
+  logic                   lost_wr_r;
   logic [ GATE_IDX_W-1:0] push_gate_r;
   logic [ SLOT_IDX_W-1:0] push_slot_r;
   logic                   init_wr;
   logic                   own_write;
   logic                   wrote_own_slot;
   logic                   count_ok;
+
+  // COUNT RAM READS
+  // Slots that the decoders found uncorrectable in the row an op read. A
+  // decision takes such a count as zero unless a decision wrote the slot
+  // after the read, which the unit forwards instead. The n-th scrub op
+  // after reset reads gate n mod GATES, slot (n / GATES) mod 8.
+  logic [      SLOTS-1:0] ram_lost;
+  logic [      SLOTS-1:0] lost_r;
+  logic                   dec_write;
+  logic                   dec_write_r     [     1:2];
+  logic [ GATE_IDX_W-1:0] dec_write_gate_r[     1:2];
+  logic [ SLOT_IDX_W-1:0] dec_write_slot_r[     1:2];
+  logic                   written_since;
+  logic [ GATE_IDX_W-1:0] scrub_gate_r;
+  logic [ SLOT_IDX_W-1:0] scrub_slot_r;
+  logic                   age_scrub_r     [1:AT_RAM];
+  logic [ GATE_IDX_W-1:0] age_scrub_gate_r[1:AT_RAM];
+  logic [ SLOT_IDX_W-1:0] age_scrub_slot_r[1:AT_RAM];
+
+  assign ram_lost = u_dut.cnt_uncorr;
+
+  always_ff @(posedge i_clk) begin
+    lost_r <= ram_lost;
+    dec_write_r[1] <= dec_write;
+    dec_write_gate_r[1] <= age_gate_r[AT_WR];
+    dec_write_slot_r[1] <= wr_slot_r;
+    dec_write_r[2] <= dec_write_r[1];
+    dec_write_gate_r[2] <= dec_write_gate_r[1];
+    dec_write_slot_r[2] <= dec_write_slot_r[1];
+  end
+
+  always_comb begin
+    written_since = dec_write && (age_gate_r[AT_WR] == dec_gate) && (wr_slot_r == slot_r);
+    for (int k = 1; k <= 2; k++) begin
+      written_since |= dec_write_r[k] && (dec_write_gate_r[k] == dec_gate)
+          && (dec_write_slot_r[k] == slot_r);
+    end
+  end
+
+  assign taken_lost = found_r && lost_r[slot_r] && !written_since;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      scrub_gate_r <= '0;
+      scrub_slot_r <= '0;
+      for (int a = 1; a <= AT_RAM; a++) begin
+        age_scrub_r[a] <= 1'b0;
+      end
+    end else begin
+      if (issue && (i_op.kind == OP_SCRUB)) begin
+        if (32'(scrub_gate_r) == GATES - 1) begin
+          scrub_gate_r <= '0;
+          scrub_slot_r <= scrub_slot_r + 1'b1;
+        end else begin
+          scrub_gate_r <= scrub_gate_r + 1'b1;
+        end
+      end
+      age_scrub_r[1] <= issue && (i_op.kind == OP_SCRUB);
+      for (int a = 2; a <= AT_RAM; a++) begin
+        age_scrub_r[a] <= age_scrub_r[a-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    age_scrub_gate_r[1] <= scrub_gate_r;
+    age_scrub_slot_r[1] <= scrub_slot_r;
+    for (int a = 2; a <= AT_RAM; a++) begin
+      age_scrub_gate_r[a] <= age_scrub_gate_r[a-1];
+      age_scrub_slot_r[a] <= age_scrub_slot_r[a-1];
+    end
+  end
 
   // Probes: the count the decision uses and the RAM write port
   assign used_count = u_dut.count;
@@ -324,6 +419,8 @@ module fv_hm_gate_octets
     wr_found_r <= found_r;
     wr_slot_r <= slot_r;
     push_r <= rst_n && i_push;
+    push_flush_r <= i_push_flush;
+    lost_wr_r <= taken_lost;
     push_gate_r <= i_push_gate;
     push_slot_r <= i_push_slot;
   end
@@ -342,36 +439,60 @@ module fv_hm_gate_octets
 `endif
   endfunction
 
-  assign count_ok = same(got_count_r, left[age_gate_r[AT_WR]][wr_slot_r]);
+  assign count_ok = same(got_count_r, lost_wr_r ? '0 : left[age_gate_r[AT_WR]][wr_slot_r]);
 
-  // A scrub write-back of a corrected slot must leave the RAM as it is. The
+  // A scrub write-back of a corrected slot must leave the RAM as it is, and
+  // one of a slot that the scrub read found uncorrectable writes zero. The
   // RAM copy differs from the counts above only in slots the engine rewrote,
   // which the unit masks with its fresh flags.
   logic [   OCTET_W-1:0] in_ram    [GATES][SLOTS];
+  logic                  zero_ok   [GATES][SLOTS];
+  logic [   OCTET_W-1:0] fix_data;
   logic                  fix_write;
   logic [SLOT_IDX_W-1:0] fix_slot;
   logic                  fix_keeps;
 
   assign fix_write = u_dut.u_cnt_scrub.o_we;
   assign fix_slot = u_dut.u_cnt_scrub.o_slot;
+  assign fix_data = OCTET_W'(cnt_wdata >> (COUNT_W * fix_slot));
   assign fix_keeps = (cnt_wmask == ((8 * COUNT_W)'({COUNT_W{1'b1}}) << (COUNT_W * fix_slot)))
-      && same(
-      OCTET_W'(cnt_wdata >> (COUNT_W * fix_slot)), in_ram[cnt_waddr][fix_slot]
-  );
+      && (same(
+      fix_data, in_ram[cnt_waddr][fix_slot]
+  ) || (zero_ok[cnt_waddr][fix_slot] && (fix_data == '0)));
+  assign dec_write = rst_n && cnt_we && !init_wr && !fix_write;
 
   always_ff @(posedge i_clk) begin
     if (init_wr) begin
       for (int s = 0; s < SLOTS; s++) begin
-        left[GATE_IDX_W'(init_idx)][s]   <= '0;
-        in_ram[GATE_IDX_W'(init_idx)][s] <= '0;
+        left[GATE_IDX_W'(init_idx)][s]    <= '0;
+        in_ram[GATE_IDX_W'(init_idx)][s]  <= '0;
+        zero_ok[GATE_IDX_W'(init_idx)][s] <= 1'b0;
       end
     end
-    if (rst_n && cnt_we && !init_wr && !fix_write) begin
-      left[age_gate_r[AT_WR]][wr_slot_r]   <= OCTET_W'(cnt_wdata >> (COUNT_W * wr_slot_r));
-      in_ram[age_gate_r[AT_WR]][wr_slot_r] <= OCTET_W'(cnt_wdata >> (COUNT_W * wr_slot_r));
+    if (dec_write) begin
+      left[age_gate_r[AT_WR]][wr_slot_r]    <= OCTET_W'(cnt_wdata >> (COUNT_W * wr_slot_r));
+      in_ram[age_gate_r[AT_WR]][wr_slot_r]  <= OCTET_W'(cnt_wdata >> (COUNT_W * wr_slot_r));
+      zero_ok[age_gate_r[AT_WR]][wr_slot_r] <= 1'b0;
+    end
+    // A zero written back restarts the run. Any other write-back equals the
+    // RAM copy, which the count above already holds or masks.
+    if (rst_n && cnt_we && !init_wr && fix_write) begin
+      in_ram[cnt_waddr][fix_slot]  <= fix_data;
+      zero_ok[cnt_waddr][fix_slot] <= 1'b0;
+      if (fix_data == '0) begin
+        left[cnt_waddr][fix_slot] <= '0;
+      end
+    end
+    if (rst_n && age_scrub_r[AT_RAM] && ram_lost[age_scrub_slot_r[AT_RAM]]) begin
+      zero_ok[age_scrub_gate_r[AT_RAM]][age_scrub_slot_r[AT_RAM]] <= 1'b1;
     end
     if (rst_n && push_r) begin
       left[push_gate_r][push_slot_r] <= '0;
+    end
+    if (rst_n && push_r && push_flush_r) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        left[push_gate_r][s] <= '0;
+      end
     end
   end
 
@@ -411,6 +532,10 @@ module fv_hm_gate_octets
       cover (age_decide_r[RETIRE] && (res.reason == REASON_OCTETS) && age_decide_r[RETIRE-1]);
       c_back_to_back : cover (forwarded);
       c_scrub_write : cover (cnt_we && !init_wr && fix_write);
+      c_lost_count : cover (age_decide_r[AT_DEC] && taken_lost && !ecc_drop);
+      c_scrub_zero :
+      cover (cnt_we && !init_wr && fix_write && (fix_data == '0)
+          && (in_ram[cnt_waddr][fix_slot] != '0));
     end
   end
 `else

@@ -29,6 +29,8 @@ bmc: select -assert-count 1 w:u_dut.count_sum
 bmc: cutpoint w:u_dut.count_sum
 select -assert-count 8 w:*.upset
 cutpoint w:*.upset
+select -assert-count 8 w:*.lost
+cutpoint w:*.lost
 prep -top fv_hm_gate_octets
 
 [files]

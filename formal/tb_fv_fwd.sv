@@ -10,39 +10,43 @@ module tb_fv_fwd;
   localparam int unsigned METERS = 2;
   localparam int unsigned GATES = 2;
   localparam int unsigned CFG_W = $bits(meter_cfg_t);
+  localparam int unsigned COUNT_W = OCTET_W + ecc_code_w(OCTET_W);
 
-  logic                       clk;
-  logic                       rst_n;
+  logic                         clk;
+  logic                         rst_n;
 
   // METER STIMULUS
-  logic                       m_valid;
-  op_t                        m_op;
-  sid_res_t                   m_sid;
-  flt_res_t                   m_flt;
-  gate_res_t                  m_gate;
-  cmd_t                       m_cmd;
+  logic                         m_valid;
+  op_t                          m_op;
+  sid_res_t                     m_sid;
+  flt_res_t                     m_flt;
+  gate_res_t                    m_gate;
+  cmd_t                         m_cmd;
 
   // GATE STIMULUS
-  logic                       g_valid;
-  op_t                        g_op;
-  flt_res_t                   g_flt;
-  cmd_t                       g_cmd;
-  logic         [ TIME_W-1:0] g_win_time     [8];
-  logic         [        6:0] g_win_state    [8];
-  logic         [OCTET_W-1:0] g_win_octet_max[8];
-  logic         [        6:0] g_win_before   [8];
-  logic         [        2:0] g_win_oldest;
-  logic                       g_win_corr;
-  logic                       g_win_uncorr;
-  logic                       g_push;
-  logic                       g_push_gate;
-  logic         [        2:0] g_push_slot;
+  logic                         g_valid;
+  op_t                          g_op;
+  flt_res_t                     g_flt;
+  cmd_t                         g_cmd;
+  logic         [   TIME_W-1:0] g_win_time     [8];
+  logic         [          6:0] g_win_state    [8];
+  logic         [  OCTET_W-1:0] g_win_octet_max[8];
+  logic         [          6:0] g_win_before   [8];
+  logic         [          2:0] g_win_oldest;
+  logic                         g_win_corr;
+  logic                         g_win_uncorr;
+  logic                         g_push;
+  logic                         g_push_gate;
+  logic         [          2:0] g_push_slot;
+  logic                         g_push_flush;
+  logic         [    GATES-1:0] g_cfg_bad;
+  logic         [8*COUNT_W-1:0] g_count_flip;
 
   // CODEC STIMULUS
-  meter_state_t               e_st;
-  meter_cfg_t                 e_cfg;
-  logic         [OCTET_W-1:0] e_count;
-  logic         [        1:0] e_flip;
+  meter_state_t                 e_st;
+  meter_cfg_t                   e_cfg;
+  logic         [  OCTET_W-1:0] e_count;
+  logic         [          1:0] e_flip;
 
   fv_hm_ecc u_ecc (
       .i_clk  (clk),
@@ -83,8 +87,16 @@ module tb_fv_fwd;
       .i_win_uncorr   (g_win_uncorr),
       .i_push         (g_push),
       .i_push_gate    (g_push_gate),
-      .i_push_slot    (g_push_slot)
+      .i_push_slot    (g_push_slot),
+      .i_push_flush   (g_push_flush),
+      .i_cfg_bad      (g_cfg_bad)
   );
+
+  // The count RAM reads with a double-bit error now and then. The error
+  // lasts for that read alone, as the proofs assume.
+  initial begin
+    force u_gate.u_dut.cnt_rdata = u_gate.u_dut.u_cnt_ram.o_rdata ^ g_count_flip;
+  end
 
   // REACHED CASES
   // Counts of the checks that did run, so that a run which never reaches a
@@ -97,6 +109,10 @@ module tb_fv_fwd;
   int unsigned n_gate_decisions;
   int unsigned n_gate_octets;
   int unsigned n_gate_back_to_back;
+  int unsigned n_gate_lost;
+  int unsigned n_gate_scrub_zero;
+  int unsigned n_gate_flush;
+  int unsigned n_gate_cfg_bad;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -124,6 +140,19 @@ module tb_fv_fwd;
       end
       if (u_gate.forwarded) begin
         n_gate_back_to_back++;
+      end
+      if (u_gate.age_decide_r[u_gate.AT_DEC] && u_gate.taken_lost) begin
+        n_gate_lost++;
+      end
+      if (u_gate.fix_write && (u_gate.fix_data == '0)
+          && (u_gate.in_ram[u_gate.cnt_waddr][u_gate.fix_slot] != '0)) begin
+        n_gate_scrub_zero++;
+      end
+      if (g_push && g_push_flush) begin
+        n_gate_flush++;
+      end
+      if (u_gate.age_decide_r[u_gate.AT_DEC] && g_cfg_bad[u_gate.dec_gate]) begin
+        n_gate_cfg_bad++;
       end
     end
   end
@@ -277,13 +306,24 @@ module tb_fv_fwd;
     g_push = ($urandom_range(19) == 0);
     g_push_gate = 1'($urandom);
     g_push_slot = 3'($urandom);
+    g_push_flush = ($urandom_range(3) == 0);
+    for (int g = 0; g < GATES; g++) begin
+      if ($urandom_range(g_cfg_bad[g] ? 49 : 999) == 0) begin
+        g_cfg_bad[g] = !g_cfg_bad[g];
+      end
+    end
+    g_count_flip = '0;
+    if ($urandom_range(9) == 0) begin
+      g_count_flip = (8 * COUNT_W)'(3) <<
+          (COUNT_W * $urandom_range(7) + $urandom_range(OCTET_W - 2));
+    end
   endtask
 
   // STIMULUS
   initial begin
-    int unsigned seed;
-    int unsigned load;
-    logic [TIME_W-1:0] now;
+    int unsigned              seed;
+    int unsigned              load;
+    logic        [TIME_W-1:0] now;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -300,6 +340,9 @@ module tb_fv_fwd;
       g_win_before[s] = '0;
     end
     g_win_oldest = '0;
+    g_push_flush = 1'b0;
+    g_cfg_bad = '0;
+    g_count_flip = '0;
     e_st = '0;
     e_cfg = '0;
     e_count = '0;
@@ -324,8 +367,13 @@ module tb_fv_fwd;
              n_meter_poisoned, n_meter_commits, n_meter_cfg_reads);
     $display("tb_fv_fwd: gate decisions %0d (octet drops %0d, counted back to back %0d)",
              n_gate_decisions, n_gate_octets, n_gate_back_to_back);
+    $display(
+        "tb_fv_fwd: gate counts read as lost %0d, zeroed by the scrub %0d, flushes %0d, with a bad configuration %0d",
+        n_gate_lost, n_gate_scrub_zero, n_gate_flush, n_gate_cfg_bad);
     if ((n_meter_back_to_back == 0) || (n_meter_poisoned == 0) || (n_meter_commits == 0)
-        || (n_meter_cfg_reads == 0) || (n_gate_octets == 0) || (n_gate_back_to_back == 0)) begin
+        || (n_meter_cfg_reads == 0) || (n_gate_octets == 0) || (n_gate_back_to_back == 0)
+        || (n_gate_lost == 0) || (n_gate_scrub_zero == 0) || (n_gate_flush == 0)
+        || (n_gate_cfg_bad == 0)) begin
       $error("tb_fv_fwd: a forwarding case was never reached");
     end
     $finish;

@@ -14,14 +14,17 @@ module hm_ecc_dec #(
   // corrected error and two an uncorrectable one, as with the real code, and
   // in both cases the real decoder returns the data bits unchanged. The
   // proofs make a free input of upset, a single-bit RAM error that the real
-  // decoder would correct, so a clean row can also read as corrected.
+  // decoder would correct, so a clean row can also read as corrected. The
+  // gate proof also frees lost, a double-bit RAM error on that read.
   logic one_low;
   logic upset;
+  logic lost;
 
   assign upset    = 1'b0;
+  assign lost     = 1'b0;
   assign one_low  = (i_code[CODE_W-1:2] == '0) && (i_code[1] != i_code[0]);
   assign o_data   = i_data;
-  assign o_corr   = one_low || (upset && (i_code == '0));
-  assign o_uncorr = (i_code != '0) && !one_low;
+  assign o_corr   = !lost && (one_low || (upset && (i_code == '0)));
+  assign o_uncorr = lost || ((i_code != '0) && !one_low);
 
 endmodule
