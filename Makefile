@@ -4,6 +4,7 @@ RTL_F := rtl/hm_psfp.f
 TEST_LISTS := dv/tests_unit.list dv/tests_top.list dv/tests_tiles.list
 BUILD := build
 JOBS ?= $(shell nproc)
+BUILD_JOBS ?= $(JOBS)
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt coverage synth formal formal-sim formal-eq clean
 
@@ -38,7 +39,7 @@ mutants-draw:
 # Verilator build of every testbench, one run of each
 vlt:
 	python3 scripts/vlt_build.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/vlt --jobs $(JOBS) \
-	  $(if $(ONLY),--only $(ONLY)) --sram-models '$(SRAM_MODELS)'
+	  --build-jobs $(BUILD_JOBS) $(if $(ONLY),--only $(ONLY)) --sram-models '$(SRAM_MODELS)'
 
 # Formal proofs at small sizes; a task that ends in FAIL or UNKNOWN fails make
 FORMAL_TASKS := \
@@ -69,7 +70,8 @@ formal-sim:
 # Line and branch coverage of the RTL over every listed test
 coverage:
 	python3 scripts/coverage.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/coverage \
-	  --waivers dv/coverage_waivers.txt --jobs $(JOBS) --sram-models '$(SRAM_MODELS)'
+	  --waivers dv/coverage_waivers.txt --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \
+	  --sram-models '$(SRAM_MODELS)'
 
 synth:
 	mkdir -p $(BUILD)/synth

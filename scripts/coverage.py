@@ -24,11 +24,13 @@ CONTROL_EXTRA = ['coverage_off -file "dv/*"']
 
 
 # DATA FILE
-def read_points(path):
+def read_points(path, unparsed):
     points = []
-    for line in pathlib.Path(path).read_text(errors="replace").splitlines():
+    for number, line in enumerate(pathlib.Path(path).read_text(errors="replace").splitlines(), 1):
         match = re.match(r"C '(.*)' (\d+)$", line)
         if not match:
+            if line.strip() and not line.startswith("#"):
+                unparsed.append(f"{path}:{number}: {line[:80]}")
             continue
         fields = {}
         for item in match.group(1).split("\x01")[1:]:
@@ -113,6 +115,45 @@ def rtl_modules(rtl_f):
         if line.endswith(".sv") and re.search(r"^\s*module\b", pathlib.Path(line).read_text(), re.M):
             names.append(line)
     return names
+
+
+# ELABORATION
+def instances_of(module, sources):
+    """(parent file, instance name) of every instantiation of module in the RTL."""
+    found = []
+    for path, text in sources.items():
+        for match in re.finditer(rf"^\s*{module}\b\s*", text, re.M):
+            index = match.end()
+            if text.startswith("#", index):
+                index = text.index("(", index)
+                depth = 0
+                while True:
+                    depth += {"(": 1, ")": -1}.get(text[index], 0)
+                    index += 1
+                    if depth == 0:
+                        break
+            name = re.match(r"\s*(\w+)\s*\(", text[index:])
+            if name:
+                found.append((path, name.group(1)))
+    return found
+
+
+def elaborated_without_points(module_path, points, sources):
+    """A module without statements in a build (a macro tile) still shows in the
+    hierarchy of the points below it. Its parent's points give the parent's
+    instance paths, and only generate scopes (g_*) may lie between."""
+    module = pathlib.Path(module_path).stem
+    paths_of = collections.defaultdict(set)
+    for point in points:
+        if point.get("t") in ("line", "branch") and point.get("h"):
+            paths_of[point.get("f", "")].add(point["h"])
+    below = {point.get("h", "") for point in points if point.get("t") in ("line", "branch")}
+    for parent, instance in instances_of(module, sources):
+        for prefix in paths_of.get(parent, ()):
+            pattern = re.compile(rf"^{re.escape(prefix)}(\.g_\w+(\[\d+\])?)*\.{instance}(\.|$)")
+            if any(pattern.match(h) for h in below):
+                return True
+    return False
 
 
 # COUNTING
@@ -277,6 +318,10 @@ def main():
                         help="folder of the simulator's test logs to compare failures with")
     parser.add_argument("--reuse", action="store_true",
                         help="merge the data files already in the output folder, without building or running")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="compiler jobs shared by the builds (default: --jobs)")
+    parser.add_argument("--sram-models", default="",
+                        help="folder of the PDK's SRAM macro models, for the tiled builds")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -307,7 +352,9 @@ def main():
             return [f"+verilator+coverage+file+{data_dir / f'{tb}.{test}.{seed}.dat'}"]
 
         result = vlt_build.build_and_run(rows, args.rtl, out_dir, control, args.jobs, args.timeout,
-                                         COVER_OPTIONS, data_option, args.reference)
+                                         COVER_OPTIONS, data_option, args.reference,
+                                         sram_models=args.sram_models,
+                                         build_budget=args.build_jobs)
         problems += [f"{tb} did not build" for tb in result["unbuilt"]]
         problems += [f"{tb}.{test} seed={seed} failed" for tb, test, seed, _ in result["failures"]]
         builds = ", ".join(f"{tb} {seconds:.0f} s" for tb, seconds in result["build_seconds"].items())
@@ -342,11 +389,21 @@ def main():
 
     (out_dir / "verilator_coverage.log").write_text("\n".join(tool_log))
 
-    lines, branches, users, groups = collect(read_points(merged))
+    unparsed = []
+    points = read_points(merged, unparsed)
+    lines, branches, users, groups = collect(points)
+    problems += [f"unparsed line in the merged data: {item}" for item in unparsed[:10]]
+    if len(unparsed) > 10:
+        problems.append(f"{len(unparsed) - 10} more unparsed lines in the merged data")
     if not lines:
         problems.append("no RTL coverage points in the merged data")
-    for name in rtl_modules(args.rtl):
-        if name not in lines and name not in branches:
+    sources = {name: (root / name).read_text(errors="replace") for name in rtl_modules(args.rtl)}
+    for name in sources:
+        if name in lines or name in branches:
+            continue
+        if elaborated_without_points(name, points, sources):
+            print(f"{name} has no statements in any build, and its instances are seen below it")
+        else:
             problems.append(f"{name} has no coverage points, so no testbench instantiates it")
     waived_lines, waived_branches, waived_hit = apply_waivers(lines, branches, waivers, root)
     waived_bins = waive_bins(groups, waivers, root)

@@ -57,7 +57,9 @@ def verilator_command(tb, rtl_f, obj_dir, control, jobs, extra_args=(), cxx_opt=
         str(control),
         "-f", rtl_f, "-f", tb_file_list(tb), *libraries,
         "--Mdir", str(obj_dir),
-        "-j", str(jobs),
+        # -j alone would also concatenate the C++ into one file per job, and
+        # a single file of the top-level testbench takes gcc hours.
+        "-j", str(jobs), "--output-groups", "0",
         "-MAKEFLAGS", f"OPT_FAST={cxx_opt} OPT_SLOW={cxx_opt} OPT_GLOBAL={RUNTIME_OPT}",
     ]
 
@@ -144,16 +146,18 @@ def report_build(tb, ok, seconds, log, text):
 
 
 def build_and_run(rows, rtl_f, out_dir, control, jobs, timeout, extra_args=(), plusargs_of=None,
-                  ref_dir=None, cxx_opt=CXX_OPT, sram_models=""):
+                  ref_dir=None, cxx_opt=CXX_OPT, sram_models="", build_budget=None):
     """Build every testbench at once and start its tests as soon as it is built."""
     log_dir = out_dir / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     result = {"passed": 0, "failed": 0, "failures": [], "unbuilt": [], "build_seconds": {}}
     names = testbenches(rows)
-    # The builds share the job count, so that their compilers do not
+    # The builds share one job count, so that their compilers do not
     # overrun the memory of a small machine.
-    build_jobs = max(1, -(-jobs // len(names)))
-    builders = concurrent.futures.ThreadPoolExecutor(len(names))
+    budget = build_budget or jobs
+    parallel_builds = min(len(names), budget)
+    build_jobs = max(1, budget // parallel_builds)
+    builders = concurrent.futures.ThreadPoolExecutor(parallel_builds)
     runners = concurrent.futures.ThreadPoolExecutor(jobs)
     pending = {builders.submit(build, tb, rtl_f, out_dir, control, build_jobs, extra_args, cxx_opt,
                                sram_models): ("build", tb)
@@ -209,6 +213,8 @@ def main():
     parser.add_argument("--reference", default="build/test",
                         help="folder of the simulator's test logs to compare failures with")
     parser.add_argument("--cxx-opt", default=CXX_OPT)
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="compiler jobs shared by the builds (default: --jobs)")
     parser.add_argument("--sram-models", default="",
                         help="folder of the PDK's SRAM macro models, for the tiled builds")
     args = parser.parse_args()
@@ -229,7 +235,7 @@ def main():
     start = time.time()
     result = build_and_run(rows, args.rtl, out_dir, control, args.jobs, args.timeout,
                            ref_dir=args.reference, cxx_opt=args.cxx_opt,
-                           sram_models=args.sram_models)
+                           sram_models=args.sram_models, build_budget=args.build_jobs)
 
     if result["failures"]:
         print("failing under Verilator:")
