@@ -141,7 +141,8 @@ def instances_of(module, sources):
 def elaborated_without_points(module_path, points, sources):
     """A module without statements in a build (a macro tile) still shows in the
     hierarchy of the points below it. Its parent's points give the parent's
-    instance paths, and only generate scopes (g_*) may lie between."""
+    instance paths, and only generate scopes (g_*, indexed or as [*]) may lie
+    between."""
     module = pathlib.Path(module_path).stem
     paths_of = collections.defaultdict(set)
     for point in points:
@@ -150,7 +151,7 @@ def elaborated_without_points(module_path, points, sources):
     below = {point.get("h", "") for point in points if point.get("t") in ("line", "branch")}
     for parent, instance in instances_of(module, sources):
         for prefix in paths_of.get(parent, ()):
-            pattern = re.compile(rf"^{re.escape(prefix)}(\.g_\w+(\[\d+\])?)*\.{instance}(\.|$)")
+            pattern = re.compile(rf"^{re.escape(prefix)}(\.g_\w+(\[(\d+|\*)\])?)*\.{instance}(\.|$)")
             if any(pattern.match(h) for h in below):
                 return True
     return False

@@ -27,11 +27,14 @@ TESTBENCH_WAIVERS = ["WIDTHEXPAND", "WIDTHTRUNC"]
 
 
 def testbenches(rows):
+    """Testbenches in the order they are built: the top-level builds, which take
+    longest and run the longest tests, first, then by the number of tests."""
     names = []
     for tb, _test, _seed in rows:
         if tb not in names:
             names.append(tb)
-    return names
+    count = {name: sum(1 for row in rows if row[0] == name) for name in names}
+    return sorted(names, key=lambda name: (top_of(name) != "tb_top", -count[name]))
 
 
 def write_control(path, extra=()):
@@ -153,9 +156,10 @@ def build_and_run(rows, rtl_f, out_dir, control, jobs, timeout, extra_args=(), p
     result = {"passed": 0, "failed": 0, "failures": [], "unbuilt": [], "build_seconds": {}}
     names = testbenches(rows)
     # The builds share one job count, so that their compilers do not
-    # overrun the memory of a small machine.
+    # overrun the memory of a small machine. Two at a time, the largest
+    # first, so that the longest tests start early.
     budget = build_budget or jobs
-    parallel_builds = min(len(names), budget)
+    parallel_builds = min(len(names), budget, 2)
     build_jobs = max(1, budget // parallel_builds)
     builders = concurrent.futures.ThreadPoolExecutor(parallel_builds)
     runners = concurrent.futures.ThreadPoolExecutor(jobs)
