@@ -138,6 +138,13 @@ def instances_of(module, sources):
     return found
 
 
+def countable_code(text):
+    """Whether a source holds anything Verilator counts: a procedural block, a
+    function or task, or a conditional operator."""
+    code = re.sub(r"//[^\n]*|/\*.*?\*/|\"[^\"\n]*\"", "", text, flags=re.S)
+    return re.search(r"\b(always\w*|initial|final|function|task)\b|\?", code) is not None
+
+
 def elaborated_without_points(module_path, points, sources):
     """A module without statements in a build (a macro tile) still shows in the
     hierarchy of the points below it. Its parent's points give the parent's
@@ -402,7 +409,9 @@ def main():
     for name in sources:
         if name in lines or name in branches:
             continue
-        if elaborated_without_points(name, points, sources):
+        if not countable_code(sources[name]):
+            print(f"{name} holds only continuous assignments and instances, so it has no points")
+        elif elaborated_without_points(name, points, sources):
             print(f"{name} has no statements in any build, and its instances are seen below it")
         else:
             problems.append(f"{name} has no coverage points, so no testbench instantiates it")
