@@ -146,21 +146,22 @@ def countable_code(text):
 
 
 def elaborated_without_points(module_path, points, sources):
-    """A module without statements in a build (a macro tile) still shows in the
-    hierarchy of the points below it. Its parent's points give the parent's
-    instance paths, and only generate scopes (g_*, indexed or as [*]) may lie
-    between."""
+    """A module whose statements no build compiles (a macro tile) still shows
+    in the hierarchy of the points below it. Verilator merges the hierarchy of
+    instances of one module with '*', so only the instance name is matched: a
+    point outside rtl/ and dv/ whose hierarchy passes through an instance of
+    the module, in a parent that has points of its own."""
     module = pathlib.Path(module_path).stem
-    paths_of = collections.defaultdict(set)
-    for point in points:
-        if point.get("t") in ("line", "branch") and point.get("h"):
-            paths_of[point.get("f", "")].add(point["h"])
-    below = {point.get("h", "") for point in points if point.get("t") in ("line", "branch")}
+    files = {point.get("f", "") for point in points if point.get("t") in ("line", "branch")}
+    below = {point.get("h", "") for point in points
+             if point.get("t") in ("line", "branch")
+             and not point.get("f", "").startswith(("rtl/", "dv/"))}
     for parent, instance in instances_of(module, sources):
-        for prefix in paths_of.get(parent, ()):
-            pattern = re.compile(rf"^{re.escape(prefix)}(\.g_\w+(\[(\d+|\*)\])?)*\.{instance}(\.|$)")
-            if any(pattern.match(h) for h in below):
-                return True
+        if parent not in files:
+            continue
+        pattern = re.compile(rf"\.{instance}\.")
+        if any(pattern.search(h) for h in below):
+            return True
     return False
 
 
