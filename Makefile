@@ -10,7 +10,10 @@ BUILD_JOBS ?= $(JOBS)
 
 all: ci
 
-ci: lint test elab mutants formal
+# The proofs run one at a time on one core, so they share the machine with
+# the coverage run instead of waiting for it.
+ci: lint test elab mutants
+	$(MAKE) -j2 -k coverage formal
 
 lint: lint-verilator lint-slang
 
