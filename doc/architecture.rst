@@ -376,6 +376,37 @@ corrects the rows, compares, selects and registers the result in stage 8
 (``ST_SID_OUT``). Every op, whatever its kind, takes the same path, so the op
 leaves with its result and the unit never stalls.
 
+The unit is split into these modules. ``hm_sid`` keeps the ports, the key
+stage, the hashes and the op pipeline, and passes each module the stage
+registers it needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``hm_sid``
+     - Key source, row addresses, op decode, op and key pipeline, CAM, match
+       and result
+   * - ``hm_sid_key``
+     - Port configuration, function by frame class, field mask and key layout
+   * - ``hm_sid_hash``
+     - CRC row hash of one way
+   * - ``hm_sid_ways``
+     - The four way RAMs, write data and code, enables and addresses, SECDED
+       decode and the decoded-row register
+   * - ``hm_sid_match``
+     - Narrow and pair compare of the four rows
+   * - ``hm_sid_select``
+     - Match register, candidate priority and multi-hit
+   * - ``hm_sid_ecc``
+     - Error counts and logged event, capture and write-back of a row
+       corrected by a scrub
+   * - ``hm_sid_host``
+     - Command decode, command pipeline, host row capture and response
+   * - ``hm_sid_cam``
+     - The 32-entry overflow CAM
+
 Pipeline
 ~~~~~~~~
 
@@ -510,10 +541,10 @@ ECC and initialization
 Every row that an op reads is decoded and a correctable error is corrected.
 A descriptor that read an uncorrectable row gets ``sid_res_t.ecc_err`` and no
 handle, not even the default, because its identity cannot be trusted. The
-multi-hit flag of such a descriptor is still given. One ``ecc_evt_t`` is reported
-per op in stage 6, for the uncorrectable row of the lowest way, or else for
-the corrected row of the lowest way. When one op reads several bad rows only
-that one is reported.
+multi-hit flag of such a descriptor is still given. Every op reports in stage
+6 the number of correctable and of uncorrectable rows it read (up to four),
+and logs the uncorrectable row of the lowest way, or else the corrected row
+of the lowest way. The index of the logged row is ``way x ROWS + row``.
 
 While ``i_init_busy`` is high, row ``i_init_idx`` of every way is written with
 an empty row and its code, and every CAM entry is cleared. The init select
@@ -543,6 +574,14 @@ Stream filter
 registers the op, the delayed identification result and ``flt_res_t`` in
 stage 16. Two one-port tables are read in sequence, each at its own fixed
 stage, so a lookup and a host access of the same table never meet.
+
+``hm_filter`` keeps the command decode, the op pipeline, the response and the
+ECC join. The index stage (stages 8 to 11) is ``hm_filter_idx``, with
+``hm_filter_scrub`` for the scrub of an index row. The configuration stage
+(stages 11 to 16) is ``hm_filter_cfg``, which holds the filter table, the SDU
+check, the stream blocked latch and the result register. Both take the stage
+numbers of ``hm_filter`` as parameters and check at elaboration that they fit
+the RAM latency.
 
 .. list-table::
    :header-rows: 1
@@ -656,10 +695,10 @@ every host write. The identification result's ``ecc_err`` passes through in
 dropped with ``REASON_ECC``.
 
 Events are reported with the table's own index (``handle x 8 + pcp`` or the
-filter). The index and configuration events of two different ops can fall in
-the same cycle, so ``hm_ecc_join`` holds one of them for a cycle. Two
-collisions in consecutive cycles lose one event (the uncorrectable one is
-kept). This needs corrupted rows in both tables hit back to back.
+filter). The index and configuration events of two different ops fall in the
+same cycle when the ops are three cycles apart. ``hm_ecc_join`` adds the
+counts of both tables and logs one of the two rows, the uncorrectable one
+when there is one, so no error goes uncounted.
 
 Result merge
 ~~~~~~~~~~~~
@@ -821,6 +860,10 @@ the schedule never waits for a frame. The unit is split into these modules.
    * - ``hm_gate_host``
      - Direct host commands: list reads and writes in free bank cycles, the
        rest handed to the engine
+   * - ``hm_gate_scrub``
+     - Walk over both list banks in free bank cycles
+   * - ``hm_gate_slot_scrub``
+     - Scrub check, hold and write-back of one window or octet count slot
    * - ``hm_gate_pkg``
      - Engine state and visit types shared by the engine modules
 
@@ -865,8 +908,8 @@ Ports
      - One response per command, zero when not valid
    * - ``o_ecc``
      - out
-     - ``ecc_evt_t``
-     - Corrected and uncorrectable errors
+     - ``ecc_rep_t``
+     - Counts of corrected and uncorrectable rows, one of them logged
    * - ``o_evt_latch``
      - out
      - 1
@@ -1067,17 +1110,49 @@ it is ConfigChangeTime when that is known and at most
 ``CycleStart + OperCycleTime + OperCycleTimeExtension``, and
 ``CycleStart + OperCycleTime`` otherwise. Entry ``idx`` is the next boundary
 while ``idx < list_len``, ``next_start`` is before the cycle end and before
-``CycleStart + OperCycleTime``. An entry with an interval of zero that is not
-the last of the list is passed over without a slot, because the next entry
-starts at the same time and replaces it. Such entries come from list rows that
-were never written, which init leaves at zero. Without the skip a run of three
-of them would fill the boundaries kept ahead with one time, and the gate would
-have none ahead once that time had passed. Otherwise the cycle end is the next boundary:
+``CycleStart + OperCycleTime``. Otherwise the cycle end is the next boundary:
 either a new cycle with entry 0, or the change. This gives the last entry's
 hold, the cut at the cycle end, the extension of the last entry and the
 truncation, and it applies the cycle rule both at each cycle start and as soon
 as ConfigChangeTime is known. A cancel simply drops the change, and the next
 visit works out the old cycle end again.
+
+Entries of zero interval
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A list row that was never written holds zero, which init leaves there, and a
+host write of an interval below 2,000 ns is refused. An interval of zero
+therefore marks a row that the host never wrote, and a list whose
+``list_len`` covers such rows is a configuration mistake that the block must
+still run in a defined way. We end the list at the first such entry. When the
+engine fetches an entry of zero interval it appends nothing and parks ``idx``
+past every list length, so the next boundary is the cycle end and the entry
+before the zero one holds until then. When entry 0 itself is zero, the cycle
+end appends the hold state (admin gate state, IPV and latch enables of the
+configuration of the new cycle) with no octet maximum, and the list is parked
+the same way, so every cycle holds that state.
+
+The rule was chosen for these reasons:
+
+- The states that frames see follow from the list and the cycle alone. The
+  earlier behavior skipped zero entries one per visit, so a long run of them
+  made the engine fetch the next boundary late at 128 gates, and frames with
+  correct timestamps got the wrong state.
+- A zero entry costs exactly one visit per cycle, whatever the number of
+  zero rows behind it, so the engine keeps its two intervals in hand. With
+  entries of at least 2 us a cycle of length T needs at most T / 2 us + 1
+  fetches, which take at most 0.67 T + 1.3 us of visits at the default size,
+  less than T for every cycle of 16 us or more.
+- It reads the same as the intervals ending early, which users already know,
+  and the host can shorten a list by leaving its tail unwritten.
+- A refusal of ``CMD_CHANGE`` for unwritten rows was the other candidate. It
+  needs either a search of the list RAM or a written flag per row and bank
+  (16,384 flops at the default size), and a row of the admin bank that the
+  copy-back fills would still need the same rule.
+
+The visit that fetches the zero entry makes no other step. When the change is
+due at that visit, it is taken one round later, which the specification
+states.
 
 Host access to the list RAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1211,15 +1286,56 @@ ECC
      - per half (admin, operational), 143 + 9
 
 Single-bit errors are corrected on every read. Errors are reported on
-``o_ecc`` with these tables and indexes: window and counter rows and the
-engine state as ``TBL_GATE_ST`` with the gate, configuration rows as
-``TBL_GATE_CFG`` with the gate, list entries as ``TBL_GATE_ADMIN`` or
-``TBL_GATE_OPER`` with ``gate x LIST_LEN + entry``. Only window and counter
-errors affect a frame. A bad counter heals when its slot is next written,
-because the fresh flag makes the next count start from zero. ``cmd.inject``
-is applied to host list writes and admin configuration writes. Init writes
-zero rows, whose code is zero, to every RAM and row below its depth, and the
-engine starts with ``i_init_done``.
+``o_ecc`` with these tables and indexes: window rows as ``TBL_GATE_WIN``,
+counter rows as ``TBL_GATE_CNT`` and engine state rows as ``TBL_GATE_ENG``,
+each with the gate, configuration rows as ``TBL_GATE_CFG`` with the gate, list
+entries as ``TBL_GATE_ADMIN`` or ``TBL_GATE_OPER`` with
+``gate x LIST_LEN + entry``. The three gate codes above 11 take no command.
+A visit that finds errors in both configuration halves and the state row
+counts each of them. Only window and counter errors affect a frame. A bad
+counter heals when its slot is next written, because the fresh flag makes the
+next count start from zero. ``cmd.inject`` is applied to host list writes and
+admin configuration writes. Init writes zero rows, whose code is zero, to
+every RAM and row below its depth, and the engine starts with
+``i_init_done``.
+
+Scrubbing
+~~~~~~~~~
+
+Each gate RAM is scrubbed in cycles that its owner leaves free.
+
+- The engine state and configuration rows are read at every visit of their
+  gate. The state row is written back at every visit, so the visit is its
+  scrub. A configuration half with a corrected error is written back from
+  the decode stage, or at the next visit when the visit writes that row
+  itself.
+- The list banks are walked by ``hm_gate_scrub``, one entry of one bank at a
+  time, in cycles in which init, the engine and the host leave the bank free.
+  A host or engine write of the entry between the read and the write-back
+  cancels the write-back.
+- The window and counter RAMs have their read ports taken by frames, but a
+  scrub op of the pipeline is not a frame, so its cycle is free on both. Each
+  scrub op reads one slot of one gate in both RAMs, from a pointer in
+  ``hm_gate_decide`` that steps through the gates and then the slots, so it
+  does not depend on the row index that the op carries. The window row is
+  read at stage 16 and the counter row at stage 18, through the same address
+  muxes as frames, and both are decoded by the decoders the frames use. The
+  chosen slot is checked three cycles later from the registered decode.
+
+``hm_gate_slot_scrub`` takes that check, reports the slot with its table code,
+and holds a corrected slot in an ``hm_scrub_hold`` until the RAM's write
+port is free of its owner (engine appends for the window, count writes for
+the counters, and init). An owner write of the slot in the three cycles after
+the read refuses the capture, and one while the slot is held drops it, so the
+owner's value always wins. A correctable slot found while another is held is
+reported and corrected on a later pass.
+
+The scrub adds no RAM port. It adds a scrub pointer of 10 bits, a scrub flag
+and slot index in the decision pipeline, two slot holds (about 150 and 65
+flops with their write history), two report registers, two more
+``hm_ecc_join`` stages and one encoder on each RAM's write data. Every new
+path starts and ends at a register, except the read and write address muxes
+of the two RAMs, which add one mux level each.
 
 Assertions
 ~~~~~~~~~~
@@ -1237,6 +1353,12 @@ Assertions
   ahead.
 - The divider takes a job only when idle, and a result is picked only in a
   visit.
+- A scrub read of the window never meets a frame read, and no scrub op comes
+  during init. A scrub write-back of the window or counters is made only in a
+  cycle without an owner write, and its gate is below ``GATES``.
+- The engine writes the state row of every gate that it visits.
+- An entry of zero interval appends no entry boundary, and the cycle end that
+  fetches one appends the hold state.
 - The count used by every frame equals a reference count kept from the
   decisions alone, which checks the forwarding.
 - One response per command, responses are zero when not valid, and a list
@@ -1254,16 +1376,20 @@ Known limits
   names.
 - ``o_evt_change``, the end of pending and the copy-back follow at the first
   visit after ConfigChangeTime, or at the re-sync visit after a forward step.
-- Each skipped zero-interval entry takes one visit. A long run of them can
-  delay the next boundary by that many rounds, past the two intervals that
-  the engine normally has in hand.
+- A list that ends at an entry of zero interval before ConfigChangeTime can
+  have its change taken one round later than the rule names, because the
+  visit that fetches the zero entry makes no other step.
 - With truncation right after a cut, ConfigChangeTime can be taken about 2 us
   before it rather than 4 us.
 - After a step the old schedule stays in force until the gate's next visit
   (at most one round).
 - Configuration and status commands can take up to ``GATES + 10`` cycles,
   which is above 128 cycles at the default size.
-- Two ECC events in one cycle from the same source keep only one.
+- An engine state row that cannot be corrected is rewritten by its visit as
+  read, with a valid code, so the error is reported once and the gate's
+  schedule is undefined from there.
+- The list banks have no guaranteed scrub rate. Their scrubber takes only the
+  bank cycles that the engine and the host leave free.
 
 Flow meters
 -----------
@@ -1276,17 +1402,34 @@ back ten stages later. One op enters per cycle and nothing stalls. Ops on the
 same meter in consecutive cycles see each other's results exactly, because
 every older op that has not yet written back is forwarded.
 
-The unit is split into five files:
+The unit is split into nine modules. Stage numbers and row widths are shared
+through ``hm_meter_pkg``, and each module keeps the stage flags that only it
+uses.
 
-- ``hm_meter``: op classes, RAMs, ECC, stage registers, write-back, host
-  responses, mark-all-red latches and the pass-through of the op.
+- ``hm_meter``: the state and configuration RAMs with their decoders, the
+  merged ``t_last`` and configuration registered for the time step, and the
+  connections between the modules below.
+- ``hm_meter_stage``: op classes and host command checks at the read stage,
+  the shared stage flags and meter index, the command in flight (commit
+  configuration, refill flag and new limits), the op time, length and DEI,
+  and the pass-through of the op to stage 26.
 - ``hm_meter_fwd``: the merge of the RAM rows with the older ops at the decode
   stage.
+- ``hm_meter_ecc``: the injection flags of host writes, the error flags of the
+  state row the op really reads (forwarded or from the RAM), the two error
+  reports joined by ``hm_ecc_join``, the reinitialization and hold flags, and
+  the request to write back a corrected configuration row for a scrub.
 - ``hm_meter_time``: the time step, a one-cycle recurrence.
+- ``hm_meter_carry``: the buckets and the mode flags from the time step to the
+  bucket step, renewed from the write-back bus, and ``t_last`` up to the
+  write-back.
 - ``hm_meter_mul``: the refill products (36 x 27 bits, three register stages,
   saturated), the bucket limits and the frame charge.
 - ``hm_meter_bucket``: threshold precompute and the bucket step, the second
   one-cycle recurrence.
+- ``hm_meter_wb``: the write-back of both rows with their codes and injected
+  bits, the init writes, the mark-all-red latches, the host and result flags,
+  the command response and the frame result.
 
 Stages
 ~~~~~~
@@ -1480,9 +1623,9 @@ Errors
 ~~~~~~
 
 - Uncorrectable state row: the op restarts the meter with empty buckets and
-  ``t_last`` equal to its own time, ignores every older op's buckets, and
-  writes the clean row back. A descriptor is dropped with ``ecc_err`` and not
-  colored.
+  ``t_last`` equal to the time it is metered at, ignores every older op's
+  buckets, and writes the clean row back. A descriptor is dropped with
+  ``ecc_err`` and not colored.
 - Uncorrectable configuration row: the op makes no time step and keeps the
   buckets unchanged (no refill and no clamp). A descriptor is dropped with
   ``ecc_err``. A commit then installs the new configuration as usual.

@@ -224,7 +224,11 @@ package hm_pkg;
     TBL_GATE_CFG   = 4'd8,
     TBL_GATE_ST    = 4'd9,
     TBL_FILTER_CNT = 4'd10,
-    TBL_METER_CNT  = 4'd11
+    TBL_METER_CNT  = 4'd11,
+    // Log only: gate RAMs that take no host command
+    TBL_GATE_WIN   = 4'd12,
+    TBL_GATE_CNT   = 4'd13,
+    TBL_GATE_ENG   = 4'd14
   } table_e;
 
   typedef enum logic [2:0] {
@@ -442,5 +446,22 @@ package hm_pkg;
     table_e             tbl;
     logic [INDEX_W-1:0] index;
   } ecc_evt_t;
+
+  // Error rows of one cycle, with one of them kept for the log
+  localparam int unsigned ECC_COUNT_W = 4;
+
+  typedef struct packed {
+    logic [ECC_COUNT_W-1:0] corr;
+    logic [ECC_COUNT_W-1:0] uncorr;
+    ecc_evt_t               last;
+  } ecc_rep_t;
+
+  function automatic ecc_rep_t ecc_rep_of(ecc_evt_t evt);
+    ecc_rep_t rep;
+    rep.corr = ECC_COUNT_W'(evt.corr);
+    rep.uncorr = ECC_COUNT_W'(evt.uncorr);
+    rep.last = evt;
+    return rep;
+  endfunction
 
 endpackage

@@ -40,7 +40,8 @@ HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a cop
           "# of the RTL by scripts/mutants.py and run against its test, which\n"
           "# must fail. The product RTL never contains them.\n"
           "# in_ci: yes = must be caught; listed = run, a survivor is a known issue;\n"
-          "# waived = proved or argued equivalent (note); no = unit not yet in CI.\n")
+          "# proved = shown equivalent by the formal task named in test (make formal);\n"
+          "# waived = argued equivalent (note); no = unit not yet in CI.\n")
 
 
 def unit_of(path):
@@ -124,15 +125,19 @@ def draw(args):
     pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
     keys = {f"{c[0]}:{c[1]}": c for c in pool}
     rows = list(existing)
-    for kind in ("control", "data"):
+    # Ids continue after the highest one, because rows whose line is gone leave
+    next_id = max([int(r["id"][1:]) for r in existing] or [0]) + 1
+    kinds = (args.kind,) if args.kind else ("control", "data")
+    for kind in kinds:
         names = sorted(k for k, c in keys.items() if c[2] == kind)
-        for key in shuf(names, args.count // 2, args.seed):
+        for key in shuf(names, args.count // len(kinds), args.seed):
             path, number, _, text = keys[key]
             new = mutate(text)
-            rows.append({"id": f"m{len(rows) + 1:02d}", "unit": unit_of(path), "file": path,
+            rows.append({"id": f"m{next_id:02d}", "unit": unit_of(path), "file": path,
                          "line": str(number), "class": kind, "old": text.strip(),
                          "new": new.strip(), "test": args.default_test, "in_ci": "no",
                          "note": ""})
+            next_id += 1
     write_table(table, rows)
 
 
@@ -200,6 +205,12 @@ def run(args):
             mark = "" if state == "killed" or row["in_ci"] == "yes" else " (listed known issue)"
             print(f"{row['id']} {row['unit']:8} {state:16} {row['test']:34} "
                   f"{row['file']}:{row['line']}{mark}")
+    # Rows shown equivalent are not simulated
+    for row in read_table(args.table):
+        if row["in_ci"] in ("proved", "waived"):
+            counts[row["in_ci"]] = counts.get(row["in_ci"], 0) + 1
+            print(f"{row['id']} {row['unit']:8} {row['in_ci']:16} {row['test']:34} "
+                  f"{row['file']}:{row['line']}")
     print("mutants: " + ", ".join(f"{n} {s}" for s, n in sorted(counts.items())))
     print(f"{failed} required mutants not caught")
     return 1 if failed else 0
@@ -214,6 +225,7 @@ def main():
     draw_p.add_argument("--count", type=int, default=30)
     draw_p.add_argument("--seed", default="homam")
     draw_p.add_argument("--default-test", default="tb_top:smoke:1")
+    draw_p.add_argument("--kind", choices=("control", "data"), default="")
     run_p = sub.add_parser("run")
     run_p.add_argument("--table", required=True)
     run_p.add_argument("--template", required=True)
