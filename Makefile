@@ -4,12 +4,16 @@ RTL_F := rtl/hm_psfp.f
 TEST_LISTS := dv/tests_unit.list dv/tests_top.list dv/tests_tiles.list
 BUILD := build
 JOBS ?= $(shell nproc)
+BUILD_JOBS ?= $(JOBS)
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt coverage synth formal formal-sim formal-eq clean
 
 all: ci
 
-ci: lint test elab mutants formal
+# The proofs run one at a time on one core, so they share the machine with
+# the coverage run instead of waiting for it.
+ci: lint test elab mutants
+	$(MAKE) -j2 -k coverage formal
 
 lint: lint-verilator lint-slang
 
@@ -38,7 +42,7 @@ mutants-draw:
 # Verilator build of every testbench, one run of each
 vlt:
 	python3 scripts/vlt_build.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/vlt --jobs $(JOBS) \
-	  $(if $(ONLY),--only $(ONLY)) --sram-models '$(SRAM_MODELS)'
+	  --build-jobs $(BUILD_JOBS) $(if $(ONLY),--only $(ONLY)) --sram-models '$(SRAM_MODELS)'
 
 # Formal proofs at small sizes; a task that ends in FAIL, UNKNOWN or ERROR fails make
 FORMAL_TASKS := \
@@ -79,7 +83,8 @@ formal-sim:
 # Line and branch coverage of the RTL over every listed test
 coverage:
 	python3 scripts/coverage.py --rtl $(RTL_F) --lists $(TEST_LISTS) --out $(BUILD)/coverage \
-	  --waivers dv/coverage_waivers.txt --jobs $(JOBS) --sram-models '$(SRAM_MODELS)'
+	  --waivers dv/coverage_waivers.txt --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \
+	  --sram-models '$(SRAM_MODELS)'
 
 synth:
 	mkdir -p $(BUILD)/synth
