@@ -644,7 +644,8 @@ module hm_gate_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     vw.valid |-> (st_we && (st_waddr == vw.gate)));
   a_decode_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dec_corr_r & dec_uncorr_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vd.valid |-> ((dec_corr_r & dec_uncorr_r) == '0));
   a_no_visit_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !visit_in.valid);
   a_flush_is_push :

@@ -302,6 +302,7 @@ module hm_meter
   hm_meter_time u_time (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_st_op    (st_op_r[S_TIME]),
       .i_step     (step && (!cfg_bad || commit_r[S_TIME])),
       .i_no_refill(cfg_bad),
       .i_reinit   (reinit[S_TIME]),

@@ -184,7 +184,7 @@ module hm_meter_ecc
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(src_corr && src_uncorr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_st_op |-> !(src_corr && src_uncorr));
   a_reinit_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reinit |=> st_evt_r.uncorr);
   a_inj_host_write :

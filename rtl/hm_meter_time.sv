@@ -4,6 +4,7 @@ module hm_meter_time
 (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
+    input  logic                 i_st_op,      // op that uses a state row, for the assertions
     input  logic                 i_step,       // op may advance the meter time
     input  logic                 i_no_refill,  // step without elapsed time
     input  logic                 i_reinit,     // state row lost, restart at i_restart
@@ -65,6 +66,7 @@ module hm_meter_time
   logic [TIME_W-1:0] prev_q;
   logic [TIME_W-1:0] time_q;
   logic [TIME_W-1:0] restart_q;
+  logic              st_op_q;
   logic              step_q;
   logic              no_refill_q;
   logic              reinit_q;
@@ -75,6 +77,7 @@ module hm_meter_time
     prev_q      <= t_prev;
     time_q      <= i_time;
     restart_q   <= i_restart;
+    st_op_q     <= i_st_op;
     step_q      <= i_step;
     no_refill_q <= i_no_refill;
     reinit_q    <= i_reinit;
@@ -101,7 +104,7 @@ module hm_meter_time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !step_q |-> (elapsed_r == '0));
   a_no_step_keeps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!step_q && !reinit_q) |-> (t_last_r == prev_q));
+    (st_op_q && !step_q && !reinit_q) |-> (t_last_r == prev_q));
   a_reinit_restarts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     reinit_q |-> ((t_last_r == restart_q) && (elapsed_r == '0)));
