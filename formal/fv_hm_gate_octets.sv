@@ -510,6 +510,68 @@ module fv_hm_gate_octets
       && (res.reason == want_r[RETIRE].reason) && (res.ecc_err == want_r[RETIRE].ecc_err));
 
 `ifdef FORMAL
+  // PERSISTENT UPSETS
+  // The decoders' lost inputs are free on every read. A slot once read as
+  // lost stays lost until it is written, as a double-bit RAM error does, so
+  // a later read of it cannot return the old count. A read sees the writes
+  // of its issue cycle, two cycles before its data, so a write clears the
+  // upset one cycle late. A write between issue and data clears it after
+  // that read has set it.
+  logic                  rd_valid;
+  logic [GATE_IDX_W-1:0] rd_gate;
+  logic                  upset_r     [GATES][SLOTS];
+  logic                  fix_write_r;
+  logic [GATE_IDX_W-1:0] fix_gate_r;
+  logic [SLOT_IDX_W-1:0] fix_slot_r;
+
+  assign rd_valid = age_decide_r[AT_RAM] || age_scrub_r[AT_RAM];
+  assign rd_gate  = age_scrub_r[AT_RAM] ? age_scrub_gate_r[AT_RAM] : age_gate_r[AT_RAM];
+
+  always_ff @(posedge i_clk) begin
+    fix_write_r <= rst_n && cnt_we && !init_wr && fix_write;
+    fix_gate_r  <= cnt_waddr;
+    fix_slot_r  <= fix_slot;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int g = 0; g < GATES; g++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          upset_r[g][s] <= 1'b0;
+        end
+      end
+    end else begin
+      if (rd_valid) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (ram_lost[s]) begin
+            upset_r[rd_gate][s] <= 1'b1;
+          end
+        end
+      end
+      if (init_wr) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          upset_r[GATE_IDX_W'(init_idx)][s] <= 1'b0;
+        end
+      end
+      if (dec_write_r[1]) begin
+        upset_r[dec_write_gate_r[1]][dec_write_slot_r[1]] <= 1'b0;
+      end
+      if (fix_write_r) begin
+        upset_r[fix_gate_r][fix_slot_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && rd_valid) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (upset_r[rd_gate][s]) begin
+          assume (ram_lost[s]);
+        end
+      end
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n) begin

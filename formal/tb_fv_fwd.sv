@@ -12,41 +12,40 @@ module tb_fv_fwd;
   localparam int unsigned CFG_W = $bits(meter_cfg_t);
   localparam int unsigned COUNT_W = OCTET_W + ecc_code_w(OCTET_W);
 
-  logic                         clk;
-  logic                         rst_n;
+  logic                       clk;
+  logic                       rst_n;
 
   // METER STIMULUS
-  logic                         m_valid;
-  op_t                          m_op;
-  sid_res_t                     m_sid;
-  flt_res_t                     m_flt;
-  gate_res_t                    m_gate;
-  cmd_t                         m_cmd;
+  logic                       m_valid;
+  op_t                        m_op;
+  sid_res_t                   m_sid;
+  flt_res_t                   m_flt;
+  gate_res_t                  m_gate;
+  cmd_t                       m_cmd;
 
   // GATE STIMULUS
-  logic                         g_valid;
-  op_t                          g_op;
-  flt_res_t                     g_flt;
-  cmd_t                         g_cmd;
-  logic         [   TIME_W-1:0] g_win_time     [8];
-  logic         [          6:0] g_win_state    [8];
-  logic         [  OCTET_W-1:0] g_win_octet_max[8];
-  logic         [          6:0] g_win_before   [8];
-  logic         [          2:0] g_win_oldest;
-  logic                         g_win_corr;
-  logic                         g_win_uncorr;
-  logic                         g_push;
-  logic                         g_push_gate;
-  logic         [          2:0] g_push_slot;
-  logic                         g_push_flush;
-  logic         [    GATES-1:0] g_cfg_bad;
-  logic         [8*COUNT_W-1:0] g_count_flip;
+  logic                       g_valid;
+  op_t                        g_op;
+  flt_res_t                   g_flt;
+  cmd_t                       g_cmd;
+  logic         [ TIME_W-1:0] g_win_time     [8];
+  logic         [        6:0] g_win_state    [8];
+  logic         [OCTET_W-1:0] g_win_octet_max[8];
+  logic         [        6:0] g_win_before   [8];
+  logic         [        2:0] g_win_oldest;
+  logic                       g_win_corr;
+  logic                       g_win_uncorr;
+  logic                       g_push;
+  logic                       g_push_gate;
+  logic         [        2:0] g_push_slot;
+  logic                       g_push_flush;
+  logic         [  GATES-1:0] g_cfg_bad;
 
   // CODEC STIMULUS
-  meter_state_t                 e_st;
-  meter_cfg_t                   e_cfg;
-  logic         [  OCTET_W-1:0] e_count;
-  logic         [          1:0] e_flip;
+  meter_state_t               e_st;
+  meter_cfg_t                 e_cfg;
+  logic         [OCTET_W-1:0] e_count;
+  logic         [        1:0] e_flip;
 
   fv_hm_ecc u_ecc (
       .i_clk  (clk),
@@ -91,12 +90,6 @@ module tb_fv_fwd;
       .i_push_flush   (g_push_flush),
       .i_cfg_bad      (g_cfg_bad)
   );
-
-  // The count RAM reads with a double-bit error now and then. The error
-  // lasts for that read alone, as the proofs assume.
-  initial begin
-    force u_gate.u_dut.cnt_rdata = u_gate.u_dut.u_cnt_ram.o_rdata ^ g_count_flip;
-  end
 
   // REACHED CASES
   // Counts of the checks that did run, so that a run which never reaches a
@@ -312,9 +305,10 @@ module tb_fv_fwd;
         g_cfg_bad[g] = !g_cfg_bad[g];
       end
     end
-    g_count_flip = '0;
-    if ($urandom_range(9) == 0) begin
-      g_count_flip = (8 * COUNT_W)'(3) <<
+    // A double-bit error in a count RAM slot, which stays until the slot is
+    // written again
+    if ($urandom_range(99) == 0) begin
+      u_gate.u_dut.u_cnt_ram.g_array.mem[$urandom_range(GATES-1)] ^= (8 * COUNT_W)'(3) <<
           (COUNT_W * $urandom_range(7) + $urandom_range(OCTET_W - 2));
     end
   endtask
@@ -342,7 +336,6 @@ module tb_fv_fwd;
     g_win_oldest = '0;
     g_push_flush = 1'b0;
     g_cfg_bad = '0;
-    g_count_flip = '0;
     e_st = '0;
     e_cfg = '0;
     e_count = '0;
