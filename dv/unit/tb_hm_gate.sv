@@ -1684,6 +1684,133 @@ module tb_hm_gate;
     $display("gates with a zero entry 0: %0d", (gates + 8) / 9);
   endtask
 
+  // CUT AND TRUNCATION BACK TO BACK
+  // The old list's last entry starts 1 ns before the cycle end and is cut
+  // there, and the change 1 ns later truncates entry 0 of the new cycle, so
+  // three boundaries fall within 2 ns (C + 16,000, 16,001 and 16,002). Every
+  // gate has its own cycle phase, which sweeps the engine visit across the
+  // round. Frames at and 1 ns before every nearby boundary are dispatched up
+  // to 2^10 ns ahead of their timestamp and up to the port lag behind it.
+  localparam int unsigned SHORT_OLD_LEN = 9;
+  localparam int unsigned SHORT_NEW_LEN = 8;
+  localparam longint unsigned SHORT_INTERVAL = 64'd2_000;
+  localparam longint unsigned SHORT_CYCLE = 64'd16_001;
+  localparam longint unsigned SHORT_SPACING = 64'd4_000;  // between the gates' cut cycles
+  localparam longint unsigned SHORT_SETUP = 64'd6_000;  // programming time per gate
+
+  typedef struct {
+    int unsigned     gate;
+    longint unsigned t;
+    longint unsigned send;  // op local time at dispatch
+  } planned_t;
+
+  function automatic gate_entry_t short_entry(bit open, int unsigned ipv);
+    gate_entry_t e;
+    e = '0;
+    e.state = open;
+    e.ipv_valid = 1'b1;
+    e.ipv = 3'(ipv);
+    e.interval = INTERVAL_W'(SHORT_INTERVAL);
+    return e;
+  endfunction
+
+  task automatic test_double_short();
+    gate_cfg_t c;
+    gate_entry_t old_list[];
+    gate_entry_t new_list[];
+    longint unsigned cut_start[];  // old cycle start C of every gate
+    longint unsigned first_cut;
+    longint unsigned last;
+    planned_t plan[$];
+    int unsigned sent;
+
+    // Old list: the state or IPV changes at every boundary
+    old_list = new[list_len];
+    foreach (old_list[i]) old_list[i] = '0;
+    for (int unsigned i = 0; i < SHORT_OLD_LEN; i++) begin
+      old_list[i] = short_entry(i inside {1, 3, 5, 6, 8}, i == 8 ? 2 : i);
+    end
+    new_list = new[list_len];
+    foreach (new_list[i]) new_list[i] = '0;
+    for (int unsigned i = 0; i < SHORT_NEW_LEN; i++) begin
+      new_list[i] = short_entry(i % 2 == 0, (3 * i + 4) % 8);
+    end
+
+    for (int unsigned g = 0; g < gates; g++) begin
+      c = '0;
+      c.enable = 1'b1;
+      c.list_len = SHORT_OLD_LEN;
+      c.cycle_time = INTERVAL_W'(SHORT_CYCLE);
+      program_gate(g, c, old_list, BASE_FUTURE, $urandom_range(SHORT_CYCLE - 1));
+      change(g);
+      check(last_err == CERR_NONE, $sformatf("gate %0d: old list change refused", g));
+    end
+    last = 0;
+    for (int unsigned g = 0; g < gates; g++) begin
+      if (model.change_time(g) > last) last = model.change_time(g);
+    end
+    run_until(last + 20_000, 0);
+    for (int unsigned g = 0; g < gates; g++) read_status(g);
+
+    // New list from C + 16,002, where C is an old cycle start far enough
+    // ahead that every change below has its base time after its reference
+    cut_start = new[gates];
+    first_cut = now_ns + REF_ALLOW + gates * SHORT_SETUP + COPY_SPAN;
+    for (int unsigned g = 0; g < gates; g++) begin
+      gate_cfg_t oper;
+      oper = model.oper_config(g);
+      cut_start[g] = hm_ref_gate::grid_at_or_after(oper.base_time, SHORT_CYCLE,
+                                                   first_cut + g * SHORT_SPACING);
+      c = '0;
+      c.enable = 1'b1;
+      c.list_len = SHORT_NEW_LEN;
+      c.cycle_time = INTERVAL_W'(SHORT_NEW_LEN * SHORT_INTERVAL);
+      c.base_time = cut_start[g] + 16_002;
+      program_gate(g, c, new_list);
+      change(g);
+      check(last_err == CERR_NONE && model.change_time(g) == cut_start[g] + 16_002, $sformatf(
+            "gate %0d: change at %0d, expected %0d", g, model.change_time(g),
+            cut_start[g] + 16_002));
+    end
+    check(now_ns + REF_ALLOW < first_cut, "programming ran past the first cut");
+
+    // Frames around C + 12,000 to C + 24,002, which the model lists
+    for (int unsigned g = 0; g < gates; g++) begin
+      longint unsigned b;
+      $display("gate %0d: cycle start C %0d, change at C + 16002", g, cut_start[g]);
+      b = model.next_boundary(g, cut_start[g] + 11_000);
+      while (b <= cut_start[g] + 24_002) begin
+        for (longint unsigned t = b - 1; t <= b; t++) begin
+          longint signed lead[$];
+          lead = '{1024, 1024 - $urandom_range(150), $urandom_range(1023), $urandom_range(1023),
+                   0, -longint'($urandom_range(1, PORT_LAG)), -longint'($urandom_range(1, PORT_LAG))};
+          foreach (lead[k]) begin
+            planned_t p;
+            p.gate = g;
+            p.t = t;
+            p.send = longint'(t) - lead[k];
+            plan.push_back(p);
+          end
+        end
+        b = model.next_boundary(g, b);
+      end
+    end
+    plan.sort(p) with (p.send);
+    check(plan.size() > 0 && plan[0].send > op_local(), "frame plan starts in the past");
+
+    sent = 0;
+    while (sent < plan.size()) begin
+      if (plan[sent].send <= op_local()) begin
+        frame(plan[sent].gate, plan[sent].t, 64 + $urandom_range(200), 1'b1);
+        sent++;
+      end else begin
+        next();
+      end
+    end
+    probes += plan.size() / 2;
+    read_back(gates - 1);
+  endtask
+
   // GATE RAM ERRORS
   // Bits are flipped in the RAM models of the window, the octet counts and
   // the engine state, which no host write reaches. Rows of gates that get
@@ -1948,7 +2075,7 @@ module tb_hm_gate;
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "transitions";
-    full_size = test_name inside {"full_size", "change_all_step", "zero_interval"};
+    full_size = test_name inside {"full_size", "change_all_step", "zero_interval", "gate_double_short"};
     gates = full_size ? FULL_GATES : GATES;
     list_len = full_size ? FULL_LIST_LEN : LIST_LEN;
     init_rows = gates * list_len;
@@ -2033,6 +2160,7 @@ module tb_hm_gate;
       "cmd_errors": test_cmd_errors();
       "step_take_window": test_step_take_window();
       "zero_interval": test_zero_interval();
+      "gate_double_short": test_double_short();
       "scrub_idle": test_scrub_idle();
       "scrub_busy": test_scrub_busy();
       "scrub_race": test_scrub_race();
