@@ -32,8 +32,8 @@ module hm_gate
   localparam int unsigned LIST_ROWS = 1 << LIST_ADDR_W;
   localparam int unsigned ENTRY_DATA_W = $bits(gate_entry_t);
   localparam int unsigned ENTRY_W = ENTRY_DATA_W + ecc_code_w(ENTRY_DATA_W);
-  localparam int unsigned SLOTS = 8;
-  localparam int unsigned SLOT_IDX_W = 3;
+  localparam int unsigned SLOTS = hm_gate_pkg::WIN_SLOTS;
+  localparam int unsigned SLOT_IDX_W = hm_gate_pkg::WIN_SLOT_IDX_W;
   localparam int unsigned STATE_W = 7;
 
   // INIT
@@ -356,8 +356,8 @@ module hm_gate
 `ifndef SYNTHESIS
   // Window boundaries ahead of the local time, kept beside the RAM. A step
   // marks every slot stale, because a backward step leaves old boundaries
-  // ahead of the new local time.
-  localparam int unsigned AHEAD_MAX = 3;
+  // ahead of the new local time. At most six ahead leaves four behind.
+  localparam int unsigned AHEAD_MAX = 6;
 
   logic        [    TIME_W-1:0] shadow_time_r[GATES] [SLOTS];
   logic        [     SLOTS-1:0] shadow_live_r[GATES];
@@ -403,27 +403,37 @@ module hm_gate
     else $error("hm_gate: LIST_LEN must be a power of two");
   end
 
-  // Every running gate has a boundary ahead of the local time in its window.
-  // The engine drops the running flags on a step.
-  logic [ GATES-1:0] has_ahead;
-  logic [TIME_W-1:0] lead_diff;
+  // Every running gate, with or without a pending change, holds a boundary
+  // at or past the local time plus 2^10 ns, so a frame at the far end of the
+  // range finds every boundary up to its timestamp. An append in this cycle
+  // counts, because the RAM forwards it to a read in the same cycle. The
+  // engine drops the running flags on a step.
+  logic [ GATES-1:0] has_reach;
+  logic [TIME_W-1:0] reach_time;
+  logic [TIME_W-1:0] reach_diff;
+  logic [TIME_W-1:0] push_diff;
 
   always_comb begin
+    reach_time = i_local_ns + (TIME_W'(1) << RANGE_AHEAD_LOG2);
     for (int g = 0; g < GATES; g++) begin
-      has_ahead[g] = 1'b0;
+      has_reach[g] = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
-        lead_diff = shadow_time_r[g][s] - i_local_ns;
-        if (shadow_live_r[g][s] && !lead_diff[TIME_W-1] && (lead_diff != '0)) begin
-          has_ahead[g] = 1'b1;
+        reach_diff = shadow_time_r[g][s] - reach_time;
+        if (shadow_live_r[g][s] && !reach_diff[TIME_W-1]) begin
+          has_reach[g] = 1'b1;
         end
       end
     end
+    push_diff = push_time - reach_time;
+    if (push && !push_diff[TIME_W-1]) begin
+      has_reach[push_gate] = 1'b1;
+    end
   end
 
-  a_boundary_ahead :
+  a_boundary_reach :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_ptp_step |-> ((running & ~has_ahead) == '0));
-  a_at_most_three_ahead :
+    !i_ptp_step |-> ((running & ~has_reach) == '0));
+  a_at_most_six_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |=> (ahead_count <= AHEAD_MAX));
   a_one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(host_rsp.valid && clear_rsp.valid));

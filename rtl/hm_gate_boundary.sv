@@ -20,6 +20,7 @@ module hm_gate_boundary
     input work_t               i_work,
     input logic  [ TIME_W-1:0] i_local,
     input logic  [ TIME_W-1:0] i_horizon,
+    input logic  [ TIME_W-1:0] i_lead,
     input logic  [EPOCH_W-1:0] i_epoch,
 
     // Visit stages the list access needs
@@ -61,6 +62,7 @@ module hm_gate_boundary
   logic                         hold_change_r;
   logic      [SLOT_STATE_W-1:0] hold_state_r;
   logic                         w3_behind_r;
+  logic                         w1_short_r;  // latest boundary less than the lead ahead
   logic                         next_near_r;
   logic                         chg_near_r;
   logic                         start_near_r;
@@ -84,6 +86,7 @@ module hm_gate_boundary
     hold_state_r <= hold_of(hold_cfg);
     hold_change_r <= i_work.st.force_hold || (i_work.st.cur != hold_of(hold_cfg));
     w3_behind_r <= not_before(i_local, i_work.st.w3);
+    w1_short_r <= !not_before(i_work.st.w1, i_lead);
     next_near_r <= !not_before(i_work.st.next_start, i_horizon);
     chg_near_r <= !not_before(i_work.st.chg_time, i_horizon);
     start_near_r <= !not_before(i_work.st.cycle_start, i_horizon);
@@ -153,20 +156,23 @@ module hm_gate_boundary
     ) && !(chg_in && not_before(
         ws_r.st.next_start, ws_r.st.chg_time
     ));
-    entry_due_r <= next_near_r && w3_behind_r
+    entry_due_r <= next_near_r && (w3_behind_r || w1_short_r)
         && !((ws_r.st.chg inside {CHG_REQ, CHG_DIV}) && next_at_ref_r);
   end
 
   // Registers of V_SUM carried one more stage
-  logic w3_behind_rule_r;
+  logic due_rule_r;  // fewer than three boundaries ahead, or the latest one near
 
   always_ff @(posedge i_clk) begin
-    w3_behind_rule_r <= w3_behind_r;
+    due_rule_r <= w3_behind_r || w1_short_r;
   end
 
   // STAGE V_ACT: pick the boundary, access the list banks
   // A boundary past a reference time whose ConfigChangeTime is not yet known
-  // waits, because the change may cut the cycle before it.
+  // waits, because the change may cut the cycle before it. A visit that
+  // serves a command still appends, from the state after the command,
+  // because back-to-back commands on one gate would otherwise let its window
+  // fall behind the local time.
   bound_e kind;
   bound_e kind_r                                   [V_ACT+1:V_LIST];
   logic   end_change;
@@ -182,12 +188,12 @@ module hm_gate_boundary
 
   always_comb begin
     kind = B_NONE;
-    if (i_act_valid && !wr_r.host_mod && (wr_r.epoch == i_epoch)) begin
+    if (i_act_valid && (wr_r.epoch == i_epoch)) begin
       if (!run_r && hold_r) begin
         kind = B_HOLD;
       end else if (entry_open_r) begin
         kind = entry_due_r ? B_ENTRY : B_NONE;
-      end else if (end_valid_r && end_near_r && w3_behind_rule_r
+      end else if (end_valid_r && end_near_r && due_rule_r
           && !(pending_unknown && end_at_ref_r)) begin
         kind = B_END;
       end

@@ -1,11 +1,12 @@
 // Gate decision of the pipeline: window resolve, interval octet count and closed latches.
 module hm_gate_decide
   import hm_pkg::*;
+  import hm_gate_pkg::*;
 #(
     parameter int unsigned GATES = NUM_GATES,
     localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1,
-    localparam int unsigned SLOTS = 8,
-    localparam int unsigned SLOT_IDX_W = 3,
+    localparam int unsigned SLOTS = WIN_SLOTS,
+    localparam int unsigned SLOT_IDX_W = WIN_SLOT_IDX_W,
     localparam int unsigned STATE_W = 7
 ) (
     input logic               i_clk,
@@ -121,7 +122,7 @@ module hm_gate_decide
     end else if (pipe_in.scrub) begin
       if (32'(scrub_gate_r) == GATES - 1) begin
         scrub_gate_r <= '0;
-        scrub_slot_r <= scrub_slot_r + 1'b1;
+        scrub_slot_r <= slot_after(scrub_slot_r);
       end else begin
         scrub_gate_r <= scrub_gate_r + 1'b1;
       end
@@ -205,12 +206,13 @@ module hm_gate_decide
   end
 
   // STAGE SEL: latest boundary at or before t
-  // In ring order from the oldest slot the latest match is the last set bit.
+  // The ring runs from the oldest slot to the top and on from slot 0, so a
+  // match below the oldest slot is newer than every match at or above it.
   // Slots left behind by a step may hold later times; they sit at the old
   // end of the ring and lose to any newer match.
-  logic [     SLOTS-1:0] ring_match;
+  logic [     SLOTS-1:0] match_wrapped;  // below the oldest slot
+  logic [     SLOTS-1:0] match_upper;
   logic                  sel_found;
-  logic [SLOT_IDX_W-1:0] sel_pos;
   logic [SLOT_IDX_W-1:0] sel_slot;
   logic                  found_r;
   logic [SLOT_IDX_W-1:0] slot_r;
@@ -220,17 +222,22 @@ module hm_gate_decide
   logic [   OCTET_W-1:0] sel_octet_max;
 
   always_comb begin
-    for (int k = 0; k < SLOTS; k++) begin
-      ring_match[k] = at_or_after_r[SLOT_IDX_W'(oldest_r+SLOT_IDX_W'(k))];
+    for (int s = 0; s < SLOTS; s++) begin
+      match_wrapped[s] = at_or_after_r[s] && (SLOT_IDX_W'(s) < oldest_r);
+      match_upper[s]   = at_or_after_r[s] && (SLOT_IDX_W'(s) >= oldest_r);
     end
-    sel_found = ring_match != '0;
-    sel_pos   = '0;
-    for (int k = 0; k < SLOTS; k++) begin
-      if (ring_match[k]) begin
-        sel_pos = SLOT_IDX_W'(k);
+    sel_found = at_or_after_r != '0;
+    sel_slot  = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (match_upper[s]) begin
+        sel_slot = SLOT_IDX_W'(s);
       end
     end
-    sel_slot = oldest_r + sel_pos;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (match_wrapped[s]) begin
+        sel_slot = SLOT_IDX_W'(s);
+      end
+    end
     sel_octet_max = sel_found ? slot_octet_max_r[sel_slot] : '0;
   end
 
@@ -603,7 +610,11 @@ module hm_gate_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pipe_in.scrub |-> !(pipe_in.decide || pipe_in.clear));
   a_scrub_pointer_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(scrub_gate_r) < GATES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(scrub_gate_r) < GATES) && (32'(scrub_slot_r) < SLOTS));
+  a_oldest_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[S_SEL].decide |-> (32'(oldest_r) < SLOTS));
   a_count_write_one_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fix_we |-> !(hist_r[1].valid || i_init_busy));

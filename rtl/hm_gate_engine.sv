@@ -68,6 +68,13 @@ module hm_gate_engine
   // and none has to be replaced.
   localparam int unsigned HORIZON_LOG2 = 17;
 
+  // Boundaries are also appended while the latest one lies less than this
+  // far ahead. A cut and a truncation can put three boundaries within 2 ns,
+  // which take three visits to append, and the latest appended boundary
+  // must stay 2^10 ns ahead of the local time until the third one lands.
+  localparam int unsigned LEAD_NS = (1 << RANGE_AHEAD_LOG2)
+      + ((3 * PERIOD + 16) * CLOCK_PS + 999) / 1000;
+
   localparam int unsigned ST_DATA_W = $bits(eng_state_t);
   localparam int unsigned ST_CODE_W = ecc_code_w(ST_DATA_W);
   localparam int unsigned ST_ROW_W = ST_DATA_W + ST_CODE_W;
@@ -131,12 +138,14 @@ module hm_gate_engine
   // LOCAL TIME
   logic [ TIME_W-1:0] local_r;
   logic [ TIME_W-1:0] horizon_r;
+  logic [ TIME_W-1:0] lead_r;
   logic [ TIME_W-1:0] step_ref_r;
   logic [EPOCH_W-1:0] epoch_r;
 
   always_ff @(posedge i_clk) begin
     local_r   <= i_local_ns;
     horizon_r <= i_local_ns + (TIME_W'(1) << HORIZON_LOG2);
+    lead_r    <= i_local_ns + TIME_W'(LEAD_NS);
   end
 
   // The reference time of a change is taken in the cycle its command
@@ -346,6 +355,7 @@ module hm_gate_engine
       .i_work          (wd),
       .i_local         (local_r),
       .i_horizon       (horizon_r),
+      .i_lead          (lead_r),
       .i_epoch         (epoch_r),
       .i_act_valid     (visit_r_pipe[V_ACT].valid),
       .i_act_gate      (visit_r_pipe[V_ACT].gate),
@@ -491,7 +501,7 @@ module hm_gate_engine
         locked_r[vw.gate] <= (st_wb_r.chg != CHG_NONE) || st_wb_r.copying;
         running_r[vw.gate] <= sched_valid_wb && (ww_r.epoch == epoch_r)
             && (flip_r ? ww_r.admin.enable : ww_r.oper.enable)
-            && (st_wb_r.sync == SYNC_NONE) && (st_wb_r.chg == CHG_NONE) && !far_wb_r;
+            && (st_wb_r.sync == SYNC_NONE) && !far_wb_r;
         if (ww_r.sync_taken && (ww_r.epoch == epoch_r)) begin
           sync_req_r[vw.gate] <= 1'b0;
         end
@@ -545,6 +555,12 @@ module hm_gate_engine
   initial begin
     assert ((PERIOD > V_WB) && (V_SUM == V_DEC + 1) && (V_ACT == V_SUM + 1))
     else $error("hm_gate_engine: visit stages do not fit the visit period");
+  end
+  // With the lead below three intervals of 2,000 ns, at most six slots lie
+  // ahead after an append
+  initial begin
+    assert (LEAD_NS < 6_000)
+    else $error("hm_gate_engine: the append lead reaches past three minimum intervals");
   end
   initial begin
     assert (LIST_LEN <= hm_pkg::LIST_LEN)

@@ -12,6 +12,11 @@ package hm_gate_pkg;
   localparam int unsigned SLOT_STATE_W = 7;  // latch enables, gate state, IPV
   localparam int unsigned EPOCH_W = 4;
 
+  // WINDOW RING
+  localparam int unsigned WIN_SLOTS = 10;
+  localparam int unsigned WIN_SLOT_IDX_W = 4;
+  localparam int unsigned CLOCK_PS = 10_417;  // 96 MHz, rounded up
+
   typedef enum logic [2:0] {
     CHG_NONE,
     CHG_REQ,  // reference time held, waiting for the divider
@@ -75,6 +80,10 @@ package hm_gate_pkg;
     logic [TIME_W-1:0] diff;
     diff = a - b;
     return !diff[TIME_W-1];
+  endfunction
+
+  function automatic logic [WIN_SLOT_IDX_W-1:0] slot_after(logic [WIN_SLOT_IDX_W-1:0] slot);
+    return (32'(slot) == WIN_SLOTS - 1) ? '0 : slot + 1'b1;
   endfunction
 
   // State pushed into the window

@@ -1,11 +1,12 @@
-// Ring of the eight latest boundaries of every gate, appended by the engine and read by the pipeline.
+// Ring of the ten latest boundaries of every gate, appended by the engine and read by the pipeline.
 module hm_gate_window
   import hm_pkg::*;
+  import hm_gate_pkg::*;
 #(
     parameter int unsigned GATES = NUM_GATES,
     localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1,
-    localparam int unsigned SLOTS = 8,
-    localparam int unsigned SLOT_IDX_W = 3,
+    localparam int unsigned SLOTS = WIN_SLOTS,
+    localparam int unsigned SLOT_IDX_W = WIN_SLOT_IDX_W,
     localparam int unsigned STATE_W = 7
 ) (
     input logic               i_clk,
@@ -56,6 +57,7 @@ module hm_gate_window
   // WRITE POINTERS
   logic [SLOT_IDX_W-1:0] ptr_r[GATES];
   logic [SLOT_IDX_W-1:0] ptr_read;
+  logic [SLOT_IDX_W-1:0] ptr_after;
   logic [SLOT_IDX_W-1:0] oldest_r[1:3];
 
   always_ff @(posedge i_clk) begin
@@ -64,7 +66,7 @@ module hm_gate_window
         ptr_r[g] <= '0;
       end
     end else if (i_push) begin
-      ptr_r[i_push_gate] <= ptr_r[i_push_gate] + 1'b1;
+      ptr_r[i_push_gate] <= slot_after(ptr_r[i_push_gate]);
     end
   end
 
@@ -72,8 +74,8 @@ module hm_gate_window
 
   // The RAM forwards a same-cycle write to the read, so the pointer must
   // move with it.
-  assign ptr_read = (i_push && (i_push_gate == i_read_gate)) ? ptr_r[i_read_gate] + 1'b1
-                                                             : ptr_r[i_read_gate];
+  assign ptr_after = slot_after(ptr_r[i_read_gate]);
+  assign ptr_read = (i_push && (i_push_gate == i_read_gate)) ? ptr_after : ptr_r[i_read_gate];
 
   always_ff @(posedge i_clk) begin
     oldest_r[1] <= ptr_read;
@@ -274,6 +276,9 @@ module hm_gate_window
   a_no_read_ahead_of_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_init_busy && i_read) |-> (32'(i_read_gate) <= 32'(i_init_idx)));
+  a_pointer_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_push || i_read) |-> ((32'(o_push_slot) < SLOTS) && (32'(ptr_read) < SLOTS)));
   a_push_gate_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (32'(i_push_gate) < GATES));
   a_scrub_without_read :

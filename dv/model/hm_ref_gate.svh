@@ -81,12 +81,14 @@ class hm_ref_gate;
   longint unsigned change_time_q[];
   longint unsigned accept_q[];  // time the change time was last computed
   longint unsigned take_q[];  // earliest take, NEVER until computed
+  bit take_lead_q[];  // the earliest take comes from the append lead
   longint unsigned applied_time_q[];
   bit inv_latch_q[];
   bit oct_latch_q[];
   hm_ref_gate_sched sched[];
   int unsigned changes_applied;
   longint unsigned round_ns;  // one engine round, GATES + 16 cycles
+  longint unsigned lead_ns;  // append lead of the engine
   longint unsigned t_now_q;  // local time of the last advance
 
   // PTP step outcome, open where the take falls within a round of the step
@@ -108,6 +110,7 @@ class hm_ref_gate;
     change_time_q = new[gates];
     accept_q = new[gates];
     take_q = new[gates];
+    take_lead_q = new[gates];
     snap = new[gates];
     step_open_q = new[gates];
     applied_time_q = new[gates];
@@ -116,6 +119,7 @@ class hm_ref_gate;
     sched = new[gates];
     changes_applied = 0;
     round_ns = ((gates + 16) * PS_PER_CYCLE + 999) / 1000;
+    lead_ns = 1024 + ((3 * (gates > 16 ? gates : 16) + 16) * PS_PER_CYCLE + 999) / 1000;
     t_now_q = 0;
     step_after_q = 0;
     step_forward_q = 1'b1;
@@ -132,6 +136,7 @@ class hm_ref_gate;
       change_time_q[g] = 0;
       accept_q[g] = 0;
       take_q[g] = NEVER;
+      take_lead_q[g] = 1'b0;
       snap[g] = new();
       step_open_q[g] = 1'b0;
       applied_time_q[g] = NEVER;
@@ -378,13 +383,16 @@ class hm_ref_gate;
 
   // TAKING THE CHANGE
   // The engine takes the change at its first visit with the change less
-  // than 2^17 ns ahead and at most two other boundaries before it. The
+  // than 2^17 ns ahead and either at most two other boundaries before it or
+  // the boundary just before it less than the append lead ahead. The
   // earliest such time follows from the schedule, and the visit comes
-  // within one engine round after it.
+  // within one engine round after it, or two when the lead decides, because
+  // the boundaries before the change are then appended one per visit.
   function longint unsigned take_time(int unsigned g);
     longint unsigned change_time;
     longint unsigned first;
     longint unsigned x;
+    longint unsigned near;
     longint unsigned last[$];
     if (!pending_q[g]) return NEVER;
     if (take_q[g] != NEVER) return take_q[g];
@@ -400,6 +408,15 @@ class hm_ref_gate;
       if (last.size() > 3) void'(last.pop_front());
     end
     take_q[g] = (last.size() == 3 && last[0] > first) ? last[0] : first;
+    take_lead_q[g] = 1'b0;
+    if (last.size() > 0) begin
+      near = last[last.size()-1] >= lead_ns ? last[last.size()-1] - lead_ns + 1 : 0;
+      if (near < first) near = first;
+      if (near < take_q[g]) begin
+        take_q[g] = near;
+        take_lead_q[g] = 1'b1;
+      end
+    end
     return take_q[g];
   endfunction
 
@@ -417,6 +434,7 @@ class hm_ref_gate;
     // The visit that finds a zero entry ending the list makes no other step
     if (zero_ended(sched[g].change_prev)) span += round_ns;
     earliest = take_time(g);
+    if (take_lead_q[g]) span += round_ns;
     if (t + TAKE_EDGE < earliest) return TAKE_NO;
     if (t > earliest + span + TAKE_EDGE) return TAKE_YES;
     return TAKE_OPEN;

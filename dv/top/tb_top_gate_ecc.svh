@@ -2,7 +2,7 @@
 // Bits are flipped in the RAM models of the gate window, octet counts and
 // engine state, which no host write reaches. The gates get no frames, so
 // their owners never rewrite the rows and the scrubbing alone finds them.
-localparam int unsigned GATE_SCRUB_PASS = FAST_SCRUB_PERIOD * GATES * 8;
+localparam int unsigned GATE_SCRUB_PASS = FAST_SCRUB_PERIOD * GATES * hm_gate_pkg::WIN_SLOTS;
 localparam int unsigned GATE_ECC_SINGLE = 20;  // never configured
 localparam int unsigned GATE_ECC_DOUBLE = 21;  // configured, disabled
 localparam int unsigned GATE_ECC_SLOT = 5;
@@ -10,7 +10,7 @@ localparam int unsigned GATE_WIN_DATA_W = TIME_W + 7 + OCTET_W + 7;
 localparam int unsigned GATE_WIN_SLOT_W = GATE_WIN_DATA_W + ecc_code_w(GATE_WIN_DATA_W);
 localparam int unsigned GATE_CNT_SLOT_W = OCTET_W + ecc_code_w(OCTET_W);
 localparam int unsigned GATE_ENG_SAFE_BIT = 2;  // in copy_buf, unused while no copy-back runs
-localparam int unsigned GATE_ROW_MAX_W = 1024;
+localparam int unsigned GATE_ROW_MAX_W = 2048;
 localparam logic [31:0] ECC_IRQ_BITS = (32'd1 << IRQ_ECC_CORR) | (32'd1 << IRQ_ECC_UNCORR);
 
 // The tiled build holds the gate RAMs in macro models, which these paths

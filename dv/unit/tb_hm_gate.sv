@@ -1759,8 +1759,8 @@ module tb_hm_gate;
     for (int unsigned g = 0; g < gates; g++) begin
       gate_cfg_t oper;
       oper = model.oper_config(g);
-      cut_start[g] = hm_ref_gate::grid_at_or_after(oper.base_time, SHORT_CYCLE,
-                                                   first_cut + g * SHORT_SPACING);
+      cut_start[g] =
+          hm_ref_gate::grid_at_or_after(oper.base_time, SHORT_CYCLE, first_cut + g * SHORT_SPACING);
       c = '0;
       c.enable = 1'b1;
       c.list_len = SHORT_NEW_LEN;
@@ -1769,8 +1769,8 @@ module tb_hm_gate;
       program_gate(g, c, new_list);
       change(g);
       check(last_err == CERR_NONE && model.change_time(g) == cut_start[g] + 16_002, $sformatf(
-            "gate %0d: change at %0d, expected %0d", g, model.change_time(g),
-            cut_start[g] + 16_002));
+            "gate %0d: change at %0d, expected %0d", g, model.change_time(g), cut_start[g] + 16_002
+            ));
     end
     check(now_ns + REF_ALLOW < first_cut, "programming ran past the first cut");
 
@@ -1782,8 +1782,15 @@ module tb_hm_gate;
       while (b <= cut_start[g] + 24_002) begin
         for (longint unsigned t = b - 1; t <= b; t++) begin
           longint signed lead[$];
-          lead = '{1024, 1024 - $urandom_range(150), $urandom_range(1023), $urandom_range(1023),
-                   0, -longint'($urandom_range(1, PORT_LAG)), -longint'($urandom_range(1, PORT_LAG))};
+          lead = '{
+              1024,
+              1024 - $urandom_range(150),
+              $urandom_range(1023),
+              $urandom_range(1023),
+              0,
+              -longint'($urandom_range(1, PORT_LAG)),
+              -longint'($urandom_range(1, PORT_LAG))
+          };
           foreach (lead[k]) begin
             planned_t p;
             p.gate = g;
@@ -1825,7 +1832,8 @@ module tb_hm_gate;
   localparam int unsigned WIN_DATA_W = TIME_W + 7 + OCTET_W + 7;
   localparam int unsigned WIN_SLOT_W = WIN_DATA_W + ecc_code_w(WIN_DATA_W);
   localparam int unsigned CNT_SLOT_W = OCTET_W + ecc_code_w(OCTET_W);
-  localparam int unsigned ROW_MAX_W = 1024;
+  localparam int unsigned ROW_MAX_W = 2048;
+  localparam int unsigned WIN_SLOTS = hm_gate_pkg::WIN_SLOTS;
   localparam int unsigned ENG_SAFE_BIT = 2;  // in copy_buf, unused while no copy-back runs
 
   function automatic table_e ram_table(gate_ram_e ram);
@@ -1930,7 +1938,7 @@ module tb_hm_gate;
     for (int unsigned g = 8; g < 12; g++) setup_random(g, 1'b0, 1'b1);
     for (int unsigned g = 8; g < 12; g++) probe_start(g, now_ns);
     scrub_period = 4;
-    pass_ns = longint'(scrub_period * gates * 8 + 64) * PS_PER_CYCLE / 1000;
+    pass_ns = longint'(scrub_period * gates * WIN_SLOTS + 64) * PS_PER_CYCLE / 1000;
     run_for(REF_ALLOW + 40_000, 0);
 
     foreach (rams[r]) begin
@@ -1987,13 +1995,13 @@ module tb_hm_gate;
     for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, 1'b1);
     for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
     scrub_period = 4;
-    pass_ns = longint'(scrub_period * gates * 8 + 64) * PS_PER_CYCLE / 1000;
+    pass_ns = longint'(scrub_period * gates * WIN_SLOTS + 64) * PS_PER_CYCLE / 1000;
     run_for(REF_ALLOW + 40_000, 30);
     injected = 0;
     for (int unsigned i = 0; i < 96; i++) begin
       gate_ram_e ram;
       ram = rams[i%3];
-      ram_inject(ram, (i / 3) % gates, (i / 3 / gates) % 8, $urandom_range(31), 1);
+      ram_inject(ram, (i / 3) % gates, (i / 3 / gates) % WIN_SLOTS, $urandom_range(31), 1);
       injected++;
       run_for(3_000, 30);
     end
@@ -2020,7 +2028,7 @@ module tb_hm_gate;
     for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, 1'b1);
     for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
     scrub_period = 2;
-    pass_ns = longint'(scrub_period * gates * 8 + 64) * PS_PER_CYCLE / 1000;
+    pass_ns = longint'(scrub_period * gates * WIN_SLOTS + 64) * PS_PER_CYCLE / 1000;
     run_for(REF_ALLOW + 40_000, 60);
     for (int unsigned g = 0; g < gates; g++) begin
       inject_kind[row_key(TBL_GATE_WIN, g)] = 1;
@@ -2039,10 +2047,10 @@ module tb_hm_gate;
           for (int unsigned g = 0; g < gates; g++) begin
             logic [ROW_MAX_W-1:0] row;
             row = ram_row(RAM_WIN, g);
-            for (int unsigned s = 0; s < 8; s++) row[s*WIN_SLOT_W+(g+s)%WIN_DATA_W] ^= 1'b1;
+            for (int unsigned s = 0; s < WIN_SLOTS; s++) row[s*WIN_SLOT_W+(g+s)%WIN_DATA_W] ^= 1'b1;
             ram_put(RAM_WIN, g, row);
             row = ram_row(RAM_CNT, g);
-            for (int unsigned s = 0; s < 8; s++) row[s*CNT_SLOT_W+(g+s)%OCTET_W] ^= 1'b1;
+            for (int unsigned s = 0; s < WIN_SLOTS; s++) row[s*CNT_SLOT_W+(g+s)%OCTET_W] ^= 1'b1;
             ram_put(RAM_CNT, g, row);
           end
           rounds++;
