@@ -890,25 +890,52 @@ that no read runs ahead of the init index.
 Window
 ~~~~~~
 
-Every gate has a ring of eight slots. A slot holds a boundary time and the
+Every gate has a ring of ten slots. A slot holds a boundary time and the
 state that starts there: gate state, IPV and its valid bit, the octet maximum
 of the entry and the two latch enables of the configuration in force. It also
 holds the state before the boundary, which is used when a frame is older than
 every slot. The engine appends one slot per write at the gate's ring pointer
-and moves the pointer on. The pointer lives in flops beside the RAM, and a
-read in the cycle of an append sees the new pointer together with the slot
-that the RAM forwards.
+and moves the pointer on, from slot 9 back to slot 0. The pointer lives in
+flops beside the RAM, and a read in the cycle of an append sees the new
+pointer together with the slot that the RAM forwards.
 
 The engine appends the next boundary of a gate when it lies less than 2^17 ns
-ahead of the local time and fewer than three appended boundaries lie ahead,
-which it tells from the third latest appended time. With intervals of a few
-microseconds this keeps three boundaries ahead after every visit and at least
-five behind, which covers the 4.4 us of timestamp lag plus the pipeline. The
-cut at the cycle end and the truncation at a config change give at most two
-short intervals in a row, so one boundary is still ahead when both have passed
-before the next visit. A gate whose next boundary is further away than 2^17 ns
-has none ahead until it comes within reach, which is correct because the
-state in force holds until then.
+ahead of the local time and one of these holds:
+
+- fewer than three appended boundaries lie ahead, which the engine tells from
+  the third latest appended time,
+- the latest appended boundary lies less than the lead ahead of the local
+  time. The lead is 2^10 ns plus ``3 x max(GATES, 16) + 16`` cycles, which is
+  5,191 ns at the default size.
+
+The first rule keeps three boundaries ahead while the intervals are long. The
+second one is needed for short intervals. The cut at the cycle end and the
+truncation at a config change give at most two short intervals in a row, so
+three boundaries can fall within 2 ns. For a cycle of 16,001 ns made of
+2,000 ns entries with the change 1 ns after a cycle start, they are
+``C + 16,000``, ``C + 16,001`` and ``C + 16,002``. They count as three
+boundaries ahead, so the first rule alone stops appending until they have
+passed, and a frame at ``C + 18,002`` dispatched at ``C + 17,100`` would find
+no slot later than ``C + 16,002``. The three boundaries take three visits to
+append, and the lead keeps the latest appended boundary at least 2^10 ns
+ahead of the local time until the third append lands. A frame at the far end of the range ahead therefore finds every
+boundary up to its timestamp.
+
+A visit that serves a configuration write, change or cancel appends as well,
+from the state after the command. Without that, back-to-back commands on one
+gate would let its window fall behind the local time.
+
+The lead is below three intervals of 2,000 ns, so at most six slots lie ahead
+after an append and at least four lie behind. Six lie ahead only when both
+short intervals do, and then the four behind span at least three full
+intervals. In every case the slots behind cover at least 6 us before the
+local time. That is above the 4.4 us from timestamp to dispatch plus the 14
+cycles from dispatch to the window read, so every frame that keeps to that
+bound is resolved with its exact state and octet count. A frame older than
+the oldest slot gets the state in force just before that slot and no octet
+maximum. A gate whose next boundary is further away than 2^17 ns has none
+ahead until it comes within reach, which is correct because the state in
+force holds until then.
 
 The 2^17 ns reach is below the 2^18 ns reference allowance of a config
 change. A boundary appended before ``CMD_CHANGE`` therefore lies before the
@@ -941,7 +968,7 @@ malformed) and its gate number is below ``GATES``. Every other op passes with
    * - 18
      - Window row out of the RAM, counter row read issued
    * - 19
-     - Window row decoded and registered, eight signed compares ``t - b >= 0``
+     - Window row decoded and registered, ten signed compares ``t - b >= 0``
    * - 20
      - Compare mask registered, latest match in ring order selected, room
        left under the octet maximum computed
@@ -953,11 +980,14 @@ malformed) and its gate number is below ``GATES``. Every other op passes with
    * - 23
      - ``o_gate``
 
-The latest boundary at or before ``t`` is the last set bit of the compare mask
-read in ring order from the oldest slot. Slots left behind by a backward step
-may hold later times, but they sit at the old end of the ring and lose to any
-newer match. When no slot matches, the state before the oldest slot applies
-and no octet maximum is checked.
+The latest boundary at or before ``t`` is the last match in ring order from
+the oldest slot. The ring runs from the oldest slot up to slot 9 and on from
+slot 0, so the highest match below the oldest slot wins, and the highest
+match at or above it wins when there is none below. This needs no modulo
+adder. Slots left behind by a backward step may hold later times, but they
+sit at the old end of the ring and lose to any newer match. When no slot
+matches, the state before the oldest slot applies and no octet maximum is
+checked.
 
 The checks run in the order of the drop reasons: an uncorrectable window row,
 or an uncorrectable counter that the frame needs, gives ``REASON_ECC``; a set
@@ -1013,7 +1043,8 @@ default size. A visit is a pipeline with one gate per stage.
    * - 4
      - ``hm_gate_boundary``
      - ``CycleStart + OperCycleTime``, ConfigChangeTime less ``CycleStart``,
-       compares against the local time, the reach and the reference time
+       compares against the local time, the reach, the lead and the
+       reference time
    * - 5
      - ``hm_gate_boundary``
      - End of the current cycle by the cycle rule, boundary chosen, list bank
@@ -1134,10 +1165,12 @@ runs.
 Configuration and status commands (``TBL_GATE_CFG`` read, write, change and
 cancel, ``TBL_GATE_ST`` read) are served in the engine's visit of the
 addressed gate, so they see and change the engine state in one place. A visit
-that serves a write, change or cancel makes no schedule step, which is why a
-cancel and the taking of ConfigChangeTime into the window can never happen in
-the same visit. Such a command completes within ``max(GATES, 16) + 10``
-cycles.
+that serves a write, change or cancel picks no divider result, starts no
+divider job and completes no change, but it appends the next boundary from
+the state after the command. A cancel leaves no change to take and a change
+leaves it unknown, so a command and the taking of ConfigChangeTime into the
+window can never happen in the same visit. Such a command completes within
+``max(GATES, 16) + 10`` cycles.
 
 Config change
 ~~~~~~~~~~~~~
@@ -1173,7 +1206,8 @@ what the re-sync visit gives every change that is already pending. The change th
    with entry 0 of the admin bank (or the admin hold state when the new
    configuration is disabled), flips the bank flag and marks the change as
    taken. This is the visit at which ConfigChangeTime lies less than 2^17 ns
-   ahead and at most two appended boundaries lie before it. From here on
+   ahead and either at most two appended boundaries lie ahead of the local
+   time or the latest one lies less than the lead ahead. From here on
    operational list reads return the new list through the bank flag,
    ``TBL_GATE_ST`` returns the admin row as the operational configuration,
    and a cancel is refused with ``CERR_TOO_LATE``.
@@ -1231,11 +1265,11 @@ ECC
      - per entry, 69 + 8
    * - Window
      - 2P
-     - ``GATES`` x 944
+     - ``GATES`` x 1180
      - per slot, 110 + 8
    * - Octet counters
      - 2P
-     - ``GATES`` x 312
+     - ``GATES`` x 390
      - per counter, 32 + 7
    * - Engine state
      - 2P
@@ -1291,7 +1325,7 @@ the read refuses the capture, and one while the slot is held drops it, so the
 owner's value always wins. A correctable slot found while another is held is
 reported and corrected on a later pass.
 
-The scrub adds no RAM port. It adds a scrub pointer of 10 bits, a scrub flag
+The scrub adds no RAM port. It adds a scrub pointer of 11 bits, a scrub flag
 and slot index in the decision pipeline, two slot holds (about 150 and 65
 flops with their write history), two report registers, two more
 ``hm_ecc_join`` stages and one encoder on each RAM's write data. Every new
@@ -1301,14 +1335,15 @@ of the two RAMs, which add one mux level each.
 Assertions
 ~~~~~~~~~~
 
-- Every running gate (operational list, enabled, no change pending, not
-  waiting for a step restart, next boundary within reach) has a slot ahead of
-  the local time in its window in every cycle. The engine drops the running
-  flags on a step.
+- Every running gate (operational list, enabled, not waiting for a step
+  restart, next boundary within reach, with or without a pending change) has
+  a slot at or past the local time plus 2^10 ns in its window in every cycle.
+  An append in the same cycle counts. The engine drops the running flags on
+  a step.
 - A running gate has its next boundary ahead of the local time at every visit,
   and every appended entry or cycle boundary lies ahead of it. Visits that a
   step overtook are left out of both.
-- After every append, at most three window slots of the gate lie ahead of the
+- After every append, at most six window slots of the gate lie ahead of the
   local time. The slot times are kept beside the RAM for the check, and a
   step marks them all stale, because a backward step leaves old boundaries
   ahead.
@@ -1340,8 +1375,6 @@ Known limits
 - A list that ends at an entry of zero interval before ConfigChangeTime can
   have its change taken one round later than the rule names, because the
   visit that fetches the zero entry makes no other step.
-- With truncation right after a cut, ConfigChangeTime can be taken about 2 us
-  before it rather than 4 us.
 - After a step the old schedule stays in force until the gate's next visit
   (at most one round).
 - Configuration and status commands can take up to ``GATES + 10`` cycles,

@@ -493,10 +493,12 @@ gate state and IPV of the operational configuration, with no octet maximum.
 The gate decision for a frame uses the frame's time ``t`` (``T_local`` when it
 is out of range). A frame at ``t`` sees the entry running at ``t``. A frame
 timestamped 1 ns before a transition therefore sees the old state and a frame
-timestamped exactly at it sees the new one. This holds for every ``t`` that lies
-at most 6 us before the local time at which the frame reaches the gate. An older
-frame gets the state in force before the oldest boundary the gate still holds,
-and no octet maximum.
+timestamped exactly at it sees the new one. This holds for every ``t`` from
+6 us before the local time at which the frame reaches the gate (``T_local`` plus
+14 cycles) up to ``T_local + 2^10``, which covers every frame within the 4.4 us
+bound above. An older frame gets the state in force just before the oldest
+boundary that the gate still holds, which can differ from the state at ``t``,
+and no octet maximum is applied to it.
 
 Config change
 ~~~~~~~~~~~~~
@@ -530,11 +532,16 @@ A second ``CMD_CHANGE`` while a change is pending is refused with
 ``CERR_PENDING``. ``CMD_CANCEL`` withdraws a pending change. It is refused with
 ``CERR_TOO_LATE`` once ``ConfigChangeTime`` has been taken into the gate's
 schedule. The gate takes it at the first engine visit at which it lies less
-than 2^17 ns ahead of the local time and no more than two other boundaries of
-the current schedule come before it. When the list of the current cycle ends
+than 2^17 ns ahead of the local time and either no more than two other
+boundaries of the current schedule lie between the local time and it, or the
+boundary just before it lies less than the append lead ahead of the local time.
+The append lead is 2^10 ns plus ``3 x max(GATES, 16) + 16`` cycles (5,191 ns at
+the default size). When the lead decides, the boundaries before the change are
+appended one per visit, so the take can come one engine round
+(``max(GATES, 16)`` cycles) later. When the list of the current cycle ends
 at an entry of interval zero before ``ConfigChangeTime``, the visit that reads
-that entry makes no other step, so the take can come one engine round
-(``max(GATES, 16)`` cycles) later. A cancel issued while ``ConfigChangeTime``
+that entry makes no other step, so the take can also come one engine round
+later. A cancel issued while ``ConfigChangeTime``
 is 2^17 ns or more ahead therefore always succeeds. A cancel that is not
 refused leaves the operational schedule exactly as if the change had never been
 issued. Once the change is taken, reads of the operational list and
