@@ -3,7 +3,9 @@ module fv_hm_gate_octets
   import hm_pkg::*;
 #(
     parameter  int unsigned GATES      = 2,
-    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1
+    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1,
+    localparam int unsigned SLOTS      = hm_gate_pkg::WIN_SLOTS,
+    localparam int unsigned SLOT_IDX_W = hm_gate_pkg::WIN_SLOT_IDX_W
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -11,20 +13,18 @@ module fv_hm_gate_octets
     input op_t                       i_op,
     input flt_res_t                  i_flt,
     input cmd_t                      i_cmd,
-    input logic     [    TIME_W-1:0] i_win_time     [8],
-    input logic     [           6:0] i_win_state    [8],
-    input logic     [   OCTET_W-1:0] i_win_octet_max[8],
-    input logic     [           6:0] i_win_before   [8],
-    input logic     [           2:0] i_win_oldest,
+    input logic     [    TIME_W-1:0] i_win_time     [SLOTS],
+    input logic     [           6:0] i_win_state    [SLOTS],
+    input logic     [   OCTET_W-1:0] i_win_octet_max[SLOTS],
+    input logic     [           6:0] i_win_before   [SLOTS],
+    input logic     [SLOT_IDX_W-1:0] i_win_oldest,
     input logic                      i_win_corr,
     input logic                      i_win_uncorr,
     input logic                      i_push,
     input logic     [GATE_IDX_W-1:0] i_push_gate,
-    input logic     [           2:0] i_push_slot
+    input logic     [SLOT_IDX_W-1:0] i_push_slot
 );
 
-  localparam int unsigned SLOTS = 8;
-  localparam int unsigned SLOT_IDX_W = 3;
   localparam int unsigned B_OPEN = 4;  // open bit of a window slot state
   localparam int unsigned COUNT_W = OCTET_W + ecc_code_w(OCTET_W);  // one slot of a count row
   localparam int unsigned RETIRE = ST_GATE_OUT - ST_FLT_OUT;  // op age at the gate result
@@ -33,6 +33,15 @@ module fv_hm_gate_octets
   localparam int unsigned AT_WIN = 3;
   localparam int unsigned AT_DEC = 5;
   localparam int unsigned AT_WR = 6;
+
+  // SLOT INDEXES
+  // The window never shows a slot index past the ring, so the free inputs
+  // are folded into it.
+  logic [SLOT_IDX_W-1:0] win_oldest;
+  logic [SLOT_IDX_W-1:0] push_slot;
+
+  assign win_oldest = (32'(i_win_oldest) < SLOTS) ? i_win_oldest : '0;
+  assign push_slot  = (32'(i_push_slot) < SLOTS) ? i_push_slot : '0;
 
   // RESET
   // The first cycle is a reset by construction rather than by an assumption,
@@ -101,7 +110,7 @@ module fv_hm_gate_octets
       .i_win_state     (i_win_state),
       .i_win_octet_max (i_win_octet_max),
       .i_win_before    (i_win_before),
-      .i_win_oldest    (i_win_oldest),
+      .i_win_oldest    (win_oldest),
       .i_win_corr      (i_win_corr),
       .i_win_uncorr    (i_win_uncorr),
       .o_win_scrub     (),
@@ -109,7 +118,7 @@ module fv_hm_gate_octets
       .o_win_scrub_slot(),
       .i_push          (i_push),
       .i_push_gate     (i_push_gate),
-      .i_push_slot     (i_push_slot),
+      .i_push_slot     (push_slot),
       .o_gate          (res),
       .o_rsp           (rsp),
       .o_ecc           (),
@@ -186,9 +195,9 @@ module fv_hm_gate_octets
     win_found = 1'b0;
     win_slot  = '0;
     for (int k = 0; k < SLOTS; k++) begin
-      if (at_or_after[SLOT_IDX_W'(i_win_oldest+SLOT_IDX_W'(k))]) begin
+      if (at_or_after[(32'(win_oldest)+k)%SLOTS]) begin
         win_found = 1'b1;
-        win_slot  = SLOT_IDX_W'(i_win_oldest + SLOT_IDX_W'(k));
+        win_slot  = SLOT_IDX_W'((32'(win_oldest) + k) % SLOTS);
       end
     end
   end
@@ -208,7 +217,7 @@ module fv_hm_gate_octets
   always_ff @(posedge i_clk) begin
     hold_found_r <= win_found;
     hold_slot_r <= win_slot;
-    hold_open_r <= win_found ? i_win_state[win_slot][B_OPEN] : i_win_before[i_win_oldest][B_OPEN];
+    hold_open_r <= win_found ? i_win_state[win_slot][B_OPEN] : i_win_before[win_oldest][B_OPEN];
     hold_max_r <= win_found ? i_win_octet_max[win_slot] : '0;
     hold_bad_r <= i_win_uncorr;
     found_r <= hold_found_r;
@@ -276,7 +285,7 @@ module fv_hm_gate_octets
       model[dec_gate][slot_r] <= dec_sum[OCTET_W] ? '1 : dec_sum[OCTET_W-1:0];
     end
     if (rst_n && i_push) begin
-      model[i_push_gate][i_push_slot] <= '0;
+      model[i_push_gate][push_slot] <= '0;
     end
   end
 
@@ -325,7 +334,7 @@ module fv_hm_gate_octets
     wr_slot_r <= slot_r;
     push_r <= rst_n && i_push;
     push_gate_r <= i_push_gate;
-    push_slot_r <= i_push_slot;
+    push_slot_r <= push_slot;
   end
 
   assign own_write = age_decide_r[AT_WR] && wr_found_r;

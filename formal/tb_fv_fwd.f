@@ -1,4 +1,5 @@
 rtl/hm_pkg.sv
+rtl/hm_gate_pkg.sv
 rtl/hm_meter_pkg.sv
 rtl/hm_ram_2p_tile.sv
 rtl/hm_ram_read.sv

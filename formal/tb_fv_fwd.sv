@@ -27,16 +27,16 @@ module tb_fv_fwd;
   op_t                        g_op;
   flt_res_t                   g_flt;
   cmd_t                       g_cmd;
-  logic         [ TIME_W-1:0] g_win_time     [8];
-  logic         [        6:0] g_win_state    [8];
-  logic         [OCTET_W-1:0] g_win_octet_max[8];
-  logic         [        6:0] g_win_before   [8];
-  logic         [        2:0] g_win_oldest;
+  logic         [ TIME_W-1:0] g_win_time     [hm_gate_pkg::WIN_SLOTS];
+  logic         [        6:0] g_win_state    [hm_gate_pkg::WIN_SLOTS];
+  logic         [OCTET_W-1:0] g_win_octet_max[hm_gate_pkg::WIN_SLOTS];
+  logic         [        6:0] g_win_before   [hm_gate_pkg::WIN_SLOTS];
+  logic         [        3:0] g_win_oldest;
   logic                       g_win_corr;
   logic                       g_win_uncorr;
   logic                       g_push;
   logic                       g_push_gate;
-  logic         [        2:0] g_push_slot;
+  logic         [        3:0] g_push_slot;
 
   // CODEC STIMULUS
   meter_state_t               e_st;
@@ -261,7 +261,7 @@ module tb_fv_fwd;
     // Boundaries around the op times and octet maxima of a few frames. The
     // window mostly stays put, so that frames in a row share a slot.
     if ($urandom_range(31) == 0) begin
-      for (int s = 0; s < 8; s++) begin
+      for (int s = 0; s < hm_gate_pkg::WIN_SLOTS; s++) begin
         g_win_time[s] = now + TIME_W'($urandom_range(8000)) - TIME_W'(6000);
         g_win_state[s] = 7'($urandom);
         g_win_state[s][4] = ($urandom_range(4) != 0);
@@ -270,13 +270,13 @@ module tb_fv_fwd;
         g_win_octet_max[s] = ($urandom_range(3) == 0) ? '0 : OCTET_W'($urandom_range(20000));
         g_win_before[s] = 7'($urandom);
       end
-      g_win_oldest = 3'($urandom);
+      g_win_oldest = 4'($urandom_range(hm_gate_pkg::WIN_SLOTS - 1));
     end
     g_win_corr = ($urandom_range(49) == 0);
     g_win_uncorr = ($urandom_range(99) == 0);
     g_push = ($urandom_range(19) == 0);
     g_push_gate = 1'($urandom);
-    g_push_slot = 3'($urandom);
+    g_push_slot = 4'($urandom_range(hm_gate_pkg::WIN_SLOTS - 1));
   endtask
 
   // STIMULUS
@@ -293,7 +293,7 @@ module tb_fv_fwd;
     now   = TIME_W'(1) << 40;
     m_cmd = '0;
     g_cmd = '0;
-    for (int s = 0; s < 8; s++) begin
+    for (int s = 0; s < hm_gate_pkg::WIN_SLOTS; s++) begin
       g_win_time[s] = now;
       g_win_state[s] = 7'h10;
       g_win_octet_max[s] = '0;
