@@ -15,7 +15,8 @@ class hm_ref_meter;
   bit              latch_q          [];
 
   // GREEN-BYTES BOUND
-  // One epoch per meter, restarted by a commit, a rebase and an ECC reinit.
+  // One epoch per meter, restarted by a commit, a rebase and an ECC restart
+  // that moves the time back.
   bit              bound_open       [];
   longint unsigned bound_t0         [];
   wide_t           bound_green      [];  // charged green nano-bits so far in the epoch
@@ -23,6 +24,12 @@ class hm_ref_meter;
   int unsigned     bound_frames     [];
   int unsigned     bound_violations;
   int unsigned     bound_checks;
+
+  // Refreshes that rebased t_last or had their elapsed time capped
+  int unsigned     refresh_rebases;
+  int unsigned     refresh_caps;
+  bit              step_rebased;
+  bit              step_capped;
 
   function new(int unsigned meters);
     num_meters = meters;
@@ -38,6 +45,8 @@ class hm_ref_meter;
     bound_frames = new[meters];
     bound_violations = 0;
     bound_checks = 0;
+    refresh_rebases = 0;
+    refresh_caps = 0;
     for (int unsigned m = 0; m < meters; m++) begin
       cfg_q[m] = '0;
       c_q[m] = '0;
@@ -70,15 +79,19 @@ class hm_ref_meter;
   protected function longint unsigned time_step(int unsigned m, longint unsigned t, bit in_range);
     longint unsigned elapsed;
     elapsed = 0;
+    step_rebased = 1'b0;
+    step_capped = 1'b0;
     if (!in_range) return 0;
 
     if (t >= t_last_q[m]) begin
       elapsed = t - t_last_q[m];
+      step_capped = elapsed > ELAPSED_MAX;
       if (elapsed > ELAPSED_MAX) elapsed = ELAPSED_MAX;
       t_last_q[m] = t;
     end else if (t_last_q[m] >= REBASE_SPAN && t < t_last_q[m] - REBASE_SPAN) begin
       t_last_q[m]   = t;
       bound_open[m] = 1'b0;
+      step_rebased  = 1'b1;
     end
     return elapsed;
   endfunction
@@ -100,10 +113,15 @@ class hm_ref_meter;
   endfunction
 
   // OPS
-  function void commit(int unsigned m, meter_cfg_t cfg, bit refill_flag, longint unsigned t);
+  // A commit over a lost configuration row makes the time step but adds no
+  // refill, because the old rates are unknown.
+  function void commit(int unsigned m, meter_cfg_t cfg, bit refill_flag, longint unsigned t,
+                       bit cfg_lost = 1'b0);
     wide_t cbs_nb;
     wide_t ebs_nb;
-    refill(m, time_step(m, t, 1'b1));
+    longint unsigned elapsed;
+    elapsed = time_step(m, t, 1'b1);
+    if (!cfg_lost) refill(m, elapsed);
     cfg_q[m] = cfg;
     cbs_nb   = burst_nb(cfg.cbs);
     ebs_nb   = burst_nb(cfg.ebs);
@@ -118,6 +136,8 @@ class hm_ref_meter;
 
   function void refresh(int unsigned m, longint unsigned t);
     refill(m, time_step(m, t, 1'b1));
+    refresh_rebases += step_rebased;
+    refresh_caps += step_capped;
   endfunction
 
   function void frame(int unsigned m, longint unsigned t, bit in_range, bit colorable,
@@ -176,11 +196,13 @@ class hm_ref_meter;
     latch_q[m] = 1'b0;
   endfunction
 
+  // A lost state row restarts empty. A restart no earlier than the last
+  // update adds no refill, so the green-bytes epoch runs on across it.
   function void ecc_reinit(int unsigned m, longint unsigned t);
     c_q[m] = '0;
     e_q[m] = '0;
+    if (t < t_last_q[m]) bound_open[m] = 1'b0;
     t_last_q[m] = t;
-    bound_open[m] = 1'b0;
   endfunction
 
   // READERS
