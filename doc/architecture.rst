@@ -969,8 +969,9 @@ after an append and at least four lie behind. Six lie ahead only when both
 short intervals do, and then the four behind span at least three full
 intervals. In every case the slots behind cover at least 6 us before the
 local time. That is above the 4.4 us from timestamp to dispatch plus the 14
-cycles from dispatch to the window read, so every frame that keeps to that
-bound is resolved with its exact state and octet count. A frame older than
+cycles by which the local time at the window read is ahead of ``T_local``, so
+every frame that keeps to that bound is resolved with its exact state and
+octet count. A frame older than
 the oldest slot gets the state in force just before that slot and no octet
 maximum. A gate whose next boundary is further away than 2^17 ns has none
 ahead until it comes within reach, which is correct because the state in
