@@ -181,3 +181,146 @@ Second review
      - Each window slot has a fresh flag set by the engine when it writes the
        slot, and the first frame counted there starts from zero.
      - ``tb_hm_gate.tag_reuse``
+
+Review of the RTL
+-----------------
+
+We read the RTL against the specification and kept the design points that a
+case could show. The first four are faults of the block. The last two are
+gaps that let the top-level testbench miss ordering faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Both tables of the filter report an error in one cycle while an
+       earlier event is still held by ``hm_ecc_join``, so one event is never
+       counted. A lookup that reads several bad SID ways counts one.
+     - minor
+     - Every unit reports an ``ecc_rep_t`` with the number of corrected and
+       uncorrectable rows of the cycle. Joins add the counts, and the SID
+       counts every bad way.
+     - ``tb_top.ecc_count``
+   * - A gate that is disabled or gets no frames never rewrites its window,
+       octet count or engine state rows, so a single-bit error waits there
+       for a second one.
+     - minor
+     - The pipeline's scrub ops visit one window and octet count slot each,
+       and the engine's visit checks and rewrites its state row. A corrected
+       slot is written back unless its owner wrote it after the scrub read.
+     - ``tb_hm_gate.scrub_idle``, ``scrub_busy``, ``scrub_race``,
+       ``tb_top.scrub_gate_rams``
+   * - An out-of-range descriptor with a timestamp seconds old reads an
+       uncorrectable meter state row, which restarts with ``t_last`` at that
+       stale time. The next in-range frame gets seconds of refill.
+     - minor
+     - A lost state row restarts empty at ``T_local + 2^10`` for every op
+       kind (see the later review below).
+     - ``tb_hm_meter.ecc_stale_reinit``, ``ecc_reinit_ops``
+   * - A gate list whose length covers rows that were never written (interval
+       zero) costs one engine visit per zero entry, so at 128 gates the next
+       boundary is fetched late and frames with correct timestamps get the
+       old state.
+     - serious
+     - An entry of interval zero ends the list for that cycle, and the entry
+       before it holds to the cycle end. A list whose entry 0 is zero keeps
+       the admin gate state and IPV.
+     - ``tb_hm_gate.zero_interval``
+   * - The testbench sees a pipeline command complete but not where it was
+       dispatched, so a command applied in the wrong order among the frames
+       of its row passes every test.
+     - minor
+     - ``o_disp_op_valid``, ``o_disp_op_kind`` and ``o_disp_op_index`` show
+       every command, refresh and scrub at dispatch, and the model applies
+       each there.
+     - ``tb_top.order_commit``, ``order_commit_keep``, ``order_read_clear``,
+       ``order_latch_clear``, ``order_sid_move``, ``order_filter_idx``
+   * - After a backward PTP step a refresh more than 2^20 ns behind ``t_last``
+       rebases it, and a later frame gets refill from the refresh time. The
+       specification called refreshes neutral, and the model skipped them.
+     - minor
+     - The specification states that refreshes follow the time step rules,
+       and the model applies each refresh at its dispatch.
+     - ``tb_top.sweep_ptp_steps``
+
+Review of the later changes
+---------------------------
+
+The changes above, the dispatch trace and the recovery from uncorrectable gate
+rows were reviewed from the specification and the microarchitecture alone,
+with cases worked by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A meter's full burst goes to a frame at ``t`` = 1,000,000 ns. Its state
+       row is then lost, and a frame stamped 999,500 finds it and restarts
+       the meter at its own time. A frame at 1,000,500 then gets 500 ns of
+       refill that was already spent, and the green octets in that window
+       exceed CBS plus CIR times the window.
+     - minor
+     - Every op restarts a lost state row at ``T_local + 2^10``, which no
+       earlier in-range op can have passed.
+     - ``tb_hm_meter.ecc_restart_bound``
+   * - A meter configuration row is lost while the meter is idle, and a
+       commit 100 ms later installs a new rate. The next frame gets 100 ms of
+       refill at the new rate, which no rule gave.
+     - minor
+     - The specification defines every op on a lost configuration row. A
+       commit makes its time step with zero elapsed time and then installs
+       and clamps.
+     - ``tb_hm_meter.ecc_cfg_uncorr``
+   * - A change is taken into a gate's schedule and then its engine state row
+       is lost, so the change time in that row is gone and the change never
+       completes.
+     - serious
+     - The taken, copying and configuration error flags are held per gate
+       apart from the row. A restart completes a taken change at once and
+       recomputes one not yet taken.
+     - ``tb_hm_gate.ecc_engine``, ``tb_top.scrub_gate_restart``
+   * - An uncorrectable window slot or configuration half is reported at
+       every visit or scrub pass, and the gate's decisions are undefined.
+     - minor
+     - Report once per error. A lost window slot restarts the gate within a
+       stated bound, a lost octet count is taken as zero, and a lost
+       configuration half drops the gate's frames with ``REASON_ECC``.
+     - ``tb_hm_gate.ecc_window``, ``ecc_count``, ``ecc_config``
+   * - The error counts of a bad row read by several ops in flight could not
+       be derived from the specification, and the order of the gate scrub
+       pointer was open.
+     - minor
+     - The specification counts a row at each read from its RAM, not at a
+       forwarded read, and fixes the scrub pointer's order.
+     - ``tb_top.ecc_count`` (no test of its own for the forwarded case)
+   * - Entry 8 of a 16,001 ns cycle is cut to 1 ns and a change 1 ns later
+       truncates the cycle. The window's three boundaries ahead are those two
+       short ones and the change, so for up to one engine round no boundary
+       lies ahead, and a frame stamped 1 us ahead of the local time at the
+       new list's first transition gets the previous state.
+     - serious
+     - The engine also appends while the latest appended boundary lies less
+       than three rounds plus 2^10 ns and 16 cycles ahead, also in visits that
+       serve a command, and the ring holds ten slots, at most six of them
+       ahead.
+     - ``tb_hm_gate.gate_double_short``, assertion ``a_boundary_reach``
+   * - After two short intervals the window's history behind the local time
+       spans about 5.3 us, not the 6 us the plan stated, so a frame 5.9 us
+       late loses its interval's octet maximum.
+     - minor
+     - The ten-slot ring keeps at least four boundaries and 6 us behind the
+       local time.
+     - ``tb_hm_gate.gate_double_short``, assertion ``a_at_most_six_ahead``
+   * - A permanently failing bit in one row of a one-port table keeps that
+       table's hold full, so the next row is skipped on every pass.
+     - minor
+     - Not fixed. Listed in ``doc/known_issues.rst``.
+     - none
