@@ -3,7 +3,9 @@ module fv_hm_gate_octets
   import hm_pkg::*;
 #(
     parameter  int unsigned GATES      = 2,
-    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1
+    localparam int unsigned GATE_IDX_W = (GATES > 1) ? $clog2(GATES) : 1,
+    localparam int unsigned SLOTS      = hm_gate_pkg::WIN_SLOTS,
+    localparam int unsigned SLOT_IDX_W = hm_gate_pkg::WIN_SLOT_IDX_W
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -11,22 +13,20 @@ module fv_hm_gate_octets
     input op_t                       i_op,
     input flt_res_t                  i_flt,
     input cmd_t                      i_cmd,
-    input logic     [    TIME_W-1:0] i_win_time     [8],
-    input logic     [           6:0] i_win_state    [8],
-    input logic     [   OCTET_W-1:0] i_win_octet_max[8],
-    input logic     [           6:0] i_win_before   [8],
-    input logic     [           2:0] i_win_oldest,
+    input logic     [    TIME_W-1:0] i_win_time     [SLOTS],
+    input logic     [           6:0] i_win_state    [SLOTS],
+    input logic     [   OCTET_W-1:0] i_win_octet_max[SLOTS],
+    input logic     [           6:0] i_win_before   [SLOTS],
+    input logic     [SLOT_IDX_W-1:0] i_win_oldest,
     input logic                      i_win_corr,
     input logic                      i_win_uncorr,
     input logic                      i_push,
     input logic     [GATE_IDX_W-1:0] i_push_gate,
-    input logic     [           2:0] i_push_slot,
+    input logic     [SLOT_IDX_W-1:0] i_push_slot,
     input logic                      i_push_flush,
     input logic     [     GATES-1:0] i_cfg_bad
 );
 
-  localparam int unsigned SLOTS = 8;
-  localparam int unsigned SLOT_IDX_W = 3;
   localparam int unsigned B_OPEN = 4;  // open bit of a window slot state
   localparam int unsigned COUNT_W = OCTET_W + ecc_code_w(OCTET_W);  // one slot of a count row
   localparam int unsigned RETIRE = ST_GATE_OUT - ST_FLT_OUT;  // op age at the gate result
@@ -38,6 +38,15 @@ module fv_hm_gate_octets
   localparam int unsigned AT_RAM = 4;
   localparam int unsigned AT_DEC = 5;
   localparam int unsigned AT_WR = 6;
+
+  // SLOT INDEXES
+  // The window never shows a slot index past the ring, so the free inputs
+  // are folded into it.
+  logic [SLOT_IDX_W-1:0] win_oldest;
+  logic [SLOT_IDX_W-1:0] push_slot;
+
+  assign win_oldest = (32'(i_win_oldest) < SLOTS) ? i_win_oldest : '0;
+  assign push_slot  = (32'(i_push_slot) < SLOTS) ? i_push_slot : '0;
 
   // RESET
   // The first cycle is a reset by construction rather than by an assumption,
@@ -106,7 +115,7 @@ module fv_hm_gate_octets
       .i_win_state     (i_win_state),
       .i_win_octet_max (i_win_octet_max),
       .i_win_before    (i_win_before),
-      .i_win_oldest    (i_win_oldest),
+      .i_win_oldest    (win_oldest),
       .i_win_corr      (i_win_corr),
       .i_win_uncorr    (i_win_uncorr),
       .o_win_scrub     (),
@@ -114,7 +123,7 @@ module fv_hm_gate_octets
       .o_win_scrub_slot(),
       .i_push          (i_push),
       .i_push_gate     (i_push_gate),
-      .i_push_slot     (i_push_slot),
+      .i_push_slot     (push_slot),
       .i_push_flush    (i_push_flush),
       .i_cfg_bad       (i_cfg_bad),
       .o_gate          (res),
@@ -193,9 +202,9 @@ module fv_hm_gate_octets
     win_found = 1'b0;
     win_slot  = '0;
     for (int k = 0; k < SLOTS; k++) begin
-      if (at_or_after[SLOT_IDX_W'(i_win_oldest+SLOT_IDX_W'(k))]) begin
+      if (at_or_after[(32'(win_oldest)+k)%SLOTS]) begin
         win_found = 1'b1;
-        win_slot  = SLOT_IDX_W'(i_win_oldest + SLOT_IDX_W'(k));
+        win_slot  = SLOT_IDX_W'((32'(win_oldest) + k) % SLOTS);
       end
     end
   end
@@ -215,7 +224,7 @@ module fv_hm_gate_octets
   always_ff @(posedge i_clk) begin
     hold_found_r <= win_found;
     hold_slot_r <= win_slot;
-    hold_open_r <= win_found ? i_win_state[win_slot][B_OPEN] : i_win_before[i_win_oldest][B_OPEN];
+    hold_open_r <= win_found ? i_win_state[win_slot][B_OPEN] : i_win_before[win_oldest][B_OPEN];
     hold_max_r <= win_found ? i_win_octet_max[win_slot] : '0;
     hold_bad_r <= i_win_uncorr;
     found_r <= hold_found_r;
@@ -292,7 +301,7 @@ module fv_hm_gate_octets
       model[dec_gate][slot_r] <= '0;
     end
     if (rst_n && i_push) begin
-      model[i_push_gate][i_push_slot] <= '0;
+      model[i_push_gate][push_slot] <= '0;
     end
     if (rst_n && i_push && i_push_flush) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -314,42 +323,42 @@ module fv_hm_gate_octets
   // after its decision, when every older op has written. A slot rewrite
   // lands between the decisions of its own cycle and the next, so it is
   // applied here one cycle late, after the write of the op decided with it.
-  logic                   cnt_we;
-  logic [ GATE_IDX_W-1:0] cnt_waddr;
-  logic [(8*COUNT_W)-1:0] cnt_wdata;
-  logic [(8*COUNT_W)-1:0] cnt_wmask;
-  logic [    OCTET_W-1:0] used_count;
-  logic [    OCTET_W-1:0] left            [   GATES] [SLOTS];
-  logic [    OCTET_W-1:0] got_count_r;
-  logic                   wr_found_r;
-  logic [ SLOT_IDX_W-1:0] wr_slot_r;
-  logic                   push_r;
-  logic                   push_flush_r;
-  logic                   lost_wr_r;
-  logic [ GATE_IDX_W-1:0] push_gate_r;
-  logic [ SLOT_IDX_W-1:0] push_slot_r;
-  logic                   init_wr;
-  logic                   own_write;
-  logic                   wrote_own_slot;
-  logic                   count_ok;
+  logic                       cnt_we;
+  logic [     GATE_IDX_W-1:0] cnt_waddr;
+  logic [(SLOTS*COUNT_W)-1:0] cnt_wdata;
+  logic [(SLOTS*COUNT_W)-1:0] cnt_wmask;
+  logic [        OCTET_W-1:0] used_count;
+  logic [        OCTET_W-1:0] left            [   GATES] [SLOTS];
+  logic [        OCTET_W-1:0] got_count_r;
+  logic                       wr_found_r;
+  logic [     SLOT_IDX_W-1:0] wr_slot_r;
+  logic                       push_r;
+  logic                       push_flush_r;
+  logic                       lost_wr_r;
+  logic [     GATE_IDX_W-1:0] push_gate_r;
+  logic [     SLOT_IDX_W-1:0] push_slot_r;
+  logic                       init_wr;
+  logic                       own_write;
+  logic                       wrote_own_slot;
+  logic                       count_ok;
 
   // COUNT RAM READS
   // Slots that the decoders found uncorrectable in the row an op read. A
   // decision takes such a count as zero unless a decision wrote the slot
   // after the read, which the unit forwards instead. The n-th scrub op
-  // after reset reads gate n mod GATES, slot (n / GATES) mod 8.
-  logic [      SLOTS-1:0] ram_lost;
-  logic [      SLOTS-1:0] lost_r;
-  logic                   dec_write;
-  logic                   dec_write_r     [     1:2];
-  logic [ GATE_IDX_W-1:0] dec_write_gate_r[     1:2];
-  logic [ SLOT_IDX_W-1:0] dec_write_slot_r[     1:2];
-  logic                   written_since;
-  logic [ GATE_IDX_W-1:0] scrub_gate_r;
-  logic [ SLOT_IDX_W-1:0] scrub_slot_r;
-  logic                   age_scrub_r     [1:AT_RAM];
-  logic [ GATE_IDX_W-1:0] age_scrub_gate_r[1:AT_RAM];
-  logic [ SLOT_IDX_W-1:0] age_scrub_slot_r[1:AT_RAM];
+  // after reset reads gate n mod GATES, slot (n / GATES) mod SLOTS.
+  logic [          SLOTS-1:0] ram_lost;
+  logic [          SLOTS-1:0] lost_r;
+  logic                       dec_write;
+  logic                       dec_write_r     [     1:2];
+  logic [     GATE_IDX_W-1:0] dec_write_gate_r[     1:2];
+  logic [     SLOT_IDX_W-1:0] dec_write_slot_r[     1:2];
+  logic                       written_since;
+  logic [     GATE_IDX_W-1:0] scrub_gate_r;
+  logic [     SLOT_IDX_W-1:0] scrub_slot_r;
+  logic                       age_scrub_r     [1:AT_RAM];
+  logic [     GATE_IDX_W-1:0] age_scrub_gate_r[1:AT_RAM];
+  logic [     SLOT_IDX_W-1:0] age_scrub_slot_r[1:AT_RAM];
 
   assign ram_lost = u_dut.cnt_uncorr;
 
@@ -384,7 +393,7 @@ module fv_hm_gate_octets
       if (issue && (i_op.kind == OP_SCRUB)) begin
         if (32'(scrub_gate_r) == GATES - 1) begin
           scrub_gate_r <= '0;
-          scrub_slot_r <= scrub_slot_r + 1'b1;
+          scrub_slot_r <= (32'(scrub_slot_r) == SLOTS - 1) ? '0 : scrub_slot_r + 1'b1;
         end else begin
           scrub_gate_r <= scrub_gate_r + 1'b1;
         end
@@ -422,12 +431,12 @@ module fv_hm_gate_octets
     push_flush_r <= i_push_flush;
     lost_wr_r <= taken_lost;
     push_gate_r <= i_push_gate;
-    push_slot_r <= i_push_slot;
+    push_slot_r <= push_slot;
   end
 
   assign own_write = age_decide_r[AT_WR] && wr_found_r;
   assign wrote_own_slot = (cnt_waddr == age_gate_r[AT_WR])
-      && (cnt_wmask == ((8 * COUNT_W)'({COUNT_W{1'b1}}) << (COUNT_W * wr_slot_r)));
+      && (cnt_wmask == ((SLOTS * COUNT_W)'({COUNT_W{1'b1}}) << (COUNT_W * wr_slot_r)));
   // With FV_SAMPLED the proof compares the two lowest, the middle and the
   // top bit of a count, which moves as one vector through the RAM and the
   // forwarding. The written counts are free there, so any wrong source shows.
@@ -455,7 +464,7 @@ module fv_hm_gate_octets
   assign fix_write = u_dut.u_cnt_scrub.o_we;
   assign fix_slot = u_dut.u_cnt_scrub.o_slot;
   assign fix_data = OCTET_W'(cnt_wdata >> (COUNT_W * fix_slot));
-  assign fix_keeps = (cnt_wmask == ((8 * COUNT_W)'({COUNT_W{1'b1}}) << (COUNT_W * fix_slot)))
+  assign fix_keeps = (cnt_wmask == ((SLOTS * COUNT_W)'({COUNT_W{1'b1}}) << (COUNT_W * fix_slot)))
       && (same(
       fix_data, in_ram[cnt_waddr][fix_slot]
   ) || (zero_ok[cnt_waddr][fix_slot] && (fix_data == '0)));
