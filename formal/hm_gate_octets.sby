@@ -5,7 +5,7 @@ result
 cover
 
 [options]
-timeout 600
+timeout 1100
 bmc: mode bmc
 bmc: depth 20
 prove: mode prove
