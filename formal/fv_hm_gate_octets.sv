@@ -240,19 +240,20 @@ module fv_hm_gate_octets
   // rewritten by the engine, every slot of a flushed gate and a count read
   // as uncorrectable start again at zero. A frame dropped for a bad window
   // or configuration leaves its count alone.
-  logic      [   OCTET_W-1:0] model           [          GATES] [SLOTS];
-  logic      [GATE_IDX_W-1:0] dec_gate;
-  logic      [   OCTET_W-1:0] dec_count;
-  logic      [     OCTET_W:0] dec_sum;
-  logic                       dec_latched;
-  logic      [     OCTET_W:0] dec_room;
-  logic                       dec_over;
-  gate_res_t                  want;
-  logic                       want_count_wr;
-  logic                       want_count_zero;
-  logic                       ecc_drop;
-  logic                       taken_lost;
-  gate_res_t                  want_r          [AT_DEC+1:RETIRE];
+  logic [OCTET_W-1:0] model[GATES][SLOTS];
+  logic [GATE_IDX_W-1:0] dec_gate;
+  logic [OCTET_W-1:0] dec_count;
+  logic [OCTET_W:0] dec_sum;
+  logic dec_latched;
+  logic [OCTET_W:0] dec_room;
+  logic dec_over;
+  gate_res_t want;
+  logic want_count_wr;
+  logic want_count_zero;
+  logic ecc_drop;
+  logic taken_lost;
+  logic zero_back;  // scrub write-back of a lost count
+  gate_res_t want_r[AT_DEC+1:RETIRE];
 
   assign dec_gate = age_gate_r[AT_DEC];
   assign dec_count = taken_lost ? '0 : model[dec_gate][slot_r];
@@ -294,6 +295,9 @@ module fv_hm_gate_octets
       for (int s = 0; s < SLOTS; s++) begin
         model[GATE_IDX_W'(init_idx)][s] <= '0;
       end
+    end
+    if (rst_n && zero_back) begin
+      model[cnt_waddr][fix_slot] <= '0;
     end
     if (rst_n && want_count_wr) begin
       model[dec_gate][slot_r] <= dec_sum[OCTET_W] ? '1 : dec_sum[OCTET_W-1:0];
@@ -469,6 +473,7 @@ module fv_hm_gate_octets
       fix_data, in_ram[cnt_waddr][fix_slot]
   ) || (zero_ok[cnt_waddr][fix_slot] && (fix_data == '0)));
   assign dec_write = rst_n && cnt_we && !init_wr && !fix_write;
+  assign zero_back = cnt_we && !init_wr && fix_write && (fix_data == '0);
 
   always_ff @(posedge i_clk) begin
     if (init_wr) begin

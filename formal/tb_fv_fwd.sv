@@ -91,6 +91,27 @@ module tb_fv_fwd;
       .i_cfg_bad      (g_cfg_bad)
   );
 
+  // COUNT RAM SLOTS WITH AN ERROR
+  logic count_dirty[GATES][hm_gate_pkg::WIN_SLOTS];
+
+  initial begin
+    for (int g = 0; g < GATES; g++) begin
+      for (int s = 0; s < hm_gate_pkg::WIN_SLOTS; s++) begin
+        count_dirty[g][s] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (u_gate.u_dut.u_cnt_ram.i_we) begin
+      for (int s = 0; s < hm_gate_pkg::WIN_SLOTS; s++) begin
+        if (u_gate.u_dut.u_cnt_ram.i_wmask[s*COUNT_W]) begin
+          count_dirty[u_gate.u_dut.u_cnt_ram.i_waddr][s] = 1'b0;
+        end
+      end
+    end
+  end
+
   // REACHED CASES
   // Counts of the checks that did run, so that a run which never reaches a
   // case fails instead of passing quietly.
@@ -134,7 +155,7 @@ module tb_fv_fwd;
       if (u_gate.forwarded) begin
         n_gate_back_to_back++;
       end
-      if (u_gate.age_decide_r[u_gate.AT_DEC] && u_gate.taken_lost) begin
+      if (u_gate.age_decide_r[u_gate.AT_DEC] && u_gate.taken_lost && u_gate.u_dut.count_bad) begin
         n_gate_lost++;
       end
       if (u_gate.fix_write && (u_gate.fix_data == '0)
@@ -256,6 +277,8 @@ module tb_fv_fwd;
   endtask
 
   task automatic gate_stimulus(logic [TIME_W-1:0] now, int unsigned load);
+    int unsigned flip_gate;
+    int unsigned flip_slot;
     g_valid = ($urandom_range(99) < load);
     g_op = '0;
     case ($urandom_range(
@@ -299,18 +322,25 @@ module tb_fv_fwd;
     g_push = ($urandom_range(19) == 0);
     g_push_gate = 1'($urandom);
     g_push_slot = 4'($urandom_range(hm_gate_pkg::WIN_SLOTS - 1));
-    g_push_flush = ($urandom_range(3) == 0);
+    g_push_flush = ($urandom_range(19) == 0);
     for (int g = 0; g < GATES; g++) begin
       if ($urandom_range(g_cfg_bad[g] ? 49 : 999) == 0) begin
         g_cfg_bad[g] = !g_cfg_bad[g];
       end
     end
-    // A double-bit error in a count RAM slot, which stays until the slot is
-    // written again
+    // A double-bit error in a clean count RAM slot, which stays until the
+    // slot is written again. A second error in the same slot would go past
+    // what the code detects.
     if ($urandom_range(99) == 0) begin
-      u_gate.u_dut.u_cnt_ram.g_array.mem[$urandom_range(GATES-1)] ^=
-          (hm_gate_pkg::WIN_SLOTS * COUNT_W)'(3) <<
-          (COUNT_W * $urandom_range(hm_gate_pkg::WIN_SLOTS - 1) + $urandom_range(OCTET_W - 2));
+      flip_gate = $urandom_range(GATES - 1);
+      flip_slot = $urandom_range(hm_gate_pkg::WIN_SLOTS - 1);
+      if (!count_dirty[flip_gate][flip_slot]) begin
+        u_gate.u_dut.u_cnt_ram.g_array.mem[flip_gate] ^=
+            (hm_gate_pkg::WIN_SLOTS * COUNT_W)'(3) << (COUNT_W * flip_slot + $urandom_range(
+            OCTET_W - 2
+        ));
+        count_dirty[flip_gate][flip_slot] = 1'b1;
+      end
     end
   endtask
 
