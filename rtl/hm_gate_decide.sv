@@ -589,7 +589,8 @@ module hm_gate_decide
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Reference count of every run, kept from the decisions alone
+  // Reference count of every run, kept from the decisions and the zero
+  // write-backs of the scrub
   logic [OCTET_W-1:0] model_count_r[GATES][SLOTS];
 
   always_ff @(posedge i_clk) begin
@@ -600,6 +601,9 @@ module hm_gate_decide
         end
       end
     end else begin
+      if (fix_we && (fix_count == '0)) begin
+        model_count_r[fix_gate][fix_slot] <= '0;
+      end
       if (wr_nxt.valid) begin
         model_count_r[wr_nxt.gate][wr_nxt.slot] <= wr_nxt.count;
       end
