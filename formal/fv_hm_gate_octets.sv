@@ -253,6 +253,8 @@ module fv_hm_gate_octets
   logic ecc_drop;
   logic taken_lost;
   logic zero_back;  // scrub write-back of a lost count
+  logic [GATE_IDX_W-1:0] zero_gate;
+  logic [SLOT_IDX_W-1:0] zero_slot;
   gate_res_t want_r[AT_DEC+1:RETIRE];
 
   assign dec_gate = age_gate_r[AT_DEC];
@@ -297,7 +299,7 @@ module fv_hm_gate_octets
       end
     end
     if (rst_n && zero_back) begin
-      model[cnt_waddr][fix_slot] <= '0;
+      model[zero_gate][zero_slot] <= '0;
     end
     if (rst_n && want_count_wr) begin
       model[dec_gate][slot_r] <= dec_sum[OCTET_W] ? '1 : dec_sum[OCTET_W-1:0];
@@ -474,6 +476,8 @@ module fv_hm_gate_octets
   ) || (zero_ok[cnt_waddr][fix_slot] && (fix_data == '0)));
   assign dec_write = rst_n && cnt_we && !init_wr && !fix_write;
   assign zero_back = cnt_we && !init_wr && fix_write && (fix_data == '0);
+  assign zero_gate = cnt_waddr;
+  assign zero_slot = fix_slot;
 
   always_ff @(posedge i_clk) begin
     if (init_wr) begin
