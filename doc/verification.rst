@@ -11,9 +11,11 @@ the same model classes. Expected values always come from the model.
 Every test runs in the simulator from a random two-state start of the design
 under test with assertions on (``make test``), and the same testbenches build
 and run in Verilator, which also measures line and branch coverage
-(``make vlt``, ``make coverage``). SymbiYosys proves the ordering, exactly-once
-and progress properties of the ingress and the counter forwarding of the
-statistics at small sizes (``make formal``). Planted one-line faults check that
+(``make vlt``, ``make coverage``). SymbiYosys proves at small sizes the
+ordering, exactly-once and progress properties of the ingress, the order and
+fixed latency of every op at the top, the counter forwarding of the
+statistics and the forwarding of the meter and of the gate's octet counts
+(``make formal``). Planted one-line faults check that
 the tests can fail (``make mutants``, table ``dv/mutants.tsv``).
 
 Top-level verification
@@ -771,6 +773,120 @@ decoders must then be shown equal. A proof will probably need
 register-correspondence lemmas (every register equal once the reset has
 passed through the pipeline) rather than a plain miter.
 
+Ordering, error handling and the gate window
+--------------------------------------------
+
+The top-level testbench follows the dispatch trace. A pipeline command is
+applied to the model in its dispatch cycle, among the descriptors, and its
+error and read data are checked against the model at that point. It must be
+dispatched exactly once, and a direct gate command or a statically refused
+command never. Every sweep refresh is applied at ``T_local - 2^13`` of its
+dispatch cycle, so meter state read-backs are compared exactly, also across
+PTP steps. Refreshes must visit the meters in order, at most
+``SWEEP_PERIOD + 32`` cycles apart, and scrubs must walk the rows from 0 and
+wrap at a fixed row. No test keeps traffic away from a row while a command on
+it runs.
+
+The order tests apply each command under test to two more copies of the
+model, one at the write of ``CMD`` and one at the command's completion, and
+fail unless both copies differ from the model in some frame result or read
+value. That shows that the chosen rates, levels and timing make the order
+decide the outcome.
+
+.. list-table:: ``tb_top``
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``order_commit``, ``order_commit_keep``
+     - CIR and EIR rewrites with and without refill while frames of the meter
+       are in flight and the buckets partly full
+     - Every result and the state read back against the model
+   * - ``order_read_clear``
+     - Read-and-clear of a filter counter and of a meter counter while frames
+       count on them
+     - Values read and the counters afterwards
+   * - ``order_latch_clear``
+     - Stream block, gate latch and mark-all-red clears while frames of that
+       filter, gate and meter arrive
+     - Every result against the model at dispatch
+   * - ``order_sid_move``
+     - A copy-then-delete move of a SID entry while frames of its key arrive,
+       and a handle rewrite in place
+     - No frame misses, every result against the model
+   * - ``order_filter_idx``
+     - Filter-index rewrites under traffic on the same handle
+     - Every result against the model
+   * - ``sweep_ptp_steps``
+     - A third build with ``SWEEP_PERIOD = 8``, six PTP steps of 1 to 5 s
+       forward and back on 48 meters with rates down to 1 Mb/s
+     - Zero bucket and color mismatches and the green-bytes bound; refreshes
+       that rebase or cap meters in use are counted (30 and 53 at seed 1)
+   * - ``gate_step_rewind``
+     - A backward step after a change was taken and before its change time
+     - Gate states at the probes against the model
+   * - ``sid_placement_quarter``, ``sid_placement_half``
+     - 4,096 identities with one in four and one in two IPv6, placed as a
+       driver would (a free row, else a breadth-first search over move
+       chains, else the CAM), then every identity looked up by a frame
+     - All placed and found. One in two places 3,848 and fails (known issue)
+   * - ``ecc_count``
+     - Single-bit errors in two SID ways and both tables of the filter, the
+       meter and the statistics, read by frames in consecutive cycles, then
+       two and four bad ways read by frames and a host lookup
+     - ``ECC_CORR_COUNT`` and ``ECC_UNCORR_COUNT`` rise by exactly the number
+       of bad rows read, and ``ECC_LAST`` names one of them
+   * - ``scrub_gate_rams``
+     - Single and double flips in the window, octet count and engine state
+       RAMs of two idle gates
+     - Found within the visit bound, counters, ``ECC_LAST``, interrupt, row
+       rewritten clean, nothing on the next pass
+   * - ``scrub_gate_restart``
+     - The engine state row of a running gate lost
+     - Hold state, frames 1 ns before and at the resume boundary, one report
+
+.. list-table:: ``tb_hm_gate`` and ``tb_hm_meter``
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``tb_hm_gate.gate_double_short``
+     - Every gate on a 16,001 ns cycle whose last entry is cut to 1 ns, then
+       a change that truncates the next cycle, each gate at its own phase
+       against the engine; frames at and 1 ns before every boundary,
+       dispatched up to 2^10 ns ahead of their time and up to 4 us behind
+     - Every decision against the model, and ``a_boundary_reach``
+   * - ``tb_hm_gate.zero_interval``
+     - 128 gates with lists whose length covers unwritten rows, then changes
+       to lists written past the first zero entry
+     - Probes at every boundary minus 1 ns and at it, read-back
+   * - ``tb_hm_gate.step_rewind``
+     - A backward step over changes already taken
+     - Every decision and status read against the model
+   * - ``tb_hm_gate.scrub_idle``, ``scrub_busy``, ``scrub_race``
+     - Single and double flips in the window, octet count and engine state of
+       idle and running gates, and repeated flips under 70% traffic
+     - One report per error, rows rewritten clean, decisions unchanged
+   * - ``tb_hm_gate.ecc_engine``, ``ecc_window``, ``ecc_count``, ``ecc_config``
+     - Double errors in each gate RAM and configuration half on running,
+       disabled and unconfigured gates, with a change taken or a copy-back
+       running
+     - One report per error, the restart bound and every decision after it
+   * - ``tb_hm_meter.ecc_stale_reinit``, ``ecc_reinit_ops``
+     - A lost state row first read by an out-of-range descriptor, a host
+       read, a clear, a commit, a scrub or a refresh
+     - Restart at ``T_local + 2^10``, every color and the state read back
+   * - ``tb_hm_meter.ecc_restart_bound``
+     - A meter's burst spent, then its state row lost and found by a lagging
+       frame or a refresh
+     - Colors and the green-bytes bound across the restart
+   * - ``tb_hm_meter.ecc_cfg_uncorr``
+     - A lost configuration row read by frames, refreshes, reads and a scrub,
+       then a commit 0.1 s later
+     - The state and configuration read back and 125 green octets in total
+
 Formal verification
 -------------------
 
@@ -847,49 +963,62 @@ Depths
      - k-induction (unbounded)
      - 4
    * - ``hm_stats``
-     - 2 rows
-     - bounded
-     - 15 cycles from reset
+     - 2 and 4 rows, decoders cut free
+     - 1-induction (unbounded)
+     - 1
    * - ``hm_stats``
-     - 4 rows
+     - 2 and 4 rows, real decoders
      - bounded
-     - 13 cycles from reset
+     - 15 and 13 cycles from reset
+   * - ``hm_psfp`` (order and latency)
+     - reduced sizes, unit results and requests cut free
+     - k-induction (unbounded)
+     - 30
+   * - ``hm_meter`` (forwarding)
+     - 2 meters, arithmetic cut free, stand-in codec
+     - PDR for the write, latch and response properties; bounded for the
+       state and configuration an op steps from
+     - 30 cycles (four bits per field), 18 (every bit)
+   * - ``hm_gate_decide`` (octet counts)
+     - 2 gates, all slots
+     - PDR for stray writes; bounded for the count an op reads
+     - 20 cycles, the decision result 12
 
-The statistics proofs are bounded, and the bounds are short. Initialization
-takes the first 3 cycles at 2 rows and 5 at 4 rows, and a command is answered
-6 cycles after it is issued. At 2 rows the 15 cycles hold two commands with
-updates in the cycles around them, so a read-and-clear followed by a read of the
-same counter is checked (the cover ``c_read_after_clear`` reaches it in the
-last cycle). At 4 rows the 13 cycles hold one command after up to five
-updates. A single run at 4 rows and 17 cycles, which holds two commands, also
-passed, but it took about 5 minutes, so it is not part of ``make formal``.
+The statistics induction closes with lemmas on every op in flight once the
+two SECDED decoders are cut free and assumed to pass an op's word unchanged.
+No solver proved that a RAM row stays a code word when it is written through
+its multiplexer, so that part rests on the RAM wrapper and the decoder as
+written, and the bounded tasks with the real decoders stay in the set.
 
-We wrote lemmas that tie the counter RAM and the pipeline registers to the
-shadow counter (``fv_hm_stats``), to make the statistics proof unbounded. The
-base case of 6 cycles passes, but the induction step was still undecided
-after 8 minutes with Yices, Bitwuzla and Boolector and after 10 minutes with
-PDR. The solvers have to show that two separately built SECDED encoders agree
-over free row data, which CDCL solvers handle badly. The lemmas hold in
-simulation, and the task (``hm_stats.sby``, ``rows2_prove``) stays available
-to run by hand.
+The order proof runs on ``hm_psfp`` itself at reduced sizes, with the unit
+results, commands, port configuration, requests and ingress times cut free.
+It checks that the op kind and port or index leave exactly 28 cycles after
+dispatch, with the result port, and that the op is unchanged from stage 2.
+With the ingress proof of one op per cycle this gives "once, in dispatch
+order". Its base case of 30 steps reaches no op at the end of the pipeline,
+so a fault there ends as UNKNOWN rather than as a trace.
+
+The forwarding proofs keep a shadow of each meter and gate slot, updated from
+what each op writes when it retires, and check what the next op on the same
+row starts from. Depth 30 covers every op entering in cycles 3 to 19, so the
+previous op on the meter can be 1 to 16 cycles ahead, which spans every
+forwarding stage, a write landing during the RAM read and reads of older
+writes. ``hm_ecc.prove`` shows that the real codec gives the same outputs as
+the stand-in for every row that the units write.
 
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
-- The property that ready is low in every reset cycle fails. Ready is a
-  register with a synchronous reset, so in the first cycle of a reset it
-  still shows its value from before, and a port can complete a transfer that
-  the reset then drops. The task ``hm_ingress.reset_ready`` keeps this check,
-  and it fails until the design or the specification changes.
 - The local time, linearization, range window and malformed checks of the
   ingress, and the data fields of a descriptor other than its port.
-- Counter wrap at 2^48, error injection and correction, and reads during
-  initialization (the host interface holds commands until it ends).
-- ``hm_meter`` forwarding and ``hm_gate`` octet count forwarding have no
-  proof yet.
-- The full-size ingress FIFOs (depth 4) are proved, but the statistics only at
-  2 and 4 rows, against 1,024 in the default build. The pipeline and
-  forwarding logic do not depend on the row count.
+- Counter wrap at 2^48, and reads during initialization (the host interface
+  holds commands until it ends).
+- The meter's time, bucket and configuration forwarding and the gate's count
+  forwarding beyond the depths above, and the meter arithmetic itself, which
+  simulation checks against the model.
+- The full-size ingress FIFOs (depth 4) are proved, but the other units only
+  at reduced sizes. The pipeline and forwarding logic do not depend on the
+  row count.
 
 Simulation of the same properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1277,6 +1406,20 @@ were caught by new tests (``scrub_correct``, ``filter_reads_under_traffic``,
 ``scrub_race``, ``ecc_tables``, ``reset_values``, ``ecc_forward`` and
 ``excess_boundary``). Of the other four, m19 and m20 are waived as equivalent
 (a reset value of a register that is loaded every cycle before any op can
-arrive, with an 11-cycle bounded miter), and m18 and m24 remain listed
+arrive, with an 11-cycle bounded miter), and m18 and m24 remained listed
 survivors, with the reasons in the table.
+
+None of these four can be caught by a test, because each is equivalent at the
+ports. m18 and m19 are now proved equivalent by unbounded tasks of
+``make formal`` (``hm_sid_row_ok.m18_prove``, a k-induction on ``hm_sid``
+showing that a lookup reads all four ways, and ``eq_meter_fwd.m19_prove``, a
+miter of ``hm_meter_fwd`` and its faulty copy with every register matched,
+whose one assumption ``eq_meter.m19_env`` proves on ``hm_meter``). m20 and m24
+are the two waived rows: their faulty reset values land in meter data
+registers while no op is present, and the two-copy meter miter does not close
+beyond 11 cycles. Row m26 left the table when the held event of
+``hm_ecc_join`` was replaced by counts, since its line was gone, and one data
+row (m31, in ``hm_ecc_log``) was drawn in its place with the same script.
+Rows on the files that were split into modules follow their lines. The last
+run gave 26 caught, 2 proved and 2 waived (``make mutants``).
 
