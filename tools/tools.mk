@@ -30,3 +30,18 @@ ELAB_CMD = $(SYNTH_TOOL) lint --top hm_psfp --rules chip --no-latches --portable
 
 # Synthesis of the full design at the slow corner
 SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl $(BUILD)/synth $(SRAM_MACROS)
+
+# Layout sign-off of one block: synthesis, the router under the stock flow at
+# the slow and fast corners, and the equivalence check of the routed netlist
+PNR_BLOCK_CMD = tools/pnr_block.sh
+
+# Netlist simulation of the full-size synthesis netlist, from X, with the
+# PDK's cell and SRAM models and no timing checks
+CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
+  $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+NETLIST_SIM_CMD = $(SIM) sim --timescale 1ns/1ps -nospecify -D NETLIST \
+  rtl/hm_pkg.sv $(BUILD)/synth/hm_psfp.v $(CELL_MODELS) \
+  $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+  $(foreach macro,$(SRAM_MACROS),$(SRAM_MODELS)/$(macro).v) \
+  -f dv/top/tb_top.f --top tb_top --seed 1 +TEST=basic

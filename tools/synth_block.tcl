@@ -1,0 +1,78 @@
+# Usage: gatesyn tools/synth_block.tcl BUILD_DIR TOP PARAMETERS MACRO..
+# Synthesis of one block for layout and the equivalence check. PARAMETERS is
+# one word of NAME=VALUE pairs parted by commas, or "-" for the defaults.
+# Run from the top of the repository.
+
+if {[llength $argv] < 4} {
+  puts stderr "usage: gatesyn tools/synth_block.tcl BUILD_DIR TOP PARAMETERS MACRO.."
+  exit 2
+}
+set build_dir [lindex $argv 0]
+set top [lindex $argv 1]
+set parameters [lindex $argv 2]
+set macros [lrange $argv 3 end]
+
+set file_list rtl/hm_psfp.f
+set sdc_file syn/hm_psfp.sdc
+
+set pdk $env(PDK_ROOT)/ihp-sg13g2/libs.ref
+set corner slow_1p08V_125C
+
+# LIBRARIES
+read_liberty -dont_use {sg13g2_lgcp_1 sg13g2_slgcp_1 sg13g2_sighold sg13g2_dfrbp_2} \
+  $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_$corner.lib
+foreach macro $macros {
+  read_liberty $pdk/sg13g2_sram/lib/${macro}_$corner.lib
+}
+
+read_lef -tech $pdk/sg13g2_stdcell/lef/sg13g2_tech.lef
+read_lef -library $pdk/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+foreach macro $macros {
+  read_lef -library $pdk/sg13g2_sram/lef/$macro.lef
+}
+
+# SOURCES
+set sources {}
+set list_channel [open $file_list r]
+foreach line [split [read $list_channel] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+    lappend sources $line
+  }
+}
+close $list_channel
+
+set parameter_words {}
+if {$parameters ne "-"} {
+  foreach pair [split $parameters ","] {
+    lappend parameter_words -parameter $pair
+  }
+}
+read_rtl -top $top -ignore_assertions {*}$parameter_words {*}$sources
+
+# SETTINGS
+set_design_rules -same_polarity
+set_reset_inputs i_rst_n
+set_thread_count 4
+
+read_sdc $sdc_file
+
+# BUILD
+file mkdir $build_dir
+file delete -force $build_dir/stages
+synthesize -stages $build_dir/stages
+
+# NETLIST AND REPORTS
+write_netlist $build_dir/$top.v
+report_results > $build_dir/results.txt
+report_estimate -path_count 4 > $build_dir/estimate.txt
+report_cell_usage > $build_dir/cells.txt
+
+set macro_cells [get_cells -filter "is_macro==true"]
+set cells [get_cells *]
+set area 0.0
+foreach cell $cells {
+  set area [expr {$area + [get_property $cell area]}]
+}
+puts "synth: $top cells [llength $cells], macros [llength $macro_cells],\
+  area [format %.0f $area] um^2"
