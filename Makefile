@@ -5,7 +5,8 @@ TEST_LISTS := dv/tests_unit.list dv/tests_top.list
 BUILD := build
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt coverage synth formal formal-sim formal-eq clean
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants mutants-draw vlt coverage synth formal formal-sim formal-eq \
+  pnr pnr-blocks pnr-report netlist-sim clean
 
 all: ci
 
@@ -72,6 +73,37 @@ coverage:
 synth:
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD)
+
+# LAYOUT SIGN-OFF
+# Every block is laid out on its own from the same configuration and
+# constraints (syn/config.mk, syn/hm_psfp.sdc). The blocks marked with
+# parameters are laid out at reduced table sizes, see syn/README.rst.
+PNR_BLOCKS ?= hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_ingress hm_sid hm_gate
+PNR_PARAMS_hm_sid = ROWS=512,HANDLES=1024
+PNR_PARAMS_hm_gate = GATES=16
+PNR_DIR = $(BUILD)/pnr
+PNR_CORES ?= 4
+
+# Every block is tried, and the report runs even when one fails
+pnr: netlist-sim
+	$(MAKE) -k pnr-blocks; blocks=$$?; \
+	  python3 scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_BLOCKS); report=$$?; \
+	  test $$blocks -eq 0 && test $$report -eq 0
+
+# One layout at a time, whatever -j says, to stay within the machine's memory
+pnr-blocks:
+	$(MAKE) -k -j1 $(addprefix pnr-block-,$(PNR_BLOCKS))
+
+pnr-block-%:
+	NUM_CORES=$(PNR_CORES) $(PNR_BLOCK_CMD) $* $(or $(PNR_PARAMS_$*),-) $(PNR_DIR)/$* $(SRAM_MACROS)
+
+# Fails on a missing report, section or unparsed line, or a target not met
+pnr-report:
+	python3 scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_BLOCKS)
+
+# The full-size synthesis netlist in the top-level testbench
+netlist-sim: synth
+	$(NETLIST_SIM_CMD)
 
 clean:
 	rm -rf $(BUILD)

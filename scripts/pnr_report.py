@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+"""Collect the layout sign-off figures of each block and check the targets."""
+import argparse
+import pathlib
+import re
+import sys
+
+CORNERS = ("slow", "fast")
+
+# One pattern per line of signoff.rpt; every line must match one of them
+SIGNOFF_LINES = {
+    "cells": re.compile(r"cells (\d+)$"),
+    "macros": re.compile(r"macros (\d+)$"),
+    "area": re.compile(r"area_um2 ([0-9.]+)$"),
+    "die": re.compile(r"die_um ([0-9.]+ x [0-9.]+)$"),
+    "setup": re.compile(r"setup_slack_ns (\w+) (-?[0-9.]+)$"),
+    "hold": re.compile(r"hold_slack_ns (\w+) (-?[0-9.]+)$"),
+    "unrouted": re.compile(r"unrouted_nets (\d+)$"),
+    "drc": re.compile(r"drc_violations (\d+)$"),
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return [line.strip() for line in path.read_text().splitlines() if line.strip()]
+
+
+def read_signoff(path):
+    figures = {"setup": {}, "hold": {}}
+    for line in read_lines(path):
+        for key, pattern in SIGNOFF_LINES.items():
+            match = pattern.match(line)
+            if not match:
+                continue
+            if key in ("setup", "hold"):
+                figures[key][match.group(1)] = float(match.group(2))
+            elif key in ("area",):
+                figures[key] = float(match.group(1))
+            elif key == "die":
+                figures[key] = match.group(1)
+            else:
+                figures[key] = int(match.group(1))
+            break
+        else:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+    for key in SIGNOFF_LINES:
+        if key not in figures:
+            raise ReportError(f"{path}: no {key} line")
+    for key in ("setup", "hold"):
+        for corner in CORNERS:
+            if corner not in figures[key]:
+                raise ReportError(f"{path}: no {key} slack at the {corner} corner")
+    return figures
+
+
+def count_router_violations(path):
+    # The router writes an empty report when it leaves no violation
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    count = 0
+    for line in path.read_text().splitlines():
+        if re.match(r"\s*violation type:", line):
+            count += 1
+    return count
+
+
+def read_verdict(path):
+    lines = read_lines(path)
+    if len(lines) != 1:
+        raise ReportError(f"{path}: expected one line, found {len(lines)}")
+    if lines[0] == "equivalence proved":
+        return "proved"
+    match = re.fullmatch(r"equivalence failed (\d+)", lines[0])
+    if not match:
+        raise ReportError(f"{path}: unparsed line '{lines[0]}'")
+    return f"not proved (exit {match.group(1)})"
+
+
+def read_parameters(path):
+    lines = read_lines(path)
+    match = re.fullmatch(r"parameters (\S+)", lines[0]) if len(lines) == 1 else None
+    if not match:
+        raise ReportError(f"{path}: unparsed parameter line")
+    return "full size" if match.group(1) == "-" else match.group(1)
+
+
+def check_block(directory, block):
+    base = directory / block
+    parameters = read_parameters(base / "block.txt")
+    figures = read_signoff(base / "signoff.rpt")
+    violations = count_router_violations(base / "route_drc.rpt")
+    if violations != figures["drc"]:
+        raise ReportError(f"{block}: {violations} router violations in route_drc.rpt, "
+                          f"{figures['drc']} in signoff.rpt")
+    verdict = read_verdict(base / "equivalence.txt")
+
+    misses = []
+    for kind in ("setup", "hold"):
+        for corner in CORNERS:
+            if figures[kind][corner] < 0:
+                misses.append(f"{kind} at {corner} {figures[kind][corner]:.3f} ns")
+    if figures["drc"]:
+        misses.append(f"{figures['drc']} router violations")
+    if figures["unrouted"]:
+        misses.append(f"{figures['unrouted']} unrouted nets")
+    if verdict != "proved":
+        misses.append(f"equivalence {verdict}")
+
+    print(f"{block} ({parameters})")
+    print(f"  cells {figures['cells']}, macros {figures['macros']}, "
+          f"area {figures['area']:.0f} um2, die {figures['die']} um")
+    for corner in CORNERS:
+        print(f"  {corner}: setup {figures['setup'][corner]:+.3f} ns, "
+              f"hold {figures['hold'][corner]:+.3f} ns")
+    print(f"  router violations {figures['drc']}, unrouted nets {figures['unrouted']}, "
+          f"equivalence {verdict}")
+    for miss in misses:
+        print(f"  MISS {miss}")
+    return not misses
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True, type=pathlib.Path)
+    parser.add_argument("blocks", nargs="+")
+    args = parser.parse_args()
+
+    failed = []
+    for block in args.blocks:
+        try:
+            if not check_block(args.dir, block):
+                failed.append(block)
+        except ReportError as error:
+            print(f"{block}\n  ERROR {error}")
+            failed.append(block)
+    print(f"{len(args.blocks) - len(failed)} of {len(args.blocks)} blocks meet every target")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

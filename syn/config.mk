@@ -1,0 +1,54 @@
+# One block of the design, laid out from its synthesis netlist. The caller
+# sets BLOCK (the module), BLOCK_NETLIST and SRAM_MACROS (the macros that the
+# netlist may hold).
+
+export DESIGN_NAME = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)
+export PLATFORM = ihp-sg13g2
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export SYNTH_NETLIST_FILES = $(BLOCK_NETLIST)
+export VERILOG_FILES = $(BLOCK_NETLIST)
+export SDC_FILE = $(SYN_DIR)hm_psfp.sdc
+
+# SRAM MACROS
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS ?= \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_2048x64_c2_bm_bist \
+  RM_IHPSG13_1P_4096x16_c3_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+
+# CORNERS
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT = 100
+
+# FLOORPLAN
+# Blocks with macros get more room for the channels between them. The
+# control block has over 4,000 pins, so its die is set by their number.
+CORE_UTIL_hm_sweep = 4
+CORE_UTIL_hm_action = 40
+CORE_UTIL_hm_csr = 9
+CORE_UTIL_hm_ingress = 50
+CORE_UTIL_hm_meter = 35
+CORE_UTIL_hm_filter = 30
+CORE_UTIL_hm_stats = 30
+CORE_UTIL_hm_sid = 30
+CORE_UTIL_hm_gate = 30
+export CORE_UTILIZATION = $(or $(CORE_UTIL_$(BLOCK)),40)
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(SYN_DIR)pdn.tcl
+
+# FINISH
+export USE_FILL = 1
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2

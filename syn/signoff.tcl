@@ -1,0 +1,67 @@
+# Sign-off figures of one routed block, read from the final database and the
+# router's violation report. Run through the flow's run target.
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set block [ord::get_db_block]
+set out [open $::env(REPORTS_DIR)/signoff.rpt w]
+
+# CELLS AND AREA
+# Fill and tap cells are physical only and stay out of the count.
+set cells 0
+set macros 0
+set area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+set die [$block getDieArea]
+set die_w [expr {double([$die dx]) / $dbu}]
+set die_h [expr {double([$die dy]) / $dbu}]
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out [format "area_um2 %.1f" $area]
+puts $out [format "die_um %.1f x %.1f" $die_w $die_h]
+
+# TIMING
+foreach corner $::env(CORNERS) {
+  puts $out [format "setup_slack_ns %s %.3f" $corner [worst_slack -max -corner $corner]]
+  puts $out [format "hold_slack_ns %s %.3f" $corner [worst_slack -min -corner $corner]]
+}
+
+# ROUTING
+# A signal net with two or more pins and no wire is unrouted.
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "unrouted_nets $unrouted"
+
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if {![file exists $drc_file]} {
+  puts stderr "signoff: no router violation report $drc_file"
+  exit 1
+}
+set drc_channel [open $drc_file r]
+set violations [regexp -all -line {^\s*violation type:} [read $drc_channel]]
+close $drc_channel
+puts $out "drc_violations $violations"
+
+close $out
+exit
