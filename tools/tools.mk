@@ -44,4 +44,4 @@ NETLIST_SIM_CMD = $(SIM) sim --timescale 1ns/1ps -nospecify -D NETLIST \
   $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
   $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
   $(foreach macro,$(SRAM_MACROS),$(SRAM_MODELS)/$(macro).v) \
-  -f dv/top/tb_top.f --top tb_top --seed 1 +TEST=basic
+  dv/top/tb_psfp_netlist.sv -f dv/top/tb_top.f --top tb_top --seed 1 +TEST=basic
