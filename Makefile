@@ -103,7 +103,9 @@ pnr-report:
 
 # The full-size synthesis netlist in the top-level testbench
 netlist-sim: synth
-	$(NETLIST_SIM_CMD)
+	$(NETLIST_SIM_CMD) > $(BUILD)/netlist_sim.log 2>&1; status=$$?; \
+	  cat $(BUILD)/netlist_sim.log; \
+	  test $$status -eq 0 && grep -q '^TEST PASSED basic' $(BUILD)/netlist_sim.log
 
 clean:
 	rm -rf $(BUILD)

@@ -17,6 +17,7 @@ SIGNOFF_LINES = {
     "hold": re.compile(r"hold_slack_ns (\w+) (-?[0-9.]+)$"),
     "unrouted": re.compile(r"unrouted_nets (\d+)$"),
     "drc": re.compile(r"drc_violations (\d+)$"),
+    "power": re.compile(r"power_grid (VDD|VSS) (connected|open)$"),
 }
 
 
@@ -31,14 +32,15 @@ def read_lines(path):
 
 
 def read_signoff(path):
-    figures = {"setup": {}, "hold": {}}
+    figures = {"setup": {}, "hold": {}, "power": {}}
     for line in read_lines(path):
         for key, pattern in SIGNOFF_LINES.items():
             match = pattern.match(line)
             if not match:
                 continue
-            if key in ("setup", "hold"):
-                figures[key][match.group(1)] = float(match.group(2))
+            if key in ("setup", "hold", "power"):
+                value = match.group(2)
+                figures[key][match.group(1)] = value if key == "power" else float(value)
             elif key in ("area",):
                 figures[key] = float(match.group(1))
             elif key == "die":
@@ -55,6 +57,9 @@ def read_signoff(path):
         for corner in CORNERS:
             if corner not in figures[key]:
                 raise ReportError(f"{path}: no {key} slack at the {corner} corner")
+    for net in ("VDD", "VSS"):
+        if net not in figures["power"]:
+            raise ReportError(f"{path}: no power grid line for {net}")
     return figures
 
 
@@ -108,6 +113,9 @@ def check_block(directory, block):
         misses.append(f"{figures['drc']} router violations")
     if figures["unrouted"]:
         misses.append(f"{figures['unrouted']} unrouted nets")
+    for net, state in figures["power"].items():
+        if state != "connected":
+            misses.append(f"power grid {net} {state}")
     if verdict != "proved":
         misses.append(f"equivalence {verdict}")
 
@@ -119,6 +127,7 @@ def check_block(directory, block):
               f"hold {figures['hold'][corner]:+.3f} ns")
     print(f"  router violations {figures['drc']}, unrouted nets {figures['unrouted']}, "
           f"equivalence {verdict}")
+    print("  power grid " + ", ".join(f"{net} {state}" for net, state in figures["power"].items()))
     for miss in misses:
         print(f"  MISS {miss}")
     return not misses

@@ -9,9 +9,9 @@ add_global_connection -net {VSS} -pin_pattern {^VSS$} -ground
 add_global_connection -net {VSS} -pin_pattern {^VSSE$}
 
 # The macro array supply has no domain of its own, so it joins VDD
-add_global_connection -net {VDD} -inst_pattern {RM_IHPSG13_.*} -pin_pattern {^VDD!$} -power
-add_global_connection -net {VDD} -inst_pattern {RM_IHPSG13_.*} -pin_pattern {^VDDARRAY!$} -power
-add_global_connection -net {VSS} -inst_pattern {RM_IHPSG13_.*} -pin_pattern {^VSS!$} -ground
+add_global_connection -net {VDD} -pin_pattern {^VDD!$} -power
+add_global_connection -net {VDD} -pin_pattern {^VDDARRAY!$} -power
+add_global_connection -net {VSS} -pin_pattern {^VSS!$} -ground
 global_connect
 
 set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}

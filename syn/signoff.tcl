@@ -63,5 +63,15 @@ set violations [regexp -all -line {^\s*violation type:} [read $drc_channel]]
 close $drc_channel
 puts $out "drc_violations $violations"
 
+# POWER GRID
+# Every standard cell and every macro supply pin must reach the grid.
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net}]} {
+    puts $out "power_grid $net open"
+  } else {
+    puts $out "power_grid $net connected"
+  }
+}
+
 close $out
 exit

@@ -126,20 +126,14 @@ module tb_top;
   assign disp_port = fast_scrub ? disp_port_scrub : disp_port_main;
   assign irq = fast_scrub ? irq_scrub : irq_main;
 
-  // A gate netlist has no parameters and is built at the default sizes only.
-  // Its array and enum ports are plain vectors, element 0 in the top bits.
+  // The netlist build runs the gate netlist of the top level in its place
 `ifdef NETLIST
-  logic [NUM_PORTS*$bits(desc_t)-1:0] desc_bits;
-  logic [$bits(reason_e)-1:0] res_reason_bits;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_desc_bits
-    assign desc_bits[(NUM_PORTS-1-p)*$bits(desc_t)+:$bits(desc_t)] = desc[p];
-  end
-  assign res_reason_main = reason_e'(res_reason_bits);
-
-  hm_psfp u_dut (
+  `define TB_DUT tb_psfp_netlist
 `else
-  hm_psfp #(
+  `define TB_DUT hm_psfp
+`endif
+
+  `TB_DUT #(
       .NUM_STREAMS  (STREAMS),
       .SID_ROWS     (ROWS),
       .FILTERS      (FILTERS),
@@ -147,16 +141,11 @@ module tb_top;
       .GATES        (GATES),
       .GATE_LIST_LEN(GATE_LIST)
   ) u_dut (
-`endif
       .i_clk             (clk_main),
       .i_rst_n           (rst_n),
       .i_desc_valid      (desc_valid),
       .o_desc_ready      (desc_ready_main),
-`ifdef NETLIST
-      .i_desc            (desc_bits),
-`else
       .i_desc            (desc),
-`endif
       .i_ptp_sec         (ptp_sec),
       .i_ptp_ns          (ptp_ns),
       .i_ptp_step        (ptp_step),
@@ -182,11 +171,7 @@ module tb_top;
       .o_res_valid       (res_valid_main),
       .o_res_port        (res_port_main),
       .o_res_pass        (res_pass_main),
-`ifdef NETLIST
-      .o_res_reason      (res_reason_bits),
-`else
       .o_res_reason      (res_reason_main),
-`endif
       .o_res_ipv         (res_ipv_main),
       .o_res_de          (res_de_main),
       .o_res_handle_valid(res_handle_valid_main),
@@ -196,29 +181,8 @@ module tb_top;
       .o_irq             (irq_main)
   );
 
-  // The netlist has one build only, so the scrubber tests do not run on it
-`ifdef NETLIST
-  assign desc_ready_scrub = '0;
-  assign axi_awready_scrub = 0;
-  assign axi_wready_scrub = 0;
-  assign axi_bvalid_scrub = 0;
-  assign axi_bresp_scrub = '0;
-  assign axi_arready_scrub = 0;
-  assign axi_rvalid_scrub = 0;
-  assign axi_rdata_scrub = '0;
-  assign axi_rresp_scrub = '0;
-  assign res_valid_scrub = 0;
-  assign res_port_scrub = '0;
-  assign res_pass_scrub = 0;
-  assign res_reason_scrub = reason_e'(0);
-  assign res_ipv_scrub = '0;
-  assign res_de_scrub = 0;
-  assign res_handle_valid_scrub = 0;
-  assign res_handle_scrub = '0;
-  assign disp_valid_scrub = 0;
-  assign disp_port_scrub = '0;
-  assign irq_scrub = 0;
-`else
+  // The netlist exists in one build only, so the scrubber tests do not run on it
+`ifndef NETLIST
   hm_psfp #(
       .NUM_STREAMS  (STREAMS),
       .SID_ROWS     (ROWS),
@@ -267,6 +231,27 @@ module tb_top;
       .o_disp_port       (disp_port_scrub),
       .o_irq             (irq_scrub)
   );
+`else
+  assign desc_ready_scrub = '0;
+  assign axi_awready_scrub = 0;
+  assign axi_wready_scrub = 0;
+  assign axi_bvalid_scrub = 0;
+  assign axi_bresp_scrub = '0;
+  assign axi_arready_scrub = 0;
+  assign axi_rvalid_scrub = 0;
+  assign axi_rdata_scrub = '0;
+  assign axi_rresp_scrub = '0;
+  assign res_valid_scrub = 0;
+  assign res_port_scrub = '0;
+  assign res_pass_scrub = 0;
+  assign res_reason_scrub = reason_e'(0);
+  assign res_ipv_scrub = '0;
+  assign res_de_scrub = 0;
+  assign res_handle_valid_scrub = 0;
+  assign res_handle_scrub = '0;
+  assign disp_valid_scrub = 0;
+  assign disp_port_scrub = '0;
+  assign irq_scrub = 0;
 `endif
 
   // TESTBENCH STATE
