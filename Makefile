@@ -76,10 +76,9 @@ synth:
 
 # LAYOUT SIGN-OFF
 # Every block is laid out on its own from the same configuration and
-# constraints (syn/config.mk, syn/hm_psfp.sdc). The blocks marked with
-# parameters are laid out at reduced table sizes, see syn/README.rst.
+# constraints (syn/config.mk, syn/hm_psfp.sdc). A block with parameters here
+# is laid out at reduced table sizes, see syn/README.rst.
 PNR_BLOCKS ?= hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_ingress hm_sid hm_gate
-PNR_PARAMS_hm_sid = ROWS=512,HANDLES=1024
 PNR_PARAMS_hm_gate = GATES=16
 PNR_DIR = $(BUILD)/pnr
 PNR_CORES ?= 4
