@@ -49,6 +49,9 @@ module tb_psfp_netlist
     output logic    [ HANDLE_W-1:0] o_res_handle,
     output logic                    o_disp_valid,
     output logic    [   PORT_W-1:0] o_disp_port,
+    output logic                    o_disp_op_valid,
+    output op_kind_e                o_disp_op_kind,
+    output logic    [  INDEX_W-1:0] o_disp_op_index,
     output logic                    o_irq
 );
 
@@ -68,11 +71,13 @@ module tb_psfp_netlist
   // the top bits, and an enum port as a plain vector.
   logic [NUM_PORTS*DESC_W-1:0] desc_bits;
   logic [ $bits(reason_e)-1:0] res_reason_bits;
+  logic [$bits(op_kind_e)-1:0] disp_op_kind_bits;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_desc
     assign desc_bits[(NUM_PORTS-1-p)*DESC_W+:DESC_W] = i_desc[p];
   end
   assign o_res_reason = reason_e'(res_reason_bits);
+  assign o_disp_op_kind = op_kind_e'(disp_op_kind_bits);
 
   hm_psfp u_netlist (
       .i_clk             (i_clk),
@@ -112,6 +117,9 @@ module tb_psfp_netlist
       .o_res_handle      (o_res_handle),
       .o_disp_valid      (o_disp_valid),
       .o_disp_port       (o_disp_port),
+      .o_disp_op_valid   (o_disp_op_valid),
+      .o_disp_op_kind    (disp_op_kind_bits),
+      .o_disp_op_index   (o_disp_op_index),
       .o_irq             (o_irq)
   );
 
