@@ -179,7 +179,14 @@ module tb_top;
       disp_op_index_main;
   assign irq = fast_scrub ? irq_scrub : fast_sweep ? irq_sweep : irq_main;
 
-  hm_psfp #(
+  // The netlist build runs the gate netlist of the top level in its place
+`ifdef NETLIST
+  `define TB_DUT tb_psfp_netlist
+`else
+  `define TB_DUT hm_psfp
+`endif
+
+  `TB_DUT #(
       .NUM_STREAMS  (STREAMS),
       .SID_ROWS     (ROWS),
       .FILTERS      (FILTERS),
@@ -230,6 +237,8 @@ module tb_top;
       .o_irq             (irq_main)
   );
 
+  // The netlist exists in one build only, so the scrubber tests do not run on it
+`ifndef NETLIST
   hm_psfp #(
       .NUM_STREAMS  (STREAMS),
       .SID_ROWS     (ROWS),
@@ -281,6 +290,28 @@ module tb_top;
       .o_disp_op_index   (disp_op_index_scrub),
       .o_irq             (irq_scrub)
   );
+`else
+  assign desc_ready_scrub = '0;
+  assign axi_awready_scrub = 0;
+  assign axi_wready_scrub = 0;
+  assign axi_bvalid_scrub = 0;
+  assign axi_bresp_scrub = '0;
+  assign axi_arready_scrub = 0;
+  assign axi_rvalid_scrub = 0;
+  assign axi_rdata_scrub = '0;
+  assign axi_rresp_scrub = '0;
+  assign res_valid_scrub = 0;
+  assign res_port_scrub = '0;
+  assign res_pass_scrub = 0;
+  assign res_reason_scrub = reason_e'(0);
+  assign res_ipv_scrub = '0;
+  assign res_de_scrub = 0;
+  assign res_handle_valid_scrub = 0;
+  assign res_handle_scrub = '0;
+  assign disp_valid_scrub = 0;
+  assign disp_port_scrub = '0;
+  assign irq_scrub = 0;
+`endif
 
   hm_psfp #(
       .NUM_STREAMS  (STREAMS),
