@@ -313,6 +313,7 @@ module tb_top;
   assign irq_scrub = 0;
 `endif
 
+`ifndef NETLIST
   hm_psfp #(
       .NUM_STREAMS  (STREAMS),
       .SID_ROWS     (ROWS),
@@ -364,6 +365,7 @@ module tb_top;
       .o_disp_op_index   (disp_op_index_sweep),
       .o_irq             (irq_sweep)
   );
+`endif
 
   // TESTBENCH STATE
   hm_ref_psfp      model;
