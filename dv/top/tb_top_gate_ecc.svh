@@ -13,9 +13,21 @@ localparam int unsigned GATE_ENG_SAFE_BIT = 2;  // in copy_buf, unused while no 
 localparam int unsigned GATE_ROW_MAX_W = 2048;
 localparam logic [31:0] ECC_IRQ_BITS = (32'd1 << IRQ_ECC_CORR) | (32'd1 << IRQ_ECC_UNCORR);
 
-// The tiled build holds the gate RAMs in macro models, which these paths
-// do not reach, so the test refuses to run there.
-`ifndef HM_RAM_TILES
+// The tiled build holds the gate RAMs in macro models, and the netlist build
+// has no scrub instance, so these paths reach nothing there and the test
+// refuses to run.
+`ifdef HM_RAM_TILES
+  `define TB_NO_GATE_RAMS
+`endif
+`ifdef NETLIST
+  `define TB_NO_GATE_RAMS
+`endif
+
+`ifndef TB_NO_GATE_RAMS
+function automatic int unsigned gate_engine_visit();
+  return int'(u_dut_scrub.u_gate.u_engine.visit_r);
+endfunction
+
 function automatic logic [GATE_ROW_MAX_W-1:0] gate_ram_row(table_e tbl, int unsigned g);
   case (tbl)
     TBL_GATE_WIN: return GATE_ROW_MAX_W'(u_dut_scrub.u_gate.u_window.u_ram.g_array.mem[g]);
@@ -38,6 +50,11 @@ function automatic void gate_ram_put(table_e tbl, int unsigned g, logic [GATE_RO
   endcase
 endfunction
 `else
+function automatic int unsigned gate_engine_visit();
+  fail("the gate engine is not reachable in this build");
+  return 0;
+endfunction
+
 function automatic logic [GATE_ROW_MAX_W-1:0] gate_ram_row(table_e tbl, int unsigned g);
   fail("gate RAM rows are not reachable in the tiled build");
   return '0;
@@ -47,6 +64,7 @@ function automatic void gate_ram_put(table_e tbl, int unsigned g, logic [GATE_RO
   fail("gate RAM rows are not reachable in the tiled build");
 endfunction
 `endif
+`undef TB_NO_GATE_RAMS
 
 // An engine state row is flipped just after its gate's visit wrote it back,
 // so that the next visit reads the flipped row.
@@ -54,7 +72,7 @@ task automatic gate_ram_flip(table_e tbl, int unsigned g, int unsigned bits);
   logic [GATE_ROW_MAX_W-1:0] row;
   int unsigned first;
   if (tbl == TBL_GATE_ENG) begin
-    while (int'(u_dut_scrub.u_gate.u_engine.visit_r) != (g + 12) % GATES) @(posedge clk);
+    while (gate_engine_visit() != (g + 12) % GATES) @(posedge clk);
   end
   @(negedge clk);
   case (tbl)
