@@ -1078,7 +1078,8 @@ action, except for a bad configuration half, which the host rewrites.
      - dropped with ``REASON_ECC`` until the restart rewrites the row, then
        decided as after the restart
    * - Octet count
-     - by the frame or scrub op that reads it
+     - by the frame that uses it or the scrub op that reads it. A frame
+       dropped for its window or configuration does not use its count
      - rewritten with zero by that frame or scrub op
      - decided normally, the count of that run restarts at zero
    * - Configuration half (admin or operational)
@@ -1158,8 +1159,8 @@ same reports and write-back. Each RAM is visited at worst as follows.
    * - Window, octet counts
      - every scrub op, which reads one slot of one gate in both RAMs. The
        n-th scrub op after reset reads gate ``n mod GATES``, slot
-       ``(n / GATES) mod 8``
-     - ``SCRUB_PERIOD x GATES x 8`` cycles (2.7 ms by default)
+       ``(n / GATES) mod 10``
+     - ``SCRUB_PERIOD x GATES x 10`` cycles (3.4 ms by default)
    * - Engine state
      - every engine visit of the gate, which rewrites the row
      - ``max(GATES, 16)`` cycles
