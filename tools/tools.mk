@@ -46,7 +46,7 @@ PNR_BLOCK_CMD = tools/pnr_block.sh
 CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
   $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v
 NETLIST_SIM_CMD = $(SIM) sim --timescale 1ns/1ps -nospecify -D NETLIST \
-  rtl/hm_pkg.sv $(BUILD)/synth/hm_psfp.v $(CELL_MODELS) \
+  rtl/hm_pkg.sv rtl/hm_gate_pkg.sv rtl/hm_meter_pkg.sv $(BUILD)/synth/hm_psfp.v $(CELL_MODELS) \
   $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
   $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
   $(foreach macro,$(SRAM_MACROS),$(SRAM_MODELS)/$(macro).v) \
