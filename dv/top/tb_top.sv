@@ -394,13 +394,13 @@ module tb_top;
   covergroup cg_command with function sample (cmd_op_e op, table_e tbl, cmd_err_e err);
     cp_op: coverpoint op {bins op[] = {[CMD_READ : CMD_LOOKUP]};}
     cp_table: coverpoint tbl {
-      bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT]}; bins unknown = {[4'd12 : 4'd15]};
+      bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT]}; bins refused = {[TBL_GATE_WIN : 4'd15]};
     }
     cp_err: coverpoint err {bins err[] = {[CERR_NONE : CERR_TOO_LATE]};}
   endgroup
 
   covergroup cg_ecc with function sample (table_e tbl, bit uncorr);
-    cp_table: coverpoint tbl {bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT]};}
+    cp_table: coverpoint tbl {bins tbl[] = {[TBL_SID_WAY : TBL_GATE_ENG]};}
     cp_uncorr: coverpoint uncorr;
     x_table_kind: cross cp_table, cp_uncorr;
   endgroup
@@ -667,6 +667,7 @@ module tb_top;
   `include "tb_top_order_tests.svh"
   `include "tb_top_gate_ecc.svh"
   `include "tb_top_ecc_count.svh"
+  `include "tb_top_ecc_log.svh"
 
   // The scrubber and sweep tests run on the builds with the short periods
   initial begin

@@ -34,6 +34,7 @@ task automatic run_test(string name);
     "ecc_count":                  fork test_ecc_count(); join
     "scrub_gate_restart":         fork test_scrub_gate_restart(); join
     "cover_gaps":                 fork test_cover_gaps(); join
+    "ecc_log":                    fork test_ecc_log(); join
     default:                      order_test(name);
   endcase
   // verilog_format: on
