@@ -394,7 +394,7 @@ module tb_top;
   covergroup cg_command with function sample (cmd_op_e op, table_e tbl, cmd_err_e err);
     cp_op: coverpoint op {bins op[] = {[CMD_READ : CMD_LOOKUP]};}
     cp_table: coverpoint tbl {
-      bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT]}; bins refused = {[TBL_GATE_WIN : 4'd15]};
+      bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT]}; bins refused[] = {[TBL_GATE_WIN : 4'd15]};
     }
     cp_err: coverpoint err {bins err[] = {[CERR_NONE : CERR_TOO_LATE]};}
   endgroup

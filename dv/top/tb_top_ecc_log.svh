@@ -187,6 +187,11 @@ endtask
 
 task automatic test_ecc_log();
   start_block();
+
+  // Log-only and unused table codes take no command
+  for (int code = TBL_GATE_WIN; code < 16; code++) begin
+    simple_cmd(CMD_READ, table_e'(code), 0, '0, 32, CERR_TABLE);
+  end
   ecc_counts(corr_seen, uncorr_seen);
   count_bad.delete();
   log_meter(0);
