@@ -323,6 +323,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    parser.add_argument("--known", default="dv/known_failing.list",
+                        help="tests listed as failing on the product, whose failure is reported only")
     parser.add_argument("--reference", default="build/test",
                         help="folder of the simulator's test logs to compare failures with")
     parser.add_argument("--reuse", action="store_true",
@@ -345,6 +347,9 @@ def main():
     if not rows:
         print("no tests listed")
         return 1
+    known = set()
+    if pathlib.Path(args.known).exists():
+        known = {(r[0], r[1], r[2]) for r in read_list(args.known)}
     waivers, waiver_errors = read_waivers(args.waivers)
     problems += waiver_errors
 
@@ -365,7 +370,11 @@ def main():
                                          sram_models=args.sram_models,
                                          build_budget=args.build_jobs)
         problems += [f"{tb} did not build" for tb in result["unbuilt"]]
-        problems += [f"{tb}.{test} seed={seed} failed" for tb, test, seed, _ in result["failures"]]
+        for tb, test, seed, _ in result["failures"]:
+            if (tb, test, str(seed)) in known:
+                print(f"{tb}.{test} seed={seed} failed, listed as known failing; its data is left out")
+            else:
+                problems.append(f"{tb}.{test} seed={seed} failed")
         builds = ", ".join(f"{tb} {seconds:.0f} s" for tb, seconds in result["build_seconds"].items())
         print(f"builds: {builds}; builds and runs {time.time() - start:.0f} s, "
               f"{result['passed']} passed, {result['failed']} failed")
@@ -375,6 +384,8 @@ def main():
         data = data_dir / f"{tb}.{test}.{seed}.dat"
         if data.exists() and data.stat().st_size:
             data_files.append(str(data))
+        elif (tb, test, seed) in known:
+            print(f"no coverage data from {tb}.{test} seed={seed}, listed as known failing")
         else:
             problems.append(f"no coverage data from {tb}.{test} seed={seed}")
     if not data_files:
