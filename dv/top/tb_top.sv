@@ -681,6 +681,7 @@ module tb_top;
       {
         res_valid,
         disp_valid,
+        disp_op_valid,
         desc_ready,
         irq,
         axi_awready,
