@@ -63,8 +63,11 @@ module hm_sid
   // HASH AND ADDRESS
   logic [SID_WAYS-1:0][ROW_W-1:0] hash_row;
   logic host_row_addr;
-  logic [SID_WAYS-1:0][ROW_W-1:0] addr_nxt;
-  logic [SID_WAYS-1:0][ROW_W-1:0] addr_r[S_READ:S_MATCH];
+  logic [SID_WAYS-1:0][ROW_W-1:0] hash_r;
+  logic host_row_r;
+  logic [ROW_W-1:0] host_index_r;
+  logic [SID_WAYS-1:0][ROW_W-1:0] way_addr;
+  logic [SID_WAYS-1:0][ROW_W-1:0] addr_r[S_READ+1:S_MATCH];
 
   // OP DECODE
   logic op_desc;
@@ -175,9 +178,25 @@ module hm_sid
   assign host_row_addr = (kind_r == OP_HOST) && (i_cmd.tbl == TBL_SID_WAY)
     && ((i_cmd.op == CMD_READ) || (i_cmd.op == CMD_WRITE));
 
+  // The hash and the command row are registered apart and chosen in the read
+  // stage. A mux ahead of one register would put the hold buffers of the
+  // command input on the end of the hash path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_row_r <= 1'b0;
+    end else begin
+      host_row_r <= host_row_addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hash_r <= hash_row;
+    host_index_r <= i_cmd.index[ROW_W-1:0];
+  end
+
   always_comb begin
     for (int w = 0; w < SID_WAYS; w++) begin
-      addr_nxt[w] = host_row_addr ? i_cmd.index[ROW_W-1:0] : hash_row[w];
+      way_addr[w] = host_row_r ? host_index_r : hash_r[w];
     end
   end
 
@@ -219,7 +238,7 @@ module hm_sid
   // lookup.
   always_comb begin
     for (int w = 0; w < SID_WAYS; w++) begin
-      read_addr[w] = op_scrub ? i_op.index[ROW_W-1:0] : addr_r[S_READ][w];
+      read_addr[w] = op_scrub ? i_op.index[ROW_W-1:0] : way_addr[w];
     end
   end
 
@@ -322,7 +341,6 @@ module hm_sid
       key_r[s]  <= key_r[s-1];
       port_r[s] <= port_r[s-1];
     end
-    addr_r[S_READ]   <= addr_nxt;
     addr_r[S_READ+1] <= read_addr;
     for (int s = S_READ + 2; s <= S_MATCH; s++) begin
       addr_r[s] <= addr_r[s-1];
