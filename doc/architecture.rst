@@ -424,11 +424,13 @@ during cycle n.
        configuration, function by frame class, key layout and field mask
      - Key (368 bits), port, function on, default handle
    * - 1
-     - Four CRC row hashes, or the command row for a host row access
-     - Row address of every way
+     - Four CRC row hashes, and the command row with its select taken from
+       the command bus
+     - Hash of every way, command row and its select, each in its own
+       register
    * - 2
-     - Op decode from ``i_op`` and the command bus, way read or write, CAM
-       compare or write
+     - Way address (hash or command row, or the scrub index), op decode from
+       ``i_op`` and the command bus, way read or write, CAM compare or write
      - Read enables, op class, CAM match vector
    * - 3
      - Macro access. CAM summary: first match, its handle, OR of the
