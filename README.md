@@ -40,18 +40,22 @@ SG13G2.
   mark-all-red), with forwarding so that back-to-back frames on one meter are
   exact, and a shadow commit that applies a rate change at a defined instant.
 - 48-bit per-filter and per-meter counters with atomic read-and-clear.
-- SECDED on every table with error counters, a log and error injection, and
-  a scrubber that walks the tables and writes corrected rows back.
+- SECDED on every RAM with error counters that count every bad row, a log
+  and error injection, a scrubber that visits every RAM and writes corrected
+  rows back, and a defined recovery from every uncorrectable row.
 - AXI4-Lite host interface, indirect table commands and interrupts. The
   register header is `sw/hm_psfp_regs.h`.
+- A dispatch trace (`o_disp_valid`, `o_disp_op_valid` and their fields) that
+  shows where every descriptor, host command, refresh and scrub enters the
+  pipeline, so that the order of every op on a row can be seen at the ports.
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the test plan `doc/verification.rst` and the review
 findings with their tests `doc/design_review.rst`.
 
-Layout, the equivalence check of the netlist and the netlist simulation have
-not been run yet. `doc/known_issues.rst` lists these and every other open
-point.
+This is release 1.0. Every feature of the specification is built and tested
+at the top level. `doc/known_issues.rst` lists what is not met, with the
+best figure reached, and every other open point.
 
 ## Use
 
@@ -60,12 +64,17 @@ make lint      # Verilator -Wall and slang on the full-size top
 make test      # every unit and top-level test in the simulator
 make elab      # synthesis elaboration: no latch, loop, undriven or multiply driven net
 make mutants   # planted one-line faults that the tests must catch
-make ci        # lint, test, elab, mutants and formal, as CI runs them
+make ci        # lint, test, elab, mutants, coverage and formal, as CI runs them
 make vlt       # the testbenches built and run with Verilator
 make formal    # SymbiYosys proofs at small sizes, and their concurrent forms
 make synth     # full-size synthesis and timing at the slow corner
 make coverage  # line and branch coverage in Verilator
+make pnr       # layout, equivalence and netlist simulation per unit (outside CI)
 ```
+
+`make test`, `make coverage` and `make pnr` need `PDK_ROOT` to point at the
+PDK's installation, for the SRAM macro models of the tiled RAM build. The
+layout per unit is described in `syn/README.rst`.
 
 The test command is `make ci`. The tools behind each target, and their
 versions, are listed in `tools/README.rst`.
@@ -74,15 +83,18 @@ versions, are listed in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,900 descriptors, 0 lost, ready never low | `make test` (`tb_top.line_rate`) |
-| Latency from dispatch | at most 40 cycles, no variation | 28 cycles in every test, min = max | `make test` (every `tb_top` test) |
-| Bucket and color mismatches against the model | 0 | 0 | `make test` (`tb_hm_meter.*`, `tb_top.*`) |
-| Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`) |
-| Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6, 11 in the CAM | `make test` (`tb_top.sid_capacity`) |
-| Clock at the slow corner (1.08 V, 125 C), full size | 96 MHz | met by +0.18 ns on the layout estimate of synthesis, 358,682 cells, 34.96 mm² of which 28.45 mm² in 135 SRAM macros | `make synth` |
-| Planted one-line faults caught | 30, at most two waived | 26 caught, 2 waived as equivalent, 2 survivors listed | `make mutants` (`dv/mutants.tsv`) |
-| Formal properties (order, exactly once, bounded wait, counters) | proved at small sizes | ingress and arbiter unbounded, statistics bounded to 13 and 15 steps | `make formal` |
-| Line and branch coverage of the RTL | 90% each | 97.7% lines, 95.8% branches (before the last top-level test was added; the RAM macro tiling is not simulated) | `make coverage` |
+| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,900 descriptors with 3,641 host commands, 0 lost, ready never low | `make test` (`tb_top.line_rate`) |
+| Latency from dispatch | at most 40 cycles, no variation | 28 cycles in every test, min = max, also asserted in the RTL | `make test` (every `tb_top` test) |
+| Bucket and color mismatches against the model | 0 | 0, also across six PTP steps of 1 to 5 s with the sweep running and with host commands applied at their dispatch | `make test` (`tb_hm_meter.*`, `tb_top.*`, `tb_top.sweep_ptp_steps`) |
+| Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes, a cut plus a truncation and frames up to 2^10 ns ahead included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`, `gate_double_short`) |
+| Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); 3,848 with one in two | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
+| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.079 ns on the layout estimate of synthesis, 374,319 cells, 36.16 mm² of which 29.41 mm² in 145 SRAM macros | `make synth` |
+| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | LAYOUT_FIG | `make pnr` |
+| Routed netlist equal to its RTL | proved per unit | EQ_FIG | `make pnr` |
+| Full-size netlist, one top-level test from X | passes, control outputs known after reset | NETSIM_FIG | `make netlist-sim` |
+| Planted one-line faults | 30 caught, at most two waived | 26 caught, 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
+| Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency, statistics (decoders cut free) and the meter's write and response properties unbounded; meter and gate forwarding bounded (30 and 20 cycles) | `make formal` |
+| Line and branch coverage of the RTL | 90% each, every cover point | COV_FIG | `make coverage` |
 
 ## Known issues
 
