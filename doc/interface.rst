@@ -436,8 +436,12 @@ On a miss, or when the function is off, the port's default handle applies when
 ``default_valid`` is set. Otherwise the frame has no handle and passes
 unpoliced, with IPV equal to ``pcp`` and DE equal to ``dei``.
 
-The guaranteed capacity is stated in the README from the placement test
-(``make test``, test ``sid_capacity``).
+The table holds 4,096 identities when at most one in four of them is IPv6,
+placed by software with a free row, a breadth-first search over move chains
+of the four ways and then the CAM. With one in two IPv6 identities that
+placement reaches 3,848. These figures come from the placement tests
+(``make test``, tests ``sid_capacity``, ``sid_placement_quarter`` and
+``sid_placement_half``).
 
 Stream filters
 --------------

@@ -4,72 +4,108 @@ Known issues
 Each line gives the issue and the reason it stands. Nothing here fails the
 per-landing checks. Figures name the make target that measured them.
 
-Sign-off steps not yet run
---------------------------
+Failing tests
+-------------
 
-- Layout (``make pnr``), the equivalence check of the routed netlist, hold
-  sign-off, the fast corner and the netlist simulation from an unknown state
-  have not been run. The block has no ``pnr`` target yet, because synthesis of
-  the full design was the first timing step taken.
-- The full-size synthesis meets 96 MHz only by the synthesis tool's layout
-  estimate, with +0.18 ns of slack (``make synth``). The unbuffered netlist
-  shows -11.3 ns on high fan-out nets (reset, gate RAM addresses) that layout
-  is expected to buffer. The SRAM data-in hold time at the slow corner needs
-  hold buffers in layout.
-- ``make coverage`` is not part of CI. The Verilator build of the top-level
-  testbench takes 12 to 19 minutes because the host tasks are inlined into one
-  coroutine, which would push CI past its half hour. Its last full run gave
-  97.7% of lines and 95.8% of branches. It missed four top-level cover bins,
-  which the later test ``tb_top.cover_gaps`` reaches, but the coverage run has
-  not been repeated since. The macro tiling of the RAM wrappers is simulated by
-  no test, so the target reports a failure.
-- The statistics proofs are bounded (15 steps at 2 rows, 13 at 4 rows). Their
-  induction did not close. The meter and gate forwarding have no formal proof.
+- ``tb_top.sid_placement_half`` fails (``make test``, listed in
+  ``dv/known_failing.list``). With one in two identities IPv6 the placement
+  of a driver (a free row, a breadth-first search over move chains, then the
+  CAM) places 3,848 of 4,096. The CAM is full, and 234 IPv6 and 14 other
+  identities find no room, because a double-wide entry has only two candidate
+  row pairs. With one in four IPv6 all 4,096 are placed (23 in the CAM). The
+  guaranteed capacity of the specification therefore holds up to one in four
+  IPv6 identities.
 
-Design
-------
+Layout and sign-off
+-------------------
 
-- The gate window, octet count and engine state RAMs are not scrubbed. They
-  are rewritten by normal operation, and the engine state of a gate on every
-  visit, but a row that is not rewritten keeps a correctable error until it is.
-- Each pipeline table holds one corrected row for write-back, so a second
-  correctable row found by a scrub while one is held is corrected on a later
-  pass.
-- A lookup that reads several bad SID rows reports one error event, so the
-  error counters count one.
-- The filter, meter and statistics units merge the error events of their two
-  tables through a one-event hold. When both tables report in one cycle while
-  an earlier event is still held, one event is not counted. No test reaches
-  this.
-- ``hm_meter.sv`` (about 700 lines of logic), ``hm_sid.sv`` and
-  ``hm_filter.sv`` are above the 600-line guideline and are not yet split.
-- A meter state row that cannot be corrected is reinitialized with ``t_last``
-  at the op's time, also when the op is an out-of-range descriptor whose time
-  is stale.
-- A gate list with many zero-interval entries in the middle (unwritten rows)
-  costs one engine visit per entry, so at 128 gates the next boundary can be
-  fetched late.
-- The SID capacity test places 4,096 identities with one in eight IPv6
-  (``make test``, ``tb_top.sid_capacity``). With one in four IPv6 the
-  testbench's placement (first fit with one move of a narrow entry) placed
-  4,047, so the guaranteed capacity for that share is not shown.
+- ``hm_sid`` misses setup at the slow corner after two attempts
+  (``make pnr``). The first layout gave -0.862 ns on 695 endpoints, including
+  a register-to-register miss of -0.19 ns from the key to the way address.
+  With the hashes registered apart from the command row, that path meets with
+  +1.59 ns, but the second layout gives -1.444 ns on 577 endpoints. 565 of
+  them start at unit inputs, mostly ``i_cmd`` into the key and CAM key
+  registers, through 4 to 7 ns of hold buffers, and one SRAM output register
+  misses by 0.02 ns. The hold buffers come from the unit constraints, which
+  give every input a minimum delay of 0 while the clock reaches the
+  registers 2.7 ns after the tree. Unit constraints whose minimum input delay
+  includes the clock latency were not tried.
+- ``hm_gate`` at 16 gates missed setup at the slow corner by 0.244 ns on the
+  first layout, on paths from ``i_cmd`` to the list RAM macro inputs (23
+  endpoints, the same cause). GATE_RERUN
+- The routed ``hm_meter`` netlist is not proved equal to its RTL. The
+  equivalence check ends with no answer within its 1,800 s budget, finding no
+  relation between the registers, on both the earlier and the current
+  layout. ``hm_meter`` itself meets setup and hold at both corners (+1.180 ns
+  and +0.449 ns at the slow corner).
+- ``hm_stats`` and ``hm_ingress`` were laid out before the error reports
+  gained row counts and the ingress gained the op dispatch outputs, and were
+  not laid out again. Both met every target then. ``hm_action``,
+  ``hm_sweep`` and ``hm_csr`` have not changed since their layout.
+
+- Every unit is laid out alone with the chip-port budgets of the SDC at its
+  ports (30% of the period, minimum 0), so no layout times a path that
+  crosses units, and unit inputs carry many hold buffers.
+- Only the router's DRC was run. KLayout DRC and LVS on the GDS, IR drop and
+  the typical corner were not.
+- The netlist simulation runs ``tb_top.basic`` only. The scrubber and sweep
+  tests need the second and third instances of the testbench, which the
+  netlist build leaves out.
+- The elaboration check gives ten SV-276 warnings on reads of the ten-slot
+  gate window and count arrays with a 4-bit index (``make elab``). The index
+  never exceeds 9, which assertions check, but the synthesized netlist may
+  give any value where simulation gives X.
 
 Verification
 ------------
 
-- The top-level testbench sees host commands complete but not their dispatch
-  cycle, so the model applies a command at completion and tests keep traffic
-  away from a row while its command runs.
-- The meter model skips sweep refreshes and relies on their neutrality, which
-  the bucket read-back checks. Across a backward PTP step a refresh that
-  rebases ``t_last`` before a meter's next frame can give that frame tokens
-  the model does not expect, with an estimated chance of about 1 in 10,000 per
-  step.
-- Two planted faults survive every test and are listed in ``dv/mutants.tsv``
-  (``in_ci`` = listed): m18, argued equivalent at the ports with a bound
-  assertion in simulation, and m24, a reset value that is overwritten before
-  any op can reach the meter. Two more (m19, m20) are waived as equivalent on
-  a structural argument and an 11-cycle bounded miter (``make formal-eq``);
-  their unbounded proofs did not close.
-- A backward PTP step that rewinds a change already taken is built but not
-  reached by any test.
+COVERAGE_PLACEHOLDER
+
+- The statistics proofs are unbounded only with the SECDED decoders cut free.
+  That every word read from a counter RAM is a code word rests on the RAM
+  wrapper and the decoder as written, and is checked in simulation and by the
+  15- and 13-step bounded runs (``make formal``).
+- The meter's time, bucket and configuration forwarding and the gate's
+  octet count forwarding are proved bounded only: the meter to 30 cycles
+  comparing four bits per field and to 18 cycles on every bit, the gate to 20
+  cycles and its decision result to 12 (``make formal``).
+- The base case of the top-level order proof (30 steps) reaches no op at the
+  end of the pipeline, so a fault there ends as UNKNOWN rather than as a
+  trace.
+- Two planted faults are waived as equivalent: m20 (reset value of
+  ``commit_r``) and m24 (reset value of the ``hold_r`` chain). Their bounded
+  miters find no difference in 11 cycles, and the two-copy meter miter does
+  not close (``make formal-eq``, outside CI).
+- The top-level model does not model the loss of a meter state row, and it
+  does not compare host reads of an uncorrectable meter configuration row.
+  Both rules are checked only by ``tb_hm_meter``.
+- Errors in the gate window, octet count and engine state RAMs are injected
+  through hierarchical paths into the RAM models, so those tests run only on
+  the flop RAM build. Only the engine state case of the gate recovery has a
+  top-level test; the window, count and configuration cases are tested in
+  ``tb_hm_gate``.
+- The scrub walk is checked only for its order and a constant wrap row.
+- The take of a change one engine round later after a zero-interval entry is
+  specified but not tested, and no test forces a division slower than
+  2^17 ns.
+
+Design
+------
+
+- A permanently failing bit in one row of a one-port table keeps that table's
+  correction hold full, so the scrubber skips the next row of the table on
+  every pass and that row is never scrubbed.
+- Each pipeline table holds one corrected row for write-back, so a second
+  correctable row found by a scrub while one is held is corrected on a later
+  pass.
+- The gate list banks have no guaranteed scrub rate. Their scrubber takes
+  only the bank cycles that the engine and the host leave free, so a pass
+  takes at least 0.68 ms at the default size and longer under load.
+- A gate restarted after one bad window slot holds its admin state for at
+  least 2^18 ns, although its schedule could have carried on.
+- A bad octet count read by a frame and by a scrub op within three cycles is
+  reported twice.
+- A bad admin configuration half drops the frames of its gate even while the
+  operational half runs correctly.
+- A lost meter state row restarts at ``T_local + 2^10``. After a backward PTP
+  step that bound can lie below a time that an op used before the step.
