@@ -239,6 +239,14 @@ gaps that let the top-level testbench miss ordering faults.
        each there.
      - ``tb_top.order_commit``, ``order_commit_keep``, ``order_read_clear``,
        ``order_latch_clear``, ``order_sid_move``, ``order_filter_idx``
+   * - 4,096 identities with one in two IPv6, placed with a breadth-first
+       search over move chains and then the CAM: 3,848 find a place, because
+       a double-wide entry has only two candidate row pairs.
+     - minor
+     - None in this release. The specification states the capacity by IPv6
+       share (4,096 up to one in four).
+     - ``tb_top.sid_placement_quarter``, ``sid_placement_half`` (fails,
+       listed)
    * - After a backward PTP step a refresh more than 2^20 ns behind ``t_last``
        rebases it, and a later frame gets refill from the refresh time. The
        specification called refreshes neutral, and the model skipped them.
