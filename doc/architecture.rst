@@ -1893,8 +1893,8 @@ treats it like any other op on that meter. An older op in flight wins, and a
 younger op sees the row that the scrub writes. The scrub also sets the bucket
 step's hold input, so the buckets are not clamped to the burst sizes and the
 written row equals the row read, with a fresh code. An uncorrectable state row
-is rewritten with empty buckets and ``t_last`` equal to the op's time (the
-local time minus the 2^13 ns lag). The configuration is written only by
+is rewritten with empty buckets and ``t_last`` equal to the local time plus
+2^10 ns, as for every other op that finds a lost state row. The configuration is written only by
 commits, so a scrub writes a corrected configuration row itself in its time
 stage, with the value after any older commit on the meter. A commit writing
 back in the same cycle keeps the port, and the row is found again on the next
