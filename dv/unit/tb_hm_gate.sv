@@ -2400,11 +2400,17 @@ module tb_hm_gate;
     unmute_gate(0, 1'b1);
     run_for(40_000, 30);
 
+    // A copy-back still running after setup refuses the admin write, so the
+    // write is retried until it lands.
     mute_gate(1);
     c = model.admin_config(1);
     inject_bits = 2'b11;
-    write_cfg(1, c);
+    do begin
+      write_cfg(1, c);
+      if (last_err == CERR_PENDING) run_for(10_000, 20);
+    end while (last_err == CERR_PENDING);
     inject_bits = 2'b00;
+    check(last_err == CERR_NONE, "gate 1: poisoned admin write refused");
     run_for(round_span(), 20);
     unmute_gate(1, 1'b1);
     run_for(40_000, 30);
