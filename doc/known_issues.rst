@@ -32,7 +32,18 @@ Layout and sign-off
   includes the clock latency were not tried.
 - ``hm_gate`` at 16 gates missed setup at the slow corner by 0.244 ns on the
   first layout, on paths from ``i_cmd`` to the list RAM macro inputs (23
-  endpoints, the same cause). GATE_RERUN
+  endpoints, the same cause). The second layout, of the current RTL with
+  the ten-slot window and the recovery from lost rows, misses by 0.458 ns:
+  the worst paths run from ``i_cmd`` into the change time difference
+  ``chg_rel_r`` of the engine's boundary stage, and one register-to-register
+  path from the local time to ``chg_rel_r`` misses by 0.12 ns. That 64-bit
+  difference is also the latest path of the full-size synthesis estimate
+  (+0.079 ns, ``make synth``). Splitting it over two engine stages was not
+  tried.
+- The routed ``hm_gate`` netlist of the current RTL is not proved equal to
+  its RTL: the check ends with no answer, finding no relation between the
+  registers. The layout of the RTL before the recovery from lost rows was
+  proved.
 - The routed ``hm_meter`` netlist is not proved equal to its RTL. The
   equivalence check ends with no answer within its 1,800 s budget, finding no
   relation between the registers, on both the earlier and the current
@@ -59,7 +70,18 @@ Layout and sign-off
 Verification
 ------------
 
-COVERAGE_PLACEHOLDER
+- ``tb_hm_gate.ecc_config`` failed in the coverage build, whose random
+  stream differs from the simulator's: its poisoned admin write was refused
+  because a copy-back from the setup still ran, which the test did not
+  check. The test now retries the write until it lands. The copy-back that
+  still refuses admin writes about 300 us after its change was taken has not
+  been explained.
+- The ``cg_ecc`` bins of the meter state depend on which row the design logs
+  when an op finds a bad configuration row and a bad state row together. The
+  specification leaves this free, and the test accepts either.
+- ``make ci`` took 45 minutes on the 8-core machine while layouts ran beside
+  it, against the aim of about 30 minutes. The coverage run (38 minutes of it
+  beside the formal tasks) is the longest step.
 
 - The statistics proofs are unbounded only with the SECDED decoders cut free.
   That every word read from a counter RAM is a code word rests on the RAM

@@ -1236,157 +1236,46 @@ The four bins that are missed, and the tests that would hit them:
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from the last complete run of ``scripts/coverage.py``
-on the design and test lists as they stood, 61 tests, with the waivers above
-applied. Two tests failed in Verilator and left no data (see below), so the
-run itself failed. The RTL was being edited while the tests ran, so a few
-lines of the report may point at moved text.
+The figures below come from ``make coverage`` as ``make ci`` runs it, over
+every test of the three test lists (unit, top level and the tiled RAM build
+with the PDK's SRAM models), with the waivers above applied. One unit test,
+``tb_hm_gate.ecc_config``, failed in that run and left no data (see
+``doc/known_issues.rst``), and the test listed as failing
+(``tb_top.sid_placement_half``) is counted only when it passes.
 
 .. list-table::
    :header-rows: 1
 
-   * - File
-     - Lines
-     - Branches
-   * - ``hm_filter_scrub``
-     - 86.1% (31/36)
-     - 85.7% (12/14)
-   * - ``hm_sid``
-     - 96.5% (222/230)
-     - 89.1% (57/64)
-   * - ``hm_filter``
-     - 91.8% (178/194)
-     - 90.4% (75/83)
-   * - ``hm_csr``
-     - 96.7% (118/122)
-     - 91.3% (42/46)
-   * - ``hm_gate_sequence``
-     - 93.5% (116/124)
-     - 91.7% (55/60)
-   * - ``hm_sweep``
-     - 100% (21/21)
-     - 91.7% (11/12)
-   * - ``hm_stats``
-     - 94.5% (86/91)
-     - 92.3% (24/26)
-   * - ``hm_gate_decide``
-     - 95.9% (186/194)
-     - 93.3% (56/60)
-   * - ``hm_gate_div``
-     - 100% (53/53)
-     - 93.3% (28/30)
-   * - ``hm_axil_slave``
-     - 100% (70/70)
-     - 94.1% (32/34)
-   * - ``hm_gate_boundary``
-     - 97.1% (165/170)
-     - 95.0% (57/60)
-   * - ``hm_gate_scrub``
-     - 97.0% (64/66)
-     - 96.8% (30/31)
-   * - ``hm_sid_key``
-     - 91.7% (33/36)
-     - 97.0% (32/33)
-   * - ``hm_gate_engine``
-     - 100% (123/123)
-     - 97.7% (43/44)
-   * - ``hm_cmd_ctrl``
-     - 100% (132/132)
-     - 98.6% (68/69)
-   * - ``hm_meter``
-     - 100% (252/252)
-     - 98.8% (84/85)
-   * - Every other file
-     - 100%
-     - 100%
-   * - Total
-     - 97.7% (2736/2800)
-     - 95.8% (1040/1086)
+   * - Measure
+     - Result
+     - Target
+   * - Lines of ``rtl/``
+     - 99.1% (3,012 of 3,040)
+     - 90%
+   * - Branches of ``rtl/``
+     - 97.9% (1,157 of 1,182)
+     - 90%
+   * - Cover group bins
+     - 172 of 172 hit, 16 waived
+     - every bin of this plan
+   * - RTL cover properties
+     - 8 of 8 hit
+     - reported
 
-Most of the missed lines and arms fall into a few groups, each of which a
-directed test would close:
-
-- ECC events of single tables: a correctable or uncorrectable error found by
-  the filter index scrubber (``hm_filter_scrub``) and its fix write
-  (``hm_filter``), a correctable error alone on a SID way row (``hm_sid``),
-  errors on the gate list, window and counter RAMs (``hm_gate_boundary``,
-  ``hm_gate_decide``). ``ecc_inject`` in ``tb_top`` and in ``tb_hm_gate``
-  would need one case per table.
-- Command errors on the filter tables (``CERR_OP``, ``CERR_INDEX``,
-  ``CERR_RANGE`` in ``hm_filter``) and ``CERR_OP`` for ops that a gate table
-  does not take (``hm_gate_sequence``), in ``cmd_errors``.
-- Host read-back of the SID CAM and way rows (``hm_sid``) and of the
-  ``CMD``, ``CMD_INDEX``, ``ECC_INJECT`` and port configuration registers
-  (``hm_csr``).
-- A change taken into the schedule and then rewound by a backward step
-  (``hm_gate_sequence``).
-- AXI4-Lite responses held by ``bready`` or ``rready`` low
-  (``hm_axil_slave``). The host model of ``tb_top`` always takes them.
-- Octet count saturation (``hm_gate_decide``).
-
-The cover property ``c_event_lost`` of ``hm_ecc_join`` (two ECC events in
-one cycle while one is held) was not hit.
+The lowest file is ``hm_filter`` (84.9% of lines, 73.9% of branches): its
+command checks that the host interface already refuses (the same errors
+raised again in the unit) are reached by no test. The per-file figures are
+in ``build/coverage/report.txt`` after a run.
 
 Run time
 ~~~~~~~~
 
-On the 8-core machine, shared with other jobs at a load that fell from about
-30 to 5 during the run, that run took 14 minutes and 2,260 CPU seconds:
-79 s and 101 s to build the unit testbenches, 732 s to build ``tb_top``, and
-the rest for the tests, which start as soon as their testbench is built. An
-earlier run at a load of 30 to 36 took 25 minutes, 1,141 s of it for the
-``tb_top`` build. The target of about 10 minutes is missed because of the
-``tb_top`` build. Verilator inlines every task of the testbench into the one
-coroutine of the test process (``host_cmd`` alone at 485 call sites), which
-gives one C++ function of about 600,000 lines and 42 MB. gcc takes 10 to 17
-minutes, depending on load, and 6 GB over it at ``-O0`` and did not finish within 23 minutes at
-the default ``-Os``. clang 14 ran out of memory at 15 GB. Verilator cannot be
-told to keep these tasks apart from the command line: ``no_inline`` is not
-supported for tasks in a configuration file, and the source pragma gives
-``IMPURE`` because the tasks use module variables. Class methods are never
-inlined, so moving the host and command tasks into a class, or sending
-commands through one process, is what would shorten the build.
-
-Known problems
-~~~~~~~~~~~~~~
-
-``hm_ram_1p_tile`` and ``hm_ram_2p_tile``, and the macro branch of
-``hm_ram_1p`` and ``hm_ram_2p``, are elaborated only under ``SYNTHESIS`` or
-``HM_RAM_TILES``. No listed test defines ``HM_RAM_TILES`` or brings macro
-models, so the memory path that is synthesized is never simulated, and its
-lines are missing from the figures above. The check fails on the two tile
-files until a testbench build with macro models is listed.
-
-The tests below failed in Verilator in the runs described above. In a
-later run every unit test passed, including ``change_step`` and
-``change_all_step``, while ``tb_top`` did not build because its sources were
-being changed (a missing include file).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result in Verilator
-     - Result in the simulator
-   * - ``tb_hm_gate.change_step`` seed 1
-     - Assertion ``a_boundary_ahead`` (``hm_gate``) fails at 767,715 ns,
-       after a step of +2,000,000,341 ns that takes two pending changes.
-       The same happens from an all-zero initial state, and seed 5 passes.
-     - Passes, with a different first step (+2,000,000,732 ns, one change
-       taken)
-   * - ``tb_hm_gate.change_all_step`` seed 1
-     - Gate decisions differ from the model (closed instead of open)
-     - Failed the same way at that time
-   * - ``tb_top.ptp_step`` seed 1
-     - ``port 0 dispatched 2000000027 ns after its timestamp`` in the first
-       coverage run, passes in the second
-     - Passes
-
-None of these failures comes from a construct that Verilator rejects, and
-the three testbenches build without a warning apart from the waived width
-warnings of ``dv/``. ``change_step`` failed on a case that the simulator's
-random stream for seed 1 does not reach, so a second seed of it in the test
-list would keep that case in the simulator's runs too.
+The testbenches build in a few minutes each, because every test is its own
+process and host accesses go through one driver process, so no C++ function
+of the build grows past about 2 MB. In ``make ci`` the coverage run takes
+about 38 minutes on the 8-core machine with layouts running beside it, and
+about 9,000 CPU seconds, most of it in the top-level tests, which run 10 to 30
+times slower in Verilator than in the simulator.
 
 Mutants
 -------
