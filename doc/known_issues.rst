@@ -70,18 +70,17 @@ Layout and sign-off
 Verification
 ------------
 
-- ``tb_hm_gate.ecc_config`` failed in the coverage build, whose random
-  stream differs from the simulator's: its poisoned admin write was refused
-  because a copy-back from the setup still ran, which the test did not
-  check. The test now retries the write until it lands. The copy-back that
-  still refuses admin writes about 300 us after its change was taken has not
-  been explained.
+- A gate's copy-back can still refuse admin writes about 300 us after its
+  change was taken, which two tests met (``tb_hm_gate.ecc_config`` in the
+  coverage build and ``gate_double_short``) and now wait out. The cause has
+  not been explained.
 - The ``cg_ecc`` bins of the meter state depend on which row the design logs
   when an op finds a bad configuration row and a bad state row together. The
   specification leaves this free, and the test accepts either.
-- ``make ci`` took 45 minutes on the 8-core machine while layouts ran beside
-  it, against the aim of about 30 minutes. The coverage run (38 minutes of it
-  beside the formal tasks) is the longest step.
+- ``make ci`` took 34 minutes on a clean clone on the 8-core machine, against
+  the aim of about 30 minutes, and 184 CPU minutes, so a 2-core machine would
+  need about an hour and a half. The coverage run beside the formal tasks is
+  the longest step.
 
 - The statistics proofs are unbounded only with the SECDED decoders cut free.
   That every word read from a counter RAM is a code word rests on the RAM

@@ -1238,10 +1238,9 @@ Measured figures
 
 The figures below come from ``make coverage`` as ``make ci`` runs it, over
 every test of the three test lists (unit, top level and the tiled RAM build
-with the PDK's SRAM models), with the waivers above applied. One unit test,
-``tb_hm_gate.ecc_config``, failed in that run and left no data (see
-``doc/known_issues.rst``), and the test listed as failing
-(``tb_top.sid_placement_half``) is counted only when it passes.
+with the PDK's SRAM models), with the waivers above applied. The test
+listed as failing (``tb_top.sid_placement_half``) is counted only when it
+passes.
 
 .. list-table::
    :header-rows: 1
@@ -1250,10 +1249,10 @@ with the PDK's SRAM models), with the waivers above applied. One unit test,
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 99.1% (3,012 of 3,040)
+     - 99.1% (3,013 of 3,040)
      - 90%
    * - Branches of ``rtl/``
-     - 97.9% (1,157 of 1,182)
+     - 98.0% (1,158 of 1,182)
      - 90%
    * - Cover group bins
      - 172 of 172 hit, 16 waived
@@ -1273,8 +1272,8 @@ Run time
 The testbenches build in a few minutes each, because every test is its own
 process and host accesses go through one driver process, so no C++ function
 of the build grows past about 2 MB. In ``make ci`` the coverage run takes
-about 38 minutes on the 8-core machine with layouts running beside it, and
-about 9,000 CPU seconds, most of it in the top-level tests, which run 10 to 30
+about 25 minutes on the 8-core machine beside the formal tasks, and about
+9,000 CPU seconds, most of it in the top-level tests, which run 10 to 30
 times slower in Verilator than in the simulator.
 
 Mutants

@@ -94,7 +94,7 @@ versions, are listed in `tools/README.rst`.
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,164 descriptors, 0 lost, 0 mismatches, latency 28, control outputs known from the first cycle after reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 26 caught, 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency, statistics (decoders cut free) and the meter's write and response properties unbounded; meter and gate forwarding bounded (30 and 20 cycles) | `make formal` |
-| Line and branch coverage of the RTL | 90% each, every cover point | 99.1% of lines (3,012 of 3,040) and 97.9% of branches (1,157 of 1,182), tiled RAM build included; 172 of 172 cover bins hit, 16 waived with reasons | `make coverage` |
+| Line and branch coverage of the RTL | 90% each, every cover point | 99.1% of lines (3,013 of 3,040) and 98.0% of branches (1,158 of 1,182), tiled RAM build included; 172 of 172 cover bins hit, 16 waived with reasons | `make coverage` |
 
 ## Known issues
 
