@@ -16,9 +16,50 @@ most significant bits.
 Clock, reset and sizes
 ----------------------
 
-The block has one clock, ``i_clk``, specified at 96 MHz, and one synchronous
-active-low reset, ``i_rst_n``. There is one clock domain, so a reset of the
-block resets everything.
+The block has one clock, ``i_clk``, specified at 96 MHz, and one active-low
+reset input, ``i_rst_n``, which may be asynchronous to the clock. There is one
+clock domain, so a reset of the block resets everything.
+
+``i_rst_n`` passes a two-stage synchronizer and then one register per unit, so
+every unit enters and leaves reset in the same cycle. This internal reset is
+``i_rst_n`` delayed by exactly three cycles, on assertion and on release, and
+the unit registers reset synchronously from it. Below, cycle ``c`` is the cycle
+whose closing rising edge samples ``i_rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - ``i_rst_n`` low
+     - ``c``
+   * - Internal reset low, no transfer on any port
+     - ``c + 3``
+   * - Every register holds its reset value
+     - ``c + 4``
+   * - ``i_rst_n`` high again
+     - ``r``
+   * - Internal reset high, the first cycle after reset
+     - ``r + 3``
+
+A low level in one cycle is the shortest pulse that is honoured. It gives one
+cycle of internal reset, which is enough to reset every register and to restart
+initialization. The level must meet the setup and hold time of the
+synchronizer's first stage at that edge, so a source that is asynchronous to
+``i_clk`` must hold ``i_rst_n`` low for at least two cycles.
+
+During the three cycles of delay the block runs as before. Ports accept
+transfers, results appear and host commands complete. Whatever is inside the
+block when the internal reset goes low is lost: descriptors in the port FIFOs,
+ops in the pipeline, host commands in flight and AXI transactions not yet
+answered. In every cycle in which the internal reset is low,
+``o_desc_ready``, ``o_axi_awready``, ``o_axi_wready``, ``o_axi_arready``,
+``o_axi_bvalid`` and ``o_axi_rvalid`` are low, so no transfer takes place on a
+descriptor port or on the host bus. The other outputs keep their last value in
+the first cycle of internal reset and show their reset values (every valid low,
+``o_irq`` low) from the second. Every time after reset in this specification,
+such as the end of initialization or the first tick, counts from the first cycle
+after the internal reset.
 
 Table sizes are top-level parameters. The default build is the full size.
 
@@ -73,7 +114,7 @@ Ports
    * - ``i_rst_n``
      - in
      - 1
-     - Synchronous reset, active low
+     - Reset, active low, synchronized inside the block
    * - ``i_desc_valid[p]``
      - in
      - 12
@@ -163,9 +204,10 @@ Ports
      - 1
      - Interrupt, level, active high
 
-Every output is driven from a register. The ready outputs (``o_desc_ready``
-and the AXI readies) are also held low by ``i_rst_n`` directly, so that no
-transfer is accepted in the first cycle of a reset.
+Every output is driven from a register. Every input lands in a register
+before any logic other than a write enable: the descriptors in the port FIFOs,
+the PTP inputs in their own registers, the host bus in a register slice on each
+channel and the reset in its synchronizer.
 
 Descriptors
 -----------
@@ -248,9 +290,13 @@ its ``dei``. It increments ``MALFORMED_COUNT`` and raises ``IRQ_MALFORMED``.
 Time
 ~~~~
 
-Times inside the block are 64-bit nanosecond counts, ``sec x 10^9 + ns``. The
-local time ``T_local`` of an op is the linearized value of ``i_ptp_sec`` and
-``i_ptp_ns`` sampled in the op's dispatch cycle. A descriptor's time is its own
+Times inside the block are 64-bit nanosecond counts, ``sec x 10^9 + ns``.
+``i_ptp_sec``, ``i_ptp_ns`` and ``i_ptp_step`` are registered before any logic,
+so the block sees them one cycle late. The local time ``T_local`` of an op is
+the linearized value of ``i_ptp_sec`` and ``i_ptp_ns`` sampled in the cycle
+before the op's dispatch cycle, the cycle in which the op shows on
+``o_disp_valid`` or ``o_disp_op_valid``. A strobe on ``i_ptp_step`` in cycle
+``n`` acts in the block as the step of the time it marks, one cycle later. A descriptor's time is its own
 linearized timestamp ``t``. Refresh ops of the sweep and meter commits use
 ``T_local - 2^13``.
 
@@ -538,10 +584,10 @@ The host writes the admin configuration and list, then issues ``CMD_CHANGE``.
 The change is then pending. Its ``ConfigChangeTime`` is ``AdminBaseTime`` if that
 is at or after the reference time, and otherwise ``AdminBaseTime + N x
 AdminCycleTime`` for the smallest ``N`` that puts it at or after the reference
-time. The reference time is the local time (as carried by the ops, two cycles
+time. The reference time is the local time (as carried by the ops, three cycles
 behind the PTP input) in the cycle in which the command reaches the gate, plus
-2^18 ns. That cycle is the one after the cycle in which ``BVALID`` of the
-``CMD`` write rises, or the first cycle after initialization ends. ``TBL_GATE_ST`` returns ``ConfigChangeTime`` once it is known.
+2^18 ns. That cycle is the cycle in which ``BVALID`` of the ``CMD`` write
+rises, or the first cycle after initialization ends. ``TBL_GATE_ST`` returns ``ConfigChangeTime`` once it is known.
 
 Cycle rule: at the start of every cycle, and when ``ConfigChangeTime`` becomes
 known, if ``ConfigChangeTime <= CycleStart + OperCycleTime +
@@ -1118,12 +1164,13 @@ The AXI4-Lite slave has a 16-bit byte address and 32-bit data. Write address
 and data may arrive in any order. Address bits [1:0] are ignored, and byte
 strobes apply to writable registers. An access to an unmapped address returns
 ``SLVERR`` (reads return zero). A write to a read-only register is ignored and
-returns ``OKAY``. The ready outputs are low in reset and in the first cycle
-after it, so an access whose valid rises in that first cycle is accepted in
-the next. The slave takes at
-least one write and one read every two cycles, also during initialization.
-A write takes effect in the cycle before its ``BVALID`` rises, and a read
-samples its register in the cycle before ``RVALID`` rises.
+returns ``OKAY``. Each of the five channels passes a register slice at the
+port that takes one transfer per cycle. The ready outputs are low in every
+cycle of internal reset and rise in the first cycle after it, so an access
+offered in that cycle is accepted in it. The slave takes at least one write and
+one read every two cycles, also during initialization. A write takes effect two
+cycles before its ``BVALID`` rises, and a read samples its register two cycles
+before ``RVALID`` rises.
 
 Register map
 ~~~~~~~~~~~~
