@@ -376,3 +376,9 @@ block as built. Four cases held, and the plan was changed for each.
      - Frames of that function are dropped with ``REASON_ECC``, as elsewhere
        in the block, and other functions are not affected.
      - ``tb_top.seq_ecc``
+
+The change of the chip boundary that followed the full-size layout (a reset
+synchronizer with one register per unit, registered PTP inputs, register
+slices on the host bus) was read the same way, against the block as built. No
+failing case was shown. In particular a bare input register behind the hold
+buffers that the chip budget asks for fits the period.
