@@ -1973,13 +1973,15 @@ Stages
    * - 11
      - Map row registered. A descriptor whose row is valid and names a
        function below ``FUNCS`` becomes a frame of that function.
-   * - 24
+   * - 23
      - Configuration read, host configuration write, or the write-back of a
        corrected row.
    * - 25
-     - State read.
+     - State read. Configuration row out of the RAM, registered before its
+       decoder.
    * - 26
      - State read in flight. A write-back to the same function is captured.
+       Configuration row decoded.
    * - 27
      - Configuration registered, state row out of the RAM and decoded, merged
        with the older ops. ``i_op_act`` and ``i_act_pass`` arrive. Tick ``T``

@@ -235,7 +235,7 @@ module hm_seqrec
   end
 
   // CONFIGURATION
-  // Configuration reads and writes take the op's own slot one stage ahead of
+  // Configuration reads and writes take the op's own slot two stages ahead of
   // the state read, so the row is registered when the state row comes out.
   function automatic logic reads_cfg(seq_kind_e kind);
     return (kind == SEQ_KIND_FRAME) || (kind == SEQ_KIND_VISIT) || (kind == SEQ_KIND_SCRUB)

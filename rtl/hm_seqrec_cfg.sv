@@ -107,6 +107,15 @@ module hm_seqrec_cfg
     end
   end
 
+  // ROW REGISTER
+  // The row read is registered once more before the decoder. The bank
+  // select and the decoder in one cycle missed setup in the full-size layout.
+  logic [CFG_ROW_W-1:0] rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    rdata_r <= rdata;
+  end
+
   // DECODE
   logic     [CFG_W-1:0] dec_data;
   logic                 dec_corr;
@@ -118,8 +127,8 @@ module hm_seqrec_cfg
   hm_ecc_dec #(
       .DATA_W(CFG_W)
   ) u_dec (
-      .i_data  (rdata[CFG_W-1:0]),
-      .i_code  (rdata[CFG_ROW_W-1:CFG_W]),
+      .i_data  (rdata_r[CFG_W-1:0]),
+      .i_code  (rdata_r[CFG_ROW_W-1:CFG_W]),
       .o_data  (dec_data),
       .o_corr  (dec_corr),
       .o_uncorr(dec_uncorr)
@@ -165,8 +174,8 @@ module hm_seqrec_cfg
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (S_CFG_OUT == S_CFG + 3)
-    else $error("hm_seqrec_cfg: the row is registered three cycles after the read");
+    assert (S_CFG_OUT == S_CFG + 4)
+    else $error("hm_seqrec_cfg: the row is registered four cycles after the read");
   end
 
   a_ram_single_user :

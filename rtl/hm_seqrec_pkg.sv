@@ -7,8 +7,8 @@ package hm_seqrec_pkg;
   localparam int unsigned S_MAP_DEC = S_MAP + 2;  // map row out of the RAM, decode
   localparam int unsigned S_MAP_OUT = S_MAP + 3;  // map result registered
   localparam int unsigned S_RD = ST_ACT_OUT - 2;  // state read issued
-  localparam int unsigned S_CFG = S_RD - 1;  // configuration read or write
-  localparam int unsigned S_CFG_OUT = S_CFG + 3;  // configuration registered
+  localparam int unsigned S_CFG = S_RD - 2;  // configuration read or write
+  localparam int unsigned S_CFG_OUT = S_CFG + 4;  // configuration registered
   localparam int unsigned S_DEC = S_RD + 2;  // state row out of the RAM, decode and merge
   localparam int unsigned S_STEP = S_RD + 3;  // the step
   localparam int unsigned S_WB = S_STEP + 1;  // state write-back, outcome registered
