@@ -47,6 +47,9 @@ Layout and sign-off
   units: the configuration decoder of ``hm_seqrec`` (-0.376 ns, a decoder
   output that drives a long wire with the smallest XOR cell), a macro output
   of ``hm_sid`` (-0.010 ns) and a FIFO entry of ``hm_ingress`` (-0.003 ns).
+  The RTL of the paths in ``hm_seqrec`` and ``hm_sid`` has been changed since
+  (``syn/README.rst``, Full-size layout), and the full-size layout has not
+  been made again.
   Every path between two units meets, so the unit budgets of the SDC held
   on this layout. The run has no GDS merge and no equivalence check.
 - ``hm_gate`` is laid out with 16 of its 128 gates, at 40% utilization. At
