@@ -6,7 +6,7 @@ module fv_hm_ingress
     parameter int unsigned INIT_ROWS  = 3
 ) (
     input logic                 i_clk,
-    input logic                 i_rst_n,
+    input logic                 i_rst_next_n,
     input logic [NUM_PORTS-1:0] i_desc_valid,
     input logic                 i_host_req,
     input logic                 i_sweep_req,
@@ -19,12 +19,15 @@ module fv_hm_ingress
   localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
   localparam int unsigned NUM_OTHER = NUM_REQ - NUM_PORTS;
 
+  // The unit reset is the early reset one cycle later, as in the block
+  logic                     rst_n_r = 1'b0;
+
   // DUT SIGNALS
   logic                     init_busy;
   logic                     init_done;
   logic     [  INDEX_W-1:0] init_idx;
   logic     [NUM_PORTS-1:0] desc_ready;
-  desc_t                    desc        [NUM_PORTS];
+  desc_t                    desc           [NUM_PORTS];
   logic                     host_gnt;
   logic                     sweep_gnt;
   logic                     scrub_gnt;
@@ -34,23 +37,27 @@ module fv_hm_ingress
   desc_t                    key_desc;
 
   // SCOREBOARD
-  logic     [    TAG_W-1:0] accepted_r  [NUM_PORTS];
-  logic     [    TAG_W-1:0] dispatched_r[NUM_PORTS];
-  logic     [    TAG_W-1:0] pending     [NUM_PORTS];
+  logic     [    TAG_W-1:0] accepted_r     [NUM_PORTS];
+  logic     [    TAG_W-1:0] dispatched_r   [NUM_PORTS];
+  logic     [    TAG_W-1:0] pending        [NUM_PORTS];
   logic     [NUM_PORTS-1:0] disp_hit;
   logic     [    TAG_W-1:0] key_tag;
-  logic     [   WAIT_W-1:0] port_wait_r [NUM_PORTS];
+  logic     [   WAIT_W-1:0] port_wait_r    [NUM_PORTS];
   logic     [NUM_OTHER-1:0] other_req;
   logic     [NUM_OTHER-1:0] other_gnt;
   logic     [NUM_OTHER-1:0] other_gnt_r;
-  logic     [   WAIT_W-1:0] other_wait_r[NUM_OTHER];
+  logic     [   WAIT_W-1:0] other_wait_r   [NUM_OTHER];
   logic                     init_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_next_n;
+  end
 
   hm_init #(
       .ROWS(INIT_ROWS)
   ) u_init (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n_r),
       .o_busy (init_busy),
       .o_idx  (init_idx),
       .o_done (init_done)
@@ -70,7 +77,8 @@ module fv_hm_ingress
       .FIFO_DEPTH(FIFO_DEPTH)
   ) u_dut (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_r),
+      .i_rst_next_n   (i_rst_next_n),
       .i_init_done    (init_done),
       .i_desc_valid   (i_desc_valid),
       .o_desc_ready   (desc_ready),
@@ -105,7 +113,7 @@ module fv_hm_ingress
     assign pending[p]  = accepted_r[p] - dispatched_r[p];
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!rst_n_r) begin
         accepted_r[p]   <= '0;
         dispatched_r[p] <= '0;
       end else begin
@@ -120,7 +128,7 @@ module fv_hm_ingress
 
     // Cycles with a descriptor held and none of the port dispatched
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!rst_n_r) begin
         port_wait_r[p] <= '0;
       end else if (pending[p] == '0 || disp_hit[p]) begin
         port_wait_r[p] <= '0;
@@ -136,7 +144,7 @@ module fv_hm_ingress
 
   for (genvar r = 0; r < NUM_OTHER; r++) begin : g_other
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!rst_n_r) begin
         other_wait_r[r] <= '0;
       end else if (!(init_done && other_req[r]) || other_gnt[r]) begin
         other_wait_r[r] <= '0;
@@ -147,7 +155,7 @@ module fv_hm_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       other_gnt_r <= '0;
       init_seen_r <= 1'b0;
     end else begin
@@ -237,13 +245,13 @@ module fv_hm_ingress
 
   always_comb begin
     if (first_r) begin
-      assume (!i_rst_n);
+      assume (!i_rst_next_n);
     end
   end
 
   // PROPERTIES
   always_comb begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n_r && !first_r) begin
       f_one_op : assert (({disp_valid, other_gnt_r} & ({disp_valid, other_gnt_r} - 1'b1)) == '0);
       f_disp_kind : assert (!disp_valid || key_kind == OP_DESC);
       f_host_kind : assert (!other_gnt_r[0] || key_kind == OP_HOST);
@@ -262,7 +270,7 @@ module fv_hm_ingress
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_props
     always_comb begin
-      if (i_rst_n && !first_r) begin
+      if (rst_n_r && !first_r) begin
         f_disp_pending : assert (!disp_hit[p] || pending[p] != '0);
         f_disp_order : assert (!disp_hit[p] || key_tag == dispatched_r[p]);
         f_disp_port_field : assert (!disp_hit[p] || key_desc.port == PORT_W'(p));
@@ -274,7 +282,7 @@ module fv_hm_ingress
 
   for (genvar r = 0; r < NUM_OTHER; r++) begin : g_other_props
     always_comb begin
-      if (i_rst_n && !first_r) begin
+      if (rst_n_r && !first_r) begin
         f_other_progress : assert (32'(other_wait_r[r]) < WAIT_LIMIT);
       end
     end
@@ -283,7 +291,7 @@ module fv_hm_ingress
   // Ready low in every reset cycle, mid-traffic resets included
 `ifdef FV_RESET_READY
   always_comb begin
-    if (!i_rst_n && !first_r) begin
+    if (!rst_n_r && !first_r) begin
       f_ready_in_reset : assert (desc_ready == '0);
     end
   end
@@ -291,7 +299,7 @@ module fv_hm_ingress
 
   // COVERS
   always_comb begin
-    if (i_rst_n && !first_r) begin
+    if (rst_n_r && !first_r) begin
       c_full_fifo : cover (init_seen_r && pending[4] == TAG_W'(FIFO_DEPTH) && !desc_ready[4]);
       c_port_wait_full : cover (32'(port_wait_r[4]) == WAIT_LIMIT && disp_hit[4]);
       c_back_to_back : cover (disp_hit[0] && dispatched_r[0] == TAG_W'(FIFO_DEPTH + 1));
@@ -301,46 +309,46 @@ module fv_hm_ingress
 `else
   // CONCURRENT FORM
   a_one_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({disp_valid, other_gnt_r}));
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) $onehot0({disp_valid, other_gnt_r}));
   a_disp_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_valid |-> key_kind == OP_DESC);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) disp_valid |-> key_kind == OP_DESC);
   a_host_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) other_gnt_r[0] |-> key_kind == OP_HOST);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) other_gnt_r[0] |-> key_kind == OP_HOST);
   a_sweep_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) other_gnt_r[1] |-> key_kind == OP_SWEEP);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) other_gnt_r[1] |-> key_kind == OP_SWEEP);
   a_scrub_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) other_gnt_r[2] |-> key_kind == OP_SCRUB);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) other_gnt_r[2] |-> key_kind == OP_SCRUB);
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (other_gnt & ~other_req) == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) (other_gnt & ~other_req) == '0);
   a_disp_port_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
     disp_valid |-> 32'(disp_port) < NUM_PORTS);
   a_ready_until_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_seen_r |-> desc_ready == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) !init_seen_r |-> desc_ready == '0);
   a_no_grant_until_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> other_gnt == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) !init_done |-> other_gnt == '0);
 `ifdef FV_RESET_READY
   a_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> desc_ready == '0);
+  assert property (@(posedge i_clk) !i_rst_next_n |=> desc_ready == '0);
 `endif
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_sva
     a_disp_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_hit[p] |-> pending[p] != '0);
+    assert property (@(posedge i_clk) disable iff (!rst_n_r) disp_hit[p] |-> pending[p] != '0);
     a_disp_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n_r)
       disp_hit[p] |-> key_tag == dispatched_r[p]);
     a_disp_port_field :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n_r)
       disp_hit[p] |-> key_desc.port == PORT_W'(p));
     a_pending_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pending[p]) <= FIFO_DEPTH);
+    assert property (@(posedge i_clk) disable iff (!rst_n_r) 32'(pending[p]) <= FIFO_DEPTH);
     a_port_progress :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n_r)
       ((pending[p] != '0) && !disp_hit[p]) [* WAIT_LIMIT + 1] |-> 1'b0);
   end
   for (genvar r = 0; r < NUM_OTHER; r++) begin : g_other_sva
     a_other_progress :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n_r)
       (init_done && other_req[r] && !other_gnt[r]) [* WAIT_LIMIT] |-> 1'b0);
   end
 `endif

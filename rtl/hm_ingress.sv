@@ -6,6 +6,7 @@ module hm_ingress
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_rst_next_n,
     input logic i_init_done,
 
     // Descriptors
@@ -64,9 +65,15 @@ module hm_ingress
   op_kind_e                    gnt_kind;
   logic        [  INDEX_W-1:0] gnt_index;
 
+  // Registered PTP inputs
+  logic        [PTP_SEC_W-1:0] ptp_sec_r;
+  logic        [ PTP_NS_W-1:0] ptp_ns_r;
+  logic                        ptp_step_r;
+
   // Stage 0
   logic                        s0_valid_r;
   logic                        s0_disp_r;
+  logic                        s0_op_r;
   op_kind_e                    s0_kind_r;
   logic        [   PORT_W-1:0] s0_port_r;
   logic        [  INDEX_W-1:0] s0_index_r;
@@ -118,15 +125,16 @@ module hm_ingress
         .DEPTH(FIFO_DEPTH),
         .WIDTH(DESC_W)
     ) u_fifo (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_en      (i_init_done),
-        .i_valid   (i_desc_valid[p]),
-        .o_ready   (o_desc_ready[p]),
-        .i_data    (i_desc[p]),
-        .o_nonempty(fifo_nonempty[p]),
-        .o_head    (fifo_head[p]),
-        .i_pop     (gnt[p])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_rst_next_n(i_rst_next_n),
+        .i_en        (i_init_done),
+        .i_valid     (i_desc_valid[p]),
+        .o_ready     (o_desc_ready[p]),
+        .i_data      (i_desc[p]),
+        .o_nonempty  (fifo_nonempty[p]),
+        .o_head      (fifo_head[p]),
+        .i_pop       (gnt[p])
     );
   end
 
@@ -175,16 +183,32 @@ module hm_ingress
 
   assign gnt_index = gnt[REQ_SWEEP] ? i_sweep_index : gnt[REQ_SCRUB] ? i_scrub_index : '0;
 
+  // PTP INPUTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ptp_step_r <= 1'b0;
+    end else begin
+      ptp_step_r <= i_ptp_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ptp_sec_r <= i_ptp_sec;
+    ptp_ns_r  <= i_ptp_ns;
+  end
+
   // STAGE 0
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
       s0_disp_r  <= 1'b0;
+      s0_op_r    <= 1'b0;
       s0_kind_r  <= OP_DESC;
       s0_port_r  <= '0;
     end else begin
       s0_valid_r <= gnt_valid;
       s0_disp_r  <= gnt_port;
+      s0_op_r    <= gnt_valid && !gnt_port;
       s0_kind_r  <= gnt_kind;
       s0_port_r  <= gnt_port ? PORT_W'(gnt_idx) : '0;
     end
@@ -199,7 +223,7 @@ module hm_ingress
 
   assign o_disp_valid = s0_disp_r;
   assign o_disp_port = s0_port_r;
-  assign o_disp_op_valid = s0_valid_r && (s0_kind_r != OP_DESC);
+  assign o_disp_op_valid = s0_op_r;
   assign o_disp_op_kind = s0_kind_r;
   assign o_disp_op_index = s0_index_r;
   assign o_key_kind = s0_kind_r;
@@ -207,8 +231,8 @@ module hm_ingress
 
   // STAGE 1
   assign s0_is_desc = (s0_kind_r == OP_DESC);
-  assign op_sec = s0_is_desc ? s0_desc_r.ts_sec : i_ptp_sec;
-  assign op_ns = s0_is_desc ? s0_desc_r.ts_ns : i_ptp_ns;
+  assign op_sec = s0_is_desc ? s0_desc_r.ts_sec : ptp_sec_r;
+  assign op_ns = s0_is_desc ? s0_desc_r.ts_ns : ptp_ns_r;
 
   // Op time, lagged for host, sweep and scrub
   hm_linearize u_lin_op (
@@ -222,8 +246,8 @@ module hm_ingress
   // Local time
   hm_linearize u_lin_local (
       .i_clk (i_clk),
-      .i_sec (i_ptp_sec),
-      .i_ns  (i_ptp_ns),
+      .i_sec (ptp_sec_r),
+      .i_ns  (ptp_ns_r),
       .i_lag (1'b0),
       .o_time(local_time)
   );
@@ -240,7 +264,7 @@ module hm_ingress
       s1_step_r  <= 1'b0;
     end else begin
       s1_valid_r <= s0_valid_r;
-      s1_step_r  <= i_ptp_step;
+      s1_step_r  <= ptp_step_r;
     end
   end
 
@@ -254,10 +278,10 @@ module hm_ingress
     s1_seq_valid_r <= s0_is_desc && s0_desc_r.seq_valid;
     s1_seq_num_r <= s0_is_desc ? s0_desc_r.seq_num : '0;
     s1_malformed_r <= s0_is_desc && s0_malformed;
-    s1_sec_same_r <= (s0_desc_r.ts_sec == i_ptp_sec);
-    s1_sec_ahead_r <= (s0_desc_r.ts_sec == i_ptp_sec + 1'b1);
-    s1_sec_behind_r <= (s0_desc_r.ts_sec + 1'b1 == i_ptp_sec);
-    s1_ns_diff_r <= $signed({1'b0, s0_desc_r.ts_ns}) - $signed({1'b0, i_ptp_ns});
+    s1_sec_same_r <= (s0_desc_r.ts_sec == ptp_sec_r);
+    s1_sec_ahead_r <= (s0_desc_r.ts_sec == ptp_sec_r + 1'b1);
+    s1_sec_behind_r <= (s0_desc_r.ts_sec + 1'b1 == ptp_sec_r);
+    s1_ns_diff_r <= $signed({1'b0, s0_desc_r.ts_ns}) - $signed({1'b0, ptp_ns_r});
   end
 
   // STAGE 2
@@ -356,6 +380,11 @@ module hm_ingress
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (gnt[NUM_PORTS-1:0] & ~fifo_nonempty) == '0);
+  a_disp_op_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s0_op_r == (s0_valid_r && s0_kind_r != OP_DESC));
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_next_n |=> (o_desc_ready == '0));
   a_disp_is_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s0_disp_r |-> (s0_valid_r && s0_kind_r == OP_DESC));

@@ -5,6 +5,7 @@ module hm_ingress_fifo #(
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
+    input  logic             i_rst_next_n,
     input  logic             i_en,
     input  logic             i_valid,
     output logic             o_ready,
@@ -19,10 +20,13 @@ module hm_ingress_fifo #(
 
   logic [WIDTH-1:0] mem        [DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] wr_ptr_nxt;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [CNT_W-1:0] count_r;
   logic [CNT_W-1:0] count_nxt;
   logic             ready_r;
+  logic             ready_nxt;
+  logic [DEPTH-1:0] load_r;
   logic             nonempty_r;
   logic             push;
 
@@ -31,7 +35,7 @@ module hm_ingress_fifo #(
   endfunction
 
   // OCCUPANCY
-  assign push = i_valid && o_ready;
+  assign push = i_valid && ready_r;
 
   always_comb begin
     count_nxt = count_r;
@@ -42,37 +46,47 @@ module hm_ingress_fifo #(
     end
   end
 
+  assign wr_ptr_nxt = push ? ptr_inc(wr_ptr_r) : wr_ptr_r;
+  // Ready also loads from the early reset, so that it is low in every reset
+  // cycle
+  assign ready_nxt  = i_rst_next_n && i_en && (32'(count_nxt) < DEPTH);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
       count_r <= '0;
       ready_r <= 1'b0;
+      load_r <= '0;
       nonempty_r <= 1'b0;
     end else begin
-      if (push) begin
-        wr_ptr_r <= ptr_inc(wr_ptr_r);
-      end
+      wr_ptr_r <= wr_ptr_nxt;
       if (i_pop) begin
         rd_ptr_r <= ptr_inc(rd_ptr_r);
       end
       count_r <= count_nxt;
-      // Flags from the next count so that both leave registers
-      ready_r <= i_en && (32'(count_nxt) < DEPTH);
+      // Flags from the next count so that they leave registers
+      ready_r <= ready_nxt;
+      for (int i = 0; i < DEPTH; i++) begin
+        load_r[i] <= ready_nxt && (32'(wr_ptr_nxt) == i);
+      end
       nonempty_r <= (count_nxt != '0);
     end
   end
 
   // STORAGE
+  // The free entry at the write pointer loads in every cycle with ready
+  // high, and only the pointer waits for valid. Each entry has its own
+  // registered enable, so neither valid nor ready reaches the wide entry.
   always_ff @(posedge i_clk) begin
-    if (push) begin
-      mem[wr_ptr_r] <= i_data;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (load_r[i]) begin
+        mem[i] <= i_data;
+      end
     end
   end
 
-  // Ready drops in the first reset cycle too, while ready_r still holds its
-  // old value, so no descriptor is taken that the reset then discards.
-  assign o_ready = ready_r && i_rst_n;
+  assign o_ready = ready_r;
   assign o_nonempty = nonempty_r;
   assign o_head = mem[rd_ptr_r];
 
@@ -88,6 +102,13 @@ module hm_ingress_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) nonempty_r == (count_r != '0));
   a_no_ready_when_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |=> !o_ready);
+  a_no_ready_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> (32'(count_r) < DEPTH));
+  a_load_at_write_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_r == (ready_r ? (DEPTH'(1) << wr_ptr_r) : '0));
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_next_n |=> !o_ready);
 `endif
 
 endmodule
