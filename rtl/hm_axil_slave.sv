@@ -169,13 +169,11 @@ module hm_axil_slave #(
     end
   end
 
-  // The readies drop in the first reset cycle too, while the flops still hold
-  // their old values, so no transfer is taken that the reset then discards.
-  assign o_axi_awready = awready_r && i_rst_n;
-  assign o_axi_wready  = wready_r && i_rst_n;
+  assign o_axi_awready = awready_r;
+  assign o_axi_wready  = wready_r;
   assign o_axi_bvalid  = bvalid_r;
   assign o_axi_bresp   = bresp_r;
-  assign o_axi_arready = arready_r && i_rst_n;
+  assign o_axi_arready = arready_r;
   assign o_axi_rvalid  = rvalid_r;
   assign o_axi_rdata   = rdata_r;
   assign o_axi_rresp   = rresp_r;

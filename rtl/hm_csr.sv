@@ -16,6 +16,7 @@ module hm_csr
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_rst_next_n,
 
     // AXI4-Lite
     input  logic        i_axi_awvalid,
@@ -116,6 +117,25 @@ module hm_csr
   localparam int unsigned SEL_SEQ_TICK_COUNT = 17;
   localparam int unsigned NUM_SEL = 18;
 
+  // REGISTER SLICES
+  logic                       aw_valid;
+  logic                       aw_ready;
+  logic      [    ADDR_W-1:0] aw_addr;
+  logic                       w_valid;
+  logic                       w_ready;
+  logic      [    WORD_W-1:0] w_data;
+  logic      [    STRB_W-1:0] w_strb;
+  logic                       b_valid;
+  logic                       b_ready;
+  logic      [           1:0] b_resp;
+  logic                       ar_valid;
+  logic                       ar_ready;
+  logic      [    ADDR_W-1:0] ar_addr;
+  logic                       r_valid;
+  logic                       r_ready;
+  logic      [    WORD_W-1:0] r_data;
+  logic      [           1:0] r_resp;
+
   // HOST PORT
   logic                       wr_valid;
   logic      [    ADDR_W-1:0] wr_addr;
@@ -174,29 +194,102 @@ module hm_csr
   logic                       cmd_load;
   logic      [    DATA_W-1:0] cmd_rdata;
 
+  // HOST SLICES
+  // Every channel passes a register slice at the port, so that the host
+  // inputs land in registers and the outputs leave from them.
+  hm_axil_slice #(
+      .WIDTH(ADDR_W)
+  ) u_aw_slice (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rst_next_n(i_rst_next_n),
+      .i_valid     (i_axi_awvalid),
+      .o_ready     (o_axi_awready),
+      .i_data      (i_axi_awaddr),
+      .o_valid     (aw_valid),
+      .i_ready     (aw_ready),
+      .o_data      (aw_addr)
+  );
+
+  hm_axil_slice #(
+      .WIDTH(WORD_W + STRB_W)
+  ) u_w_slice (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rst_next_n(i_rst_next_n),
+      .i_valid     (i_axi_wvalid),
+      .o_ready     (o_axi_wready),
+      .i_data      ({i_axi_wdata, i_axi_wstrb}),
+      .o_valid     (w_valid),
+      .i_ready     (w_ready),
+      .o_data      ({w_data, w_strb})
+  );
+
+  hm_axil_slice #(
+      .WIDTH(ADDR_W)
+  ) u_ar_slice (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rst_next_n(i_rst_next_n),
+      .i_valid     (i_axi_arvalid),
+      .o_ready     (o_axi_arready),
+      .i_data      (i_axi_araddr),
+      .o_valid     (ar_valid),
+      .i_ready     (ar_ready),
+      .o_data      (ar_addr)
+  );
+
+  hm_axil_slice #(
+      .WIDTH(2)
+  ) u_b_slice (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rst_next_n(i_rst_next_n),
+      .i_valid     (b_valid),
+      .o_ready     (b_ready),
+      .i_data      (b_resp),
+      .o_valid     (o_axi_bvalid),
+      .i_ready     (i_axi_bready),
+      .o_data      (o_axi_bresp)
+  );
+
+  hm_axil_slice #(
+      .WIDTH(WORD_W + 2)
+  ) u_r_slice (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rst_next_n(i_rst_next_n),
+      .i_valid     (r_valid),
+      .o_ready     (r_ready),
+      .i_data      ({r_data, r_resp}),
+      .o_valid     (o_axi_rvalid),
+      .i_ready     (i_axi_rready),
+      .o_data      ({o_axi_rdata, o_axi_rresp})
+  );
+
   hm_axil_slave #(
       .ADDR_W(ADDR_W),
       .DATA_W(WORD_W)
   ) u_axil_slave (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_axi_awvalid(i_axi_awvalid),
-      .o_axi_awready(o_axi_awready),
-      .i_axi_awaddr (i_axi_awaddr),
-      .i_axi_wvalid (i_axi_wvalid),
-      .o_axi_wready (o_axi_wready),
-      .i_axi_wdata  (i_axi_wdata),
-      .i_axi_wstrb  (i_axi_wstrb),
-      .o_axi_bvalid (o_axi_bvalid),
-      .i_axi_bready (i_axi_bready),
-      .o_axi_bresp  (o_axi_bresp),
-      .i_axi_arvalid(i_axi_arvalid),
-      .o_axi_arready(o_axi_arready),
-      .i_axi_araddr (i_axi_araddr),
-      .o_axi_rvalid (o_axi_rvalid),
-      .i_axi_rready (i_axi_rready),
-      .o_axi_rdata  (o_axi_rdata),
-      .o_axi_rresp  (o_axi_rresp),
+      .i_axi_awvalid(aw_valid),
+      .o_axi_awready(aw_ready),
+      .i_axi_awaddr (aw_addr),
+      .i_axi_wvalid (w_valid),
+      .o_axi_wready (w_ready),
+      .i_axi_wdata  (w_data),
+      .i_axi_wstrb  (w_strb),
+      .o_axi_bvalid (b_valid),
+      .i_axi_bready (b_ready),
+      .o_axi_bresp  (b_resp),
+      .i_axi_arvalid(ar_valid),
+      .o_axi_arready(ar_ready),
+      .i_axi_araddr (ar_addr),
+      .o_axi_rvalid (r_valid),
+      .i_axi_rready (r_ready),
+      .o_axi_rdata  (r_data),
+      .o_axi_rresp  (r_resp),
       .o_wr_valid   (wr_valid),
       .o_wr_addr    (wr_addr),
       .o_wr_data    (wr_data),
