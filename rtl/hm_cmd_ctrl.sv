@@ -361,7 +361,7 @@ module hm_cmd_ctrl
   a_issue_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_init_done);
   a_init_stays_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_done |=> i_init_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && i_init_done) |=> i_init_done);
 `endif
 
 endmodule

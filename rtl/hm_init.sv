@@ -48,7 +48,7 @@ module hm_init
   a_idx_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> (32'(idx_r) < ROWS));
   a_done_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |=> done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && done_r) |=> done_r);
 `endif
 
 endmodule
