@@ -33,6 +33,19 @@ module fv_hm_order
   // Ops are followed from the dispatch outputs (stage 0) and from the
   // ingress op (stage ST_OP) to the op that leaves the pipeline
   localparam int unsigned OP_HOPS = LATENCY - ST_OP;
+  localparam int unsigned RESET_DELAY = 3;
+
+  // INTERNAL RESET
+  // The reset input delayed as the block delays it, which the checks use.
+  // Both start in reset, as the block's synchronizer does.
+  logic [RESET_DELAY-1:0] rst_delay_r = '0;
+  logic                   rst_n;
+
+  always_ff @(posedge i_clk) begin
+    rst_delay_r <= {rst_delay_r[RESET_DELAY-2:0], i_rst_n};
+  end
+
+  assign rst_n = rst_delay_r[RESET_DELAY-1];
 
   // DUT SIGNALS
   logic     [NUM_PORTS-1:0] desc_ready;
@@ -79,6 +92,8 @@ module fv_hm_order
   logic      disp_ok;
   logic      res_ok;
   logic      op_ok;
+  logic      reset_ok;
+  logic      quiet_ok;
 
   hm_psfp #(
       .NUM_STREAMS  (STREAMS),
@@ -148,7 +163,7 @@ module fv_hm_order
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       for (int s = 1; s <= LATENCY; s++) begin
         disp_hist_r[s] <= '0;
       end
@@ -188,6 +203,13 @@ module fv_hm_order
     op_ok = (op_done.valid == op_expect.valid) && (!op_done.valid || op_done == op_expect);
   end
 
+  // Every unit takes the delayed reset, and no port moves while it is low
+  always_comb begin
+    reset_ok = rst_n ? (u_dut.unit_rst_n == '1) : (u_dut.unit_rst_n == '0);
+    quiet_ok = (desc_ready == '0) && !axi_awready && !axi_wready && !axi_arready && !axi_bvalid
+            && !axi_rvalid;
+  end
+
 `ifdef FORMAL
   // RESET AT START
   logic first_r = 1'b1;
@@ -203,7 +225,13 @@ module fv_hm_order
 
   // PROPERTIES
   always_comb begin
-    if (i_rst_n && !first_r) begin
+    if (!first_r) begin
+      f_internal_reset : assert (reset_ok);
+    end
+    if (!rst_n && !first_r) begin
+      f_no_transfer_in_reset : assert (quiet_ok);
+    end
+    if (rst_n && !first_r) begin
       f_op_after_dispatch : assert (disp_ok);
       f_result_after_dispatch : assert (res_ok);
       f_op_unchanged : assert (op_ok);
@@ -212,12 +240,17 @@ module fv_hm_order
 
   // COVERS
   logic done_prev_r;
+  logic result_seen_r = 1'b0;
   always_ff @(posedge i_clk) begin
-    done_prev_r <= op_done.valid;
+    done_prev_r   <= op_done.valid;
+    result_seen_r <= result_seen_r || (rst_n && res_valid);
   end
 
   always_comb begin
-    if (i_rst_n && !first_r) begin
+    if (!rst_n && !first_r) begin
+      c_reset_after_result : cover (result_seen_r);
+    end
+    if (rst_n && !first_r) begin
       c_result : cover (res_valid);
       c_host_op : cover (op_done.valid && op_done.kind == OP_HOST);
       c_back_to_back : cover (op_done.valid && done_prev_r && op_done.kind == OP_DESC);
@@ -225,8 +258,12 @@ module fv_hm_order
   end
 `else
   // CONCURRENT FORM
+  a_internal_reset :
+  assert property (@(posedge i_clk) reset_ok);
+  a_no_transfer_in_reset :
+  assert property (@(posedge i_clk) !rst_delay_r[RESET_DELAY-2] |=> quiet_ok);
   a_op_after_dispatch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (disp_valid || disp_op_valid) |-> ##LATENCY op_done.valid
         && op_done.kind == $past(
       disp_now.kind, LATENCY
@@ -236,20 +273,18 @@ module fv_hm_order
       disp_now.index, LATENCY
   )));
   a_op_from_dispatch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_done.valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!rst_n) op_done.valid |-> $past(
       disp_now.valid, LATENCY
   ));
   a_result_after_dispatch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     disp_valid |-> ##LATENCY res_valid && res_port == $past(
       disp_port, LATENCY
   ));
   a_result_from_dispatch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid |-> $past(
-      disp_valid, LATENCY
-  ));
+  assert property (@(posedge i_clk) disable iff (!rst_n) res_valid |-> $past(disp_valid, LATENCY));
   a_op_unchanged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     op_lin.valid |-> ##OP_HOPS op_done == $past(
       op_lin, OP_HOPS
   ));

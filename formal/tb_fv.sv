@@ -73,11 +73,11 @@ module tb_fv;
   fv_hm_ingress_fifo #(
       .DEPTH(4)
   ) u_fifo (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_en     (fifo_en),
-      .i_valid  (fifo_valid),
-      .i_pop_req(fifo_pop)
+      .i_clk       (clk),
+      .i_rst_next_n(rst_n),
+      .i_en        (fifo_en),
+      .i_valid     (fifo_valid),
+      .i_pop_req   (fifo_pop)
   );
 
   fv_hm_ingress #(
@@ -85,7 +85,7 @@ module tb_fv;
       .INIT_ROWS (3)
   ) u_ingress (
       .i_clk       (clk),
-      .i_rst_n     (rst_n),
+      .i_rst_next_n(rst_n),
       .i_desc_valid(desc_valid),
       .i_host_req  (host_req),
       .i_sweep_req (sweep_req),
@@ -160,16 +160,17 @@ module tb_fv;
   int unsigned order_results;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (u_order.rst_n) begin
       order_ops <= order_ops + 32'(u_order.op_done.valid);
       order_results <= order_results + 32'(u_order.res_valid);
     end
   end
 
-  // Each top-level port offers descriptors numbered in the length field
+  // Each top-level port offers descriptors numbered in the length field. The
+  // ports follow the block's internal reset, which is three cycles behind.
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!rst_n) begin
+      if (!u_order.rst_n) begin
         order_count[p] <= LEN_W'(1);
       end else if (order_desc_valid[p] && u_order.desc_ready[p]) begin
         order_count[p] <= order_count[p] + 1'b1;
@@ -237,10 +238,11 @@ module tb_fv;
       fifo_valid = ($urandom_range(99) < load);
       fifo_pop = 1'($urandom);
       for (int p = 0; p < NUM_PORTS; p++) begin
-        desc_valid[p] = (desc_valid[p] && !desc_taken[p] && rst_n) || ($urandom_range(99) < load);
+        desc_valid[p] = (desc_valid[p] && !desc_taken[p] && u_ingress.rst_n_r) ||
+            ($urandom_range(99) < load);
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        order_desc_valid[p] = (order_desc_valid[p] && !order_desc_taken[p] && rst_n)
+        order_desc_valid[p] = (order_desc_valid[p] && !order_desc_taken[p] && u_order.rst_n)
             || ($urandom_range(99) < load);
       end
       // One host command at a time, held until its response

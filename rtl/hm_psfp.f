@@ -10,6 +10,8 @@ rtl/hm_ecc_enc.sv
 rtl/hm_ecc_dec.sv
 rtl/hm_ecc_join.sv
 rtl/hm_ecc_log.sv
+rtl/hm_sync.sv
+rtl/hm_reset.sv
 rtl/hm_init.sv
 rtl/hm_ingress_fifo.sv
 rtl/hm_arbiter.sv
@@ -59,6 +61,7 @@ rtl/hm_seqrec.sv
 rtl/hm_action.sv
 rtl/hm_stats_rmw.sv
 rtl/hm_stats.sv
+rtl/hm_axil_slice.sv
 rtl/hm_axil_slave.sv
 rtl/hm_cmd_ctrl.sv
 rtl/hm_csr.sv

@@ -90,6 +90,26 @@ module hm_psfp
     $error("hm_psfp: max(METERS, SEQ_FUNCS) x SWEEP_PERIOD + 32 must stay below 98,304 cycles");
   end
 
+  // RESET
+  // One reset copy per unit, in the order of the instances below
+  localparam int unsigned RST_INIT = 0;
+  localparam int unsigned RST_INGRESS = 1;
+  localparam int unsigned RST_SID = 2;
+  localparam int unsigned RST_FILTER = 3;
+  localparam int unsigned RST_GATE = 4;
+  localparam int unsigned RST_METER = 5;
+  localparam int unsigned RST_SWEEP = 6;
+  localparam int unsigned RST_ACTION = 7;
+  localparam int unsigned RST_SEQREC = 8;
+  localparam int unsigned RST_STATS = 9;
+  localparam int unsigned RST_SCRUB = 10;
+  localparam int unsigned RST_ECC_LOG = 11;
+  localparam int unsigned RST_CSR = 12;
+  localparam int unsigned NUM_RST = 13;
+
+  logic               rst_next_n;
+  logic [NUM_RST-1:0] unit_rst_n;
+
   // INIT
   logic               init_busy;
   logic               init_done;
@@ -151,11 +171,20 @@ module hm_psfp
   logic [31:0]        ecc_uncorr_count;
   ecc_evt_t           ecc_last;
 
+  hm_reset #(
+    .UNITS(NUM_RST)
+  ) u_reset (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .o_rst_next_n(rst_next_n),
+    .o_rst_n     (unit_rst_n)
+  );
+
   hm_init #(
     .ROWS(INIT_ROWS)
   ) u_init (
     .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
+    .i_rst_n    (unit_rst_n[RST_INIT]),
     .o_busy     (init_busy),
     .o_idx      (init_idx),
     .o_done     (init_done)
@@ -165,7 +194,8 @@ module hm_psfp
     .FIFO_DEPTH(FIFO_DEPTH)
   ) u_ingress (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (unit_rst_n[RST_INGRESS]),
+    .i_rst_next_n   (rst_next_n),
     .i_init_done    (init_done),
     .i_desc_valid   (i_desc_valid),
     .o_desc_ready   (o_desc_ready),
@@ -200,7 +230,7 @@ module hm_psfp
     .HANDLES(NUM_STREAMS)
   ) u_sid (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (unit_rst_n[RST_SID]),
     .i_init_busy    (init_busy),
     .i_init_idx     (init_idx),
     .i_key_kind     (key_kind),
@@ -222,7 +252,7 @@ module hm_psfp
     .METERS (METERS)
   ) u_filter (
     .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
+    .i_rst_n      (unit_rst_n[RST_FILTER]),
     .i_init_busy  (init_busy),
     .i_init_idx   (init_idx),
     .i_op         (op_sid),
@@ -241,7 +271,7 @@ module hm_psfp
     .LIST_LEN(GATE_LIST_LEN)
   ) u_gate (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (unit_rst_n[RST_GATE]),
     .i_init_busy    (init_busy),
     .i_init_idx     (init_idx),
     .i_init_done    (init_done),
@@ -262,7 +292,7 @@ module hm_psfp
     .METERS(METERS)
   ) u_meter (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (unit_rst_n[RST_METER]),
     .i_init_busy    (init_busy),
     .i_init_idx     (init_idx),
     .i_op           (op_flt),
@@ -285,7 +315,7 @@ module hm_psfp
     .PERIOD(SWEEP_PERIOD)
   ) u_sweep (
     .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
+    .i_rst_n    (unit_rst_n[RST_SWEEP]),
     .i_init_done(init_done),
     .i_gnt      (sweep_gnt),
     .o_req      (sweep_req),
@@ -294,7 +324,7 @@ module hm_psfp
 
   hm_action u_action (
     .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
+    .i_rst_n  (unit_rst_n[RST_ACTION]),
     .i_op     (op_mtr),
     .i_sid    (sid_mtr),
     .i_flt    (flt_mtr),
@@ -313,7 +343,7 @@ module hm_psfp
     .FUNCS  (SEQ_FUNCS)
   ) u_seqrec (
     .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
+    .i_rst_n     (unit_rst_n[RST_SEQREC]),
     .i_init_busy (init_busy),
     .i_init_idx  (init_idx),
     .i_op_sid    (op_sid),
@@ -335,7 +365,7 @@ module hm_psfp
     .SEQ_FUNCS(SEQ_FUNCS)
   ) u_stats (
     .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
+    .i_rst_n    (unit_rst_n[RST_STATS]),
     .i_init_busy(init_busy),
     .i_init_idx (init_idx),
     .i_upd      (stats_upd),
@@ -350,7 +380,7 @@ module hm_psfp
     .PERIOD(SCRUB_PERIOD)
   ) u_scrub (
     .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
+    .i_rst_n    (unit_rst_n[RST_SCRUB]),
     .i_init_done(init_done),
     .i_gnt      (scrub_gnt),
     .o_req      (scrub_req),
@@ -366,7 +396,7 @@ module hm_psfp
     .SOURCES(NUM_ECC_SRC)
   ) u_ecc_log (
     .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (unit_rst_n[RST_ECC_LOG]),
     .i_evt         (ecc_evt),
     .o_corr_count  (ecc_corr_count),
     .o_uncorr_count(ecc_uncorr_count),
@@ -401,7 +431,8 @@ module hm_psfp
     .LIST_LEN     (GATE_LIST_LEN)
   ) u_csr (
     .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (unit_rst_n[RST_CSR]),
+    .i_rst_next_n    (rst_next_n),
     .i_axi_awvalid   (i_axi_awvalid),
     .o_axi_awready   (o_axi_awready),
     .i_axi_awaddr    (i_axi_awaddr),
@@ -450,12 +481,25 @@ module hm_psfp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every copy carries the same internal reset, which the checks use
+  logic              rst_n;
   logic              check_valid_r[1:LATENCY];
   logic [PORT_W-1:0] check_port_r [1:LATENCY];
 
+  assign rst_n = unit_rst_n[RST_CSR];
+
+  a_reset_copies_equal :
+  assert property (@(posedge i_clk) 1'b1 |=> (unit_rst_n == '0 || unit_rst_n == '1));
+
+  // No transfer on any port while the internal reset is low. Checked from the
+  // early reset, so that the random start state of a simulation is left out.
+  a_no_transfer_in_reset :
+  assert property (@(posedge i_clk) !rst_next_n |=> (!rst_n && o_desc_ready == '0
+    && !o_axi_awready && !o_axi_wready && !o_axi_arready && !o_axi_bvalid && !o_axi_rvalid));
+
   // Dispatch delayed by L, which the result must match
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       for (int s = 1; s <= LATENCY; s++) begin
         check_valid_r[s] <= 1'b0;
         check_port_r[s]  <= '0;
@@ -471,14 +515,14 @@ module hm_psfp
   end
 
   a_result_after_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid == check_valid_r[LATENCY]);
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_res_valid == check_valid_r[LATENCY]);
   a_result_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_res_valid |-> (o_res_port == check_port_r[LATENCY]));
   a_dispatch_kinds_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_disp_valid && o_disp_op_valid));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(o_disp_valid && o_disp_op_valid));
   a_dispatch_port_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_disp_valid |-> (o_disp_port < PORT_W'(NUM_PORTS)));
 
   // Descriptor ports: valid and descriptor held until ready
@@ -492,40 +536,33 @@ module hm_psfp
     always_ff @(posedge i_clk) desc_last <= desc;
 
     a_desc_valid_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       (i_desc_valid[p] && !o_desc_ready[p]) |=> i_desc_valid[p]);
     a_desc_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       (i_desc_valid[p] && !o_desc_ready[p]) |=> (desc == desc_last));
-    a_no_ready_in_reset :
-    assert property (@(posedge i_clk) !i_rst_n |-> !o_desc_ready[p]);
   end
 
   // AXI4-Lite: every channel holds valid and payload until ready
   a_axi_aw_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (i_axi_awvalid && !o_axi_awready) |=> (i_axi_awvalid && $stable(i_axi_awaddr)
       && $stable(i_axi_awprot)));
   a_axi_w_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (i_axi_wvalid && !o_axi_wready) |=> (i_axi_wvalid && $stable(i_axi_wdata)
       && $stable(i_axi_wstrb)));
   a_axi_ar_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (i_axi_arvalid && !o_axi_arready) |=> (i_axi_arvalid && $stable(i_axi_araddr)
       && $stable(i_axi_arprot)));
   a_axi_b_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (o_axi_bvalid && !i_axi_bready) |=> (o_axi_bvalid && $stable(o_axi_bresp)));
   a_axi_r_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (o_axi_rvalid && !i_axi_rready) |=> (o_axi_rvalid && $stable(o_axi_rdata)
       && $stable(o_axi_rresp)));
-  a_axi_ready_low_in_reset :
-  assert property (@(posedge i_clk)
-    !i_rst_n |-> !(o_axi_awready || o_axi_wready || o_axi_arready));
-  a_axi_no_response_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !(o_axi_bvalid || o_axi_rvalid));
 `endif
 
 endmodule
