@@ -400,6 +400,55 @@ module tb_top;
   bit              init_seen;
   bit              ports_muted;
 
+  // Copies of the block's reset synchronizer and PTP input registers. The
+  // block's own copies are unknown until rst_n has passed all three stages,
+  // so nothing is checked against the reset before rst_fill reaches 3.
+  logic            [          3:0] rst_pipe;  // rst_n one to four cycles late
+  logic                            rst_int;  // internal reset, rst_n three cycles late
+  logic                            rst_int_prev;
+  int unsigned                     rst_fill;
+  logic            [         63:0] ptp_local;
+  logic                            ptp_step_local;
+  longint unsigned                 ptp_history       [8];
+  bit                              rst_int_last;
+
+  // Reset events, in monitor cycles
+  int unsigned                     resets_seen;
+  longint unsigned                 rst_n_low_cycle;  // first cycle of the last rst_n pulse
+  longint unsigned                 reset_first_cycle;  // first cycle of internal reset
+  longint unsigned                 reset_end_cycle;  // first cycle after it
+  longint unsigned                 init_end_cycle;  // first cycle with a ready port after it
+  longint unsigned                 first_accept_cycle[NUM_PORTS];
+  int unsigned                     reset_transfers;
+  int unsigned                     delay_accepted;
+  int unsigned                     delay_results;
+  int unsigned                     lost_in_reset;
+  bit                              watch_bus_ready;
+  longint unsigned                 bus_ready_low     [$];
+
+  // Host bus as seen at the ports
+  logic            [         15:0] bus_aw            [$];
+  logic            [         31:0] bus_w             [$];
+  logic            [         15:0] bus_ar            [$];
+  longint unsigned                 bus_aw_cycle;
+  longint unsigned                 bus_w_cycle;
+  longint unsigned                 bus_b_cycle;
+  longint unsigned                 bus_ar_cycle;
+  longint unsigned                 bus_r_cycle;
+  logic            [         15:0] bus_r_addr;
+  logic            [         31:0] bus_r_data;
+  bit                              bus_log_on;
+  tb_read_t                        bus_r_log         [$];
+  longint unsigned                 cmd_b_cycle;
+  longint unsigned                 cmd_ref_local;  // local time at the gate for CMD_CHANGE
+  bit                              cmd_ref_wait;
+
+  // Offers in the first cycle after the internal reset
+  bit                              first_offer_armed;
+  tb_frame_t                       first_offer       [NUM_PORTS];
+  longint signed                   first_offer_step;
+  longint unsigned                 first_offer_cycle;
+
   // Measurements
   longint unsigned dispatched;
   longint unsigned results;
@@ -425,8 +474,9 @@ module tb_top;
     if (!ok) fail(message);
   endfunction
 
+  // T_local of an op dispatched in the cycle that ends at this edge
   function automatic longint unsigned ptp_now();
-    return hm_ref_psfp::linearize(ptp_sec, ptp_ns);
+    return ptp_local;
   endfunction
 
   // RECOVERY TICKS AND HELPERS
@@ -469,6 +519,23 @@ module tb_top;
     forever #5.2085 clk = ~clk;
   end
 
+  // INTERNAL RESET AND PTP REGISTERS
+  always @(posedge clk) begin
+    rst_pipe <= {rst_pipe[2:0], rst_n};
+    if (rst_fill < 4) rst_fill <= rst_fill + 1;
+    ptp_local <= hm_ref_psfp::linearize(ptp_sec, ptp_ns);
+    ptp_step_local <= ptp_step;
+  end
+  assign rst_int = rst_pipe[2];
+  assign rst_int_prev = rst_pipe[3];
+
+  // Returns right after the edge that ends the last cycle of internal reset,
+  // so that whatever the caller drives next shows in the first cycle after
+  // it. It must be called before that edge.
+  task automatic to_first_cycle();
+    do @(posedge clk); while (!(rst_int === 1'b0 && rst_pipe[1] === 1'b1));
+  endtask
+
   // PTP SOURCE AND PORT MODELS
   // The source adds 10.417 ns per cycle in whole nanoseconds and applies a
   // requested step with a one-cycle strobe in the first cycle that shows it.
@@ -476,9 +543,19 @@ module tb_top;
     logic      [PTP_SEC_W-1:0] sec;
     logic      [ PTP_NS_W-1:0] ns;
     tb_frame_t                 frame;
+    bit                        first;
 
     cycle++;
     now_ps = now_ps + CYCLE_PS;
+
+    // Offers armed for the first cycle after the internal reset
+    first = first_offer_armed && rst_int === 1'b0 && rst_pipe[1] === 1'b1;
+    if (first) begin
+      first_offer_armed = 0;
+      first_offer_cycle = cycle;
+      step_request = first_offer_step;
+    end
+
     ptp_frac_ps = ptp_frac_ps + CYCLE_PS;
     ptp_total = ptp_total + ptp_frac_ps / PS_PER_NS;
     ptp_frac_ps = ptp_frac_ps % PS_PER_NS;
@@ -491,6 +568,7 @@ module tb_top;
     split_time(ptp_total, sec, ns);
     ptp_sec <= sec;
     ptp_ns  <= ns;
+    ptp_history[cycle%8] = ptp_total;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       ports[p].generate_frames(now_ps, longint'(ptp_total) - longint'(now_ps / PS_PER_NS));
@@ -498,8 +576,15 @@ module tb_top;
       // Frames that arrive while the block is in reset or initializing are
       // dropped at the port; only the descriptor already offered waits.
       if (ports_muted) ports[p].flush();
-      if (desc_valid[p] && desc_ready[p] && rst_n) desc_valid[p] <= 0;
-      if (!(desc_valid[p] && !(desc_ready[p] && rst_n))) begin
+      if (desc_valid[p] && desc_ready[p] && rst_int) desc_valid[p] <= 0;
+      if (first) begin
+        first_offer[p].ts = ptp_total;
+        split_time(ptp_total, first_offer[p].desc.ts_sec, first_offer[p].desc.ts_ns);
+        current[p] = first_offer[p];
+        desc[p] <= first_offer[p].desc;
+        desc_valid[p] <= 1;
+        ports[p].offered++;
+      end else if (!(desc_valid[p] && !(desc_ready[p] && rst_int))) begin
         if (ports[p].next_offer(now_ps, frame)) begin
           current[p] = frame;
           desc[p] <= frame.desc;
@@ -518,103 +603,218 @@ module tb_top;
 
   // MONITOR AND SCOREBOARD
   task automatic monitor_step();
+    if (rst_n === 1'b0 && rst_pipe[0] === 1'b1) rst_n_low_cycle = cycle;
+    if (rst_int !== 1'b1) begin
+      if (rst_int_last) reset_begin();
+      reset_cycle();
+    end else begin
+      if (!rst_int_last) reset_end_cycle = cycle;
+      run_cycle();
+    end
+    rst_int_last = rst_int === 1'b1;
+  endtask
+
+  // First cycle of internal reset. The outputs still show their last value,
+  // so a result due in this cycle is checked. Everything else in flight is
+  // lost: accepted descriptors, ops, commands and open bus transactions.
+  function automatic void reset_begin();
+    if (rst_fill >= 3) begin
+      check_results();
+      while (expected.size() > 0 && expected[0].disp_cycle + LATENCY <= cycle) begin
+        fail($sformatf("no result for port %0d dispatched in cycle %0d, due in the first cycle of reset",
+                       expected[0].res.port, expected[0].disp_cycle));
+        void'(expected.pop_front());
+      end
+    end
+    if (rst_fill >= 3) resets_seen++;
+    reset_first_cycle = cycle;
+    lost_in_reset = expected.size();
+    foreach (accepted[p]) lost_in_reset += accepted[p].size();
+    model.reset();
+    bus_aw.delete();
+    bus_w.delete();
+    bus_ar.delete();
+    cmd_ref_wait = 0;
+  endfunction
+
+  // Every cycle of internal reset
+  function automatic void reset_cycle();
+    if (rst_fill >= 3) begin
+      if ((desc_valid & desc_ready) != '0 || (axi_awvalid && axi_awready) ||
+          (axi_wvalid && axi_wready) || (axi_arvalid && axi_arready) ||
+          (axi_bvalid && axi_bready) || (axi_rvalid && axi_rready)) begin
+        reset_transfers++;
+        fail("transfer in a cycle of internal reset");
+      end
+    end
+    if (watch_bus_ready && !(axi_awready && axi_wready && axi_arready)) begin
+      bus_ready_low.push_back(cycle);
+    end
+    seq_tick_reset();
+    foreach (accepted[p]) accepted[p].delete();
+    foreach (current[p]) current[p].check_bound = 0;
+    expected.delete();
+    order_reset();
+    init_seen   = 0;
+    ports_muted = 1;
+  endfunction
+
+  // Results due by this cycle, exactly LATENCY cycles after dispatch and in
+  // dispatch order
+  function automatic void check_results();
+    tb_expect_t  entry;
+    int unsigned latency;
+    while (expected.size() > 0 && expected[0].disp_cycle + LATENCY < cycle && !res_valid) begin
+      fail($sformatf(
+           "no result for port %0d dispatched in cycle %0d",
+           expected[0].res.port,
+           expected[0].disp_cycle
+           ));
+      void'(expected.pop_front());
+    end
+    if (res_valid) begin
+      results++;
+      if (in_delay()) delay_results++;
+      if (expected.size() == 0) begin
+        fail($sformatf("result on port %0d without a dispatched descriptor", res_port));
+      end else begin
+        entry   = expected.pop_front();
+        latency = cycle - entry.disp_cycle;
+        if (latency < latency_min) latency_min = latency;
+        if (latency > latency_max) latency_max = latency;
+        check(latency == LATENCY, $sformatf("latency %0d", latency));
+        compare_result(entry);
+      end
+    end
+  endfunction
+
+  // A cycle between a low rst_n and the internal reset that follows it, or
+  // the first cycle of that reset
+  function automatic bit in_delay();
+    return rst_n === 1'b0 || rst_pipe[0] === 1'b0 || rst_pipe[1] === 1'b0 || rst_pipe[2] === 1'b0;
+  endfunction
+
+  // Handshakes on the host bus. A response must belong to an access that the
+  // block took since the last reset.
+  function automatic void bus_step();
+    logic [15:0] addr;
+    logic [31:0] data;
+    if (watch_bus_ready && !(axi_awready && axi_wready && axi_arready)) begin
+      bus_ready_low.push_back(cycle);
+    end
+    if (axi_awvalid && axi_awready) begin
+      bus_aw.push_back(axi_awaddr);
+      bus_aw_cycle = cycle;
+    end
+    if (axi_wvalid && axi_wready) begin
+      bus_w.push_back(axi_wdata);
+      bus_w_cycle = cycle;
+    end
+    if (axi_arvalid && axi_arready) begin
+      bus_ar.push_back(axi_araddr);
+      bus_ar_cycle = cycle;
+    end
+    if (axi_bvalid && axi_bready) begin
+      bus_b_cycle = cycle;
+      if (bus_aw.size() == 0 || bus_w.size() == 0) begin
+        fail("BVALID with no write taken since the last reset");
+      end else begin
+        addr = bus_aw.pop_front();
+        data = bus_w.pop_front();
+        if (addr == REG_SEQ_TICK) seq_tick_written(data[TICK_DIV_W-1:0]);
+        if (addr == REG_CMD) begin
+          cmd_b_cycle  = cycle;
+          cmd_ref_wait = !init_seen;
+          if (init_seen) cmd_ref_local = ptp_history[(cycle-3)%8];
+        end
+      end
+    end
+    if (axi_rvalid && axi_rready) begin
+      bus_r_cycle = cycle;
+      bus_r_data  = axi_rdata;
+      if (bus_ar.size() == 0) fail("RVALID with no read taken since the last reset");
+      else bus_r_addr = bus_ar.pop_front();
+      if (bus_log_on) bus_r_log.push_back('{bus_r_addr, bus_r_data, cycle});
+    end
+  endfunction
+
+  task automatic run_cycle();
     tb_frame_t       frame;
     tb_expect_t      entry;
     longint unsigned t_local;
-    int unsigned     latency;
 
-    if (!rst_n) begin
-      // Reset empties the FIFOs and the pipeline; nothing in flight returns.
-      seq_tick_reset();
-      foreach (accepted[p]) accepted[p].delete();
-      foreach (current[p]) current[p].check_bound = 0;
-      expected.delete();
-      order_reset();
-      init_seen   = 0;
-      ports_muted = 1;
-    end else begin
-      if (|desc_ready) begin
-        init_seen   = 1;
-        ports_muted = 0;
-      end
-      seq_tick_begin();
+    if (|desc_ready && !init_seen) begin
+      init_seen = 1;
+      init_end_cycle = cycle;
+      foreach (first_accept_cycle[p]) first_accept_cycle[p] = 0;
 
-      // A step strobe comes first: a descriptor dispatched in its cycle
-      // already sees the new local time.
-      if (ptp_step) begin
-        model.gate.step(ptp_now());
-        order_step(ptp_now());
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          for (int i = 0; i < accepted[p].size(); i++) accepted[p][i].check_bound = 0;
-        end
-        foreach (ports[p]) begin
-          foreach (ports[p].queue[i]) ports[p].queue[i].check_bound = 0;
-        end
-        foreach (current[p]) current[p].check_bound = 0;
-      end
-
-      // Results, exactly LATENCY cycles after dispatch and in dispatch order
-      while (expected.size() > 0 && expected[0].disp_cycle + LATENCY < cycle && !res_valid) begin
-        fail($sformatf(
-             "no result for port %0d dispatched in cycle %0d",
-             expected[0].res.port,
-             expected[0].disp_cycle
-             ));
-        void'(expected.pop_front());
-      end
-      if (res_valid) begin
-        results++;
-        if (expected.size() == 0) begin
-          fail($sformatf("result on port %0d without a dispatched descriptor", res_port));
-        end else begin
-          entry   = expected.pop_front();
-          latency = cycle - entry.disp_cycle;
-          if (latency < latency_min) latency_min = latency;
-          if (latency > latency_max) latency_max = latency;
-          check(latency == LATENCY, $sformatf("latency %0d", latency));
-          compare_result(entry);
-        end
-      end
-
-      // Dispatch: run the descriptor through the model
-      if (disp_valid) begin
-        dispatched++;
-        if (accepted[disp_port].size() == 0) begin
-          fail($sformatf("dispatch on port %0d with no accepted descriptor", disp_port));
-        end else begin
-          frame   = accepted[disp_port].pop_front();
-          t_local = ptp_now();
-          if (frame.check_bound) begin
-            check(t_local <= frame.ts + DISPATCH_BOUND_NS, $sformatf(
-                  "port %0d dispatched %0d ns after its timestamp",
-                  disp_port,
-                  longint'(t_local) - longint'(frame.ts)
-                  ));
-          end
-          entry.res = model.descriptor(disp_port, frame.desc, t_local, seq_tick);
-          seq_dispatch_seen(entry.res);
-          order_desc(disp_port, frame.desc, t_local, seq_tick, entry.res);
-          entry.disp_cycle = cycle;
-          entry.desc = frame.desc;
-          entry.t_local = t_local;
-          expected.push_back(entry);
-        end
-      end
-
-      // Commands, refreshes and scrubs in their place among the descriptors
-      if (disp_op_valid) order_op(op_kind_e'(disp_op_kind), disp_op_index, disp_valid);
-
-      // Acceptance, and ready for ports that keep to their line rate
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (desc_valid[p] && desc_ready[p]) accepted[p].push_back(current[p]);
-        if (desc_valid[p] && !desc_ready[p] && init_seen && ports[p].keeps_rate) begin
-          ready_low_errors++;
-          fail($sformatf("ready low on port %0d", p));
-        end
-      end
-      seq_cover_step();
-      seq_tick_end();
+      // A command that reached the gate during initialization takes its
+      // reference time here
+      if (cmd_ref_wait) cmd_ref_local = ptp_history[(cycle-3)%8];
+      cmd_ref_wait = 0;
     end
+    if (init_seen) ports_muted = 0;
+    bus_step();
+    seq_tick_begin();
+
+    // A step acts one cycle after its strobe, and a descriptor dispatched in
+    // that cycle already sees the new local time.
+    if (ptp_step_local) begin
+      model.gate.step(ptp_now());
+      order_step(ptp_now());
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int i = 0; i < accepted[p].size(); i++) accepted[p][i].check_bound = 0;
+      end
+      foreach (ports[p]) begin
+        foreach (ports[p].queue[i]) ports[p].queue[i].check_bound = 0;
+      end
+      foreach (current[p]) current[p].check_bound = 0;
+    end
+
+    check_results();
+
+    // Dispatch: run the descriptor through the model
+    if (disp_valid) begin
+      dispatched++;
+      if (accepted[disp_port].size() == 0) begin
+        fail($sformatf("dispatch on port %0d with no accepted descriptor", disp_port));
+      end else begin
+        frame   = accepted[disp_port].pop_front();
+        t_local = ptp_now();
+        if (frame.check_bound) begin
+          check(t_local <= frame.ts + DISPATCH_BOUND_NS, $sformatf(
+                "port %0d dispatched %0d ns after its timestamp",
+                disp_port,
+                longint'(t_local) - longint'(frame.ts)
+                ));
+        end
+        entry.res = model.descriptor(disp_port, frame.desc, t_local, seq_tick);
+        seq_dispatch_seen(entry.res);
+        order_desc(disp_port, frame.desc, t_local, seq_tick, entry.res);
+        entry.disp_cycle = cycle;
+        entry.desc = frame.desc;
+        entry.t_local = t_local;
+        expected.push_back(entry);
+      end
+    end
+
+    // Commands, refreshes and scrubs in their place among the descriptors
+    if (disp_op_valid) order_op(op_kind_e'(disp_op_kind), disp_op_index, disp_valid);
+
+    // Acceptance, and ready for ports that keep to their line rate
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (desc_valid[p] && desc_ready[p]) begin
+        accepted[p].push_back(current[p]);
+        if (first_accept_cycle[p] == 0) first_accept_cycle[p] = cycle;
+        if (in_delay()) delay_accepted++;
+      end
+      if (desc_valid[p] && !desc_ready[p] && init_seen && ports[p].keeps_rate) begin
+        ready_low_errors++;
+        fail($sformatf("ready low on port %0d", p));
+      end
+    end
+    seq_cover_step();
+    seq_tick_end();
   endtask
 
   function automatic void compare_result(tb_expect_t entry);
@@ -687,17 +887,30 @@ module tb_top;
   endfunction
 
   // INTERFACE ASSERTIONS
+  // The block's reset is known from the fourth cycle, and its outputs show
+  // reset values from the second cycle of internal reset.
+  logic rst_known;
+  logic rst_settled;
+  assign rst_known   = rst_fill >= 3;
+  assign rst_settled = rst_fill >= 4;
+
   a_bvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid && !axi_bready |=> axi_bvalid);
+  assert property (@(posedge clk) rst_known && rst_int && axi_bvalid && !axi_bready |=>
+    !rst_int || axi_bvalid);
   a_rvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    axi_rvalid && !axi_rready |=> axi_rvalid && $stable(
-      axi_rdata
-  ));
+  assert property (@(posedge clk) rst_known && rst_int && axi_rvalid && !axi_rready |=>
+    !rst_int || (axi_rvalid && $stable(axi_rdata)));
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |=> desc_ready == '0);
+  assert property (@(posedge clk) rst_known && !rst_int |->
+    desc_ready == '0 && !axi_awready && !axi_wready && !axi_arready && !axi_bvalid && !axi_rvalid);
+  a_bus_ready_after_reset :
+  assert property (@(posedge clk) rst_settled && rst_int && !rst_int_prev |->
+    axi_awready && axi_wready && axi_arready);
+  a_reset_values :
+  assert property (@(posedge clk) rst_settled && !rst_int && !rst_int_prev |->
+    !res_valid && !disp_valid && !disp_op_valid && !irq);
   a_no_result_after_reset :
-  assert property (@(posedge clk) !rst_n |=> !res_valid);
+  assert property (@(posedge clk) rst_known && !rst_int |=> !res_valid);
   // Compared with a copy taken at every edge, as in the block's own check,
   // because the $stable form failed in Verilator after a reset
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_assert
@@ -706,11 +919,11 @@ module tb_top;
     assign offered = desc[p];
     always @(posedge clk) offered_last <= offered;
     a_valid_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (desc_valid[p] && !desc_ready[p]) |=> desc_valid[p] && (offered == offered_last));
+    assert property (@(posedge clk) rst_known && rst_int && desc_valid[p] && !desc_ready[p] |=>
+      desc_valid[p] && (offered == offered_last));
   end
   a_known_outputs :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) rst_settled && (rst_int || !rst_int_prev) |-> !$isunknown(
       {
         res_valid,
         disp_valid,
@@ -730,6 +943,7 @@ module tb_top;
   `include "tb_top_host.svh"
   `include "tb_top_env.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_reset.svh"
   `include "tb_top_scrub.svh"
   `include "tb_top_scrub_stuck.svh"
   `include "tb_top_order_tests.svh"
@@ -788,6 +1002,37 @@ module tb_top;
     ports_muted = 0;
     trace = $test$plusargs("TRACE");
     init_seen = 0;
+    gate_cmd_max = 0;
+    measured_mpps = 0.0;
+    rst_pipe = '0;
+    rst_fill = 0;
+    rst_int_last = 1;
+    ptp_local = '0;
+    ptp_step_local = 0;
+    foreach (ptp_history[i]) ptp_history[i] = 0;
+    resets_seen = 0;
+    rst_n_low_cycle = 0;
+    reset_first_cycle = 0;
+    reset_end_cycle = 0;
+    init_end_cycle = 0;
+    foreach (first_accept_cycle[p]) first_accept_cycle[p] = 0;
+    reset_transfers = 0;
+    delay_accepted = 0;
+    delay_results = 0;
+    lost_in_reset = 0;
+    watch_bus_ready = 0;
+    bus_log_on = 0;
+    bus_aw_cycle = 0;
+    bus_w_cycle = 0;
+    bus_b_cycle = 0;
+    bus_ar_cycle = 0;
+    bus_r_cycle = 0;
+    cmd_b_cycle = 0;
+    cmd_ref_local = 0;
+    cmd_ref_wait = 0;
+    first_offer_armed = 0;
+    first_offer_step = 0;
+    first_offer_cycle = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("TIMEOUT=%d", timeout)) timeout = 2_000_000;
 

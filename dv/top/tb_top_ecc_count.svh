@@ -34,7 +34,7 @@ int unsigned     count_run_max;
 
 always @(posedge clk) begin
   count_clock++;
-  if (rst_n && disp_valid) begin
+  if (rst_int && disp_valid) begin
     count_run = (count_clock == count_disp_last + 1) ? count_run + 1 : 1;
     if (count_run > count_run_max) count_run_max = count_run;
     count_disp_last = count_clock;

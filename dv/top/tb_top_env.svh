@@ -7,11 +7,13 @@ longint unsigned window_cycle;
 longint unsigned window_dispatched;
 real measured_mpps;
 
+// The monitor resets the model in the first cycle of internal reset. This
+// returns right before the first cycle after it.
 task automatic reset_dut(int unsigned length);
   rst_n <= 0;
   repeat (length) @(posedge clk);
-  model.reset();
   rst_n <= 1;
+  to_first_cycle();
 endtask
 
 task automatic wait_init();
@@ -318,6 +320,7 @@ endtask
 task automatic window_start();
   window_cycle = cycle;
   window_dispatched = dispatched;
+  measured_mpps = 0.0;
 endtask
 
 task automatic window_end();

@@ -1,59 +1,127 @@
 // AXI4-LITE HOST
-// Address and data go out together and the response is taken in the cycle
-// it arrives, so back-to-back writes run at the slave's full rate.
-task automatic axi_write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp);
-  bit address_done;
-  bit data_done;
-  axi_awaddr  <= addr;
+// Each write offers address and data together and the next one follows as
+// soon as the slave takes them, so a burst runs at the slave's full rate
+// while the responses are counted as they arrive. An access that is still
+// open when the block enters reset is dropped by the block and never
+// answered, so the host gives it up and reports it lost.
+task automatic axi_write_burst(input logic [15:0] addr[$], input logic [31:0] data[$],
+                               output logic [1:0] resp[$], output bit lost);
+  int unsigned address_next;
+  int unsigned data_next;
+  int unsigned answered;
+  bit          live;
+  resp.delete();
+  lost = 0;
+  live = 0;
+  address_next = 0;
+  data_next = 0;
+  answered = 0;
+  if (addr.size() == 0) return;
+  axi_awaddr  <= addr[0];
   axi_awvalid <= 1;
-  axi_wdata   <= data;
+  axi_wdata   <= data[0];
   axi_wstrb   <= 4'hF;
   axi_wvalid  <= 1;
-  address_done = 0;
-  data_done = 0;
-  while (!(address_done && data_done)) begin
+  while (answered < addr.size()) begin
     @(posedge clk);
+    if (rst_int !== 1'b1) begin
+      if (live) begin
+        axi_awvalid <= 0;
+        axi_wvalid  <= 0;
+        lost = 1;
+        return;
+      end
+      continue;
+    end
+    live = 1;
     if (axi_awvalid && axi_awready) begin
-      address_done = 1;
-      axi_awvalid <= 0;
+      address_next++;
+      if (address_next < addr.size()) axi_awaddr <= addr[address_next];
+      else axi_awvalid <= 0;
     end
     if (axi_wvalid && axi_wready) begin
-      data_done = 1;
-      axi_wvalid <= 0;
+      data_next++;
+      if (data_next < data.size()) axi_wdata <= data[data_next];
+      else axi_wvalid <= 0;
+    end
+    if (axi_bvalid && axi_bready) begin
+      resp.push_back(axi_bresp);
+      answered++;
     end
   end
-  do @(posedge clk); while (!axi_bvalid);
-  resp = axi_bresp;
+endtask
+
+task automatic axi_write_lost(input logic [15:0] addr, input logic [31:0] data,
+                              output logic [1:0] resp, output bit lost);
+  logic [15:0] addr_list[$];
+  logic [31:0] data_list[$];
+  logic [ 1:0] resp_list[$];
+  addr_list.push_back(addr);
+  data_list.push_back(data);
+  axi_write_burst(addr_list, data_list, resp_list, lost);
+  resp = lost ? 2'bxx : resp_list[0];
+endtask
+
+task automatic axi_write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp);
+  bit lost;
+  axi_write_lost(addr, data, resp, lost);
+  check(!lost, $sformatf("write of 0x%04h lost", addr));
+endtask
+
+task automatic axi_read_lost(input logic [15:0] addr, output logic [31:0] data,
+                             output logic [1:0] resp, output bit lost);
+  bit taken;
+  bit live;
+  lost  = 0;
+  live  = 0;
+  taken = 0;
+  data  = 'x;
+  resp  = 'x;
+  axi_araddr  <= addr;
+  axi_arvalid <= 1;
+  forever begin
+    @(posedge clk);
+    if (rst_int !== 1'b1) begin
+      if (live) begin
+        axi_arvalid <= 0;
+        lost = 1;
+        return;
+      end
+      continue;
+    end
+    live = 1;
+    if (axi_arvalid && axi_arready) begin
+      taken = 1;
+      axi_arvalid <= 0;
+    end
+    if (taken && axi_rvalid && axi_rready) begin
+      data = axi_rdata;
+      resp = axi_rresp;
+      return;
+    end
+  end
 endtask
 
 task automatic axi_read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
-  axi_araddr  <= addr;
-  axi_arvalid <= 1;
-  do @(posedge clk); while (!axi_arready);
-  axi_arvalid <= 0;
-  do @(posedge clk); while (!axi_rvalid);
-  data = axi_rdata;
-  resp = axi_rresp;
+  bit lost;
+  axi_read_lost(addr, data, resp, lost);
+  check(!lost, $sformatf("read of 0x%04h lost", addr));
 endtask
 
-task automatic host_write_reg(input logic [15:0] addr, input logic [31:0] data);
+task automatic host_write_reg(input logic [15:0] addr, input logic [31:0] data, output bit lost);
   logic [1:0] resp;
-  axi_write(addr, data, resp);
+  axi_write_lost(addr, data, resp, lost);
+  if (lost) return;
   check(resp == RESP_OKAY, $sformatf("write of 0x%04h answered %0d", addr, resp));
   if (addr == REG_INT_ENABLE) model.int_enable = data[NUM_IRQ-1:0];
   if (addr == REG_INT_STATUS) model.int_status &= ~data[NUM_IRQ-1:0];
   if (addr == REG_ECC_INJECT) model.ecc_inject = data[1:0];
 endtask
 
-// SEQ_TICK takes effect in the cycle its BVALID shows, which the monitor sees
-task automatic host_write_reg_tracked(input logic [15:0] addr, input logic [31:0] data);
-  if (addr == REG_SEQ_TICK) seq_tick_expect_write(data[TICK_DIV_W-1:0]);
-  host_write_reg(addr, data);
-endtask
-
-task automatic host_read_reg(input logic [15:0] addr, output logic [31:0] data);
+task automatic host_read_reg(input logic [15:0] addr, output logic [31:0] data, output bit lost);
   logic [1:0] resp;
-  axi_read(addr, data, resp);
+  axi_read_lost(addr, data, resp, lost);
+  if (lost) return;
   check(resp == RESP_OKAY, $sformatf("read of 0x%04h answered %0d", addr, resp));
   if (addr == REG_SEQ_TICK_COUNT) begin
     check(data == seq_tick_read_expect(), $sformatf(
@@ -68,8 +136,9 @@ task automatic reg_expect(input logic [15:0] addr, input logic [31:0] value, inp
 endtask
 
 task automatic set_port_cfg(int unsigned p, port_cfg_t cfg);
-  reg_write(REG_PORT_CFG + 16'(4 * p), 32'(cfg));
-  model.sid.port_cfg[p] = cfg;
+  bit lost;
+  reg_write_lost(REG_PORT_CFG + 16'(4 * p), 32'(cfg), lost);
+  if (!lost) model.sid.port_cfg[p] = cfg;
 endtask
 
 // TABLE COMMANDS
@@ -77,10 +146,14 @@ localparam int unsigned GATE_CMD_LIMIT = GATES + 16 + 8;
 longint unsigned gate_cmd_max;
 
 // A pipeline command is applied to the model at its dispatch, any other at
-// its completion, which is when a held read of DATA[0] returns.
+// its completion, which is when a held read of DATA[0] returns. A
+// CMD_CHANGE takes the local time at which it reached the gate instead.
+// The data, index and CMD writes go out as one burst, and the read only
+// after the last response, because reads are not ordered with writes.
 task automatic host_run_cmd(input cmd_op_e op, input table_e tbl, input int unsigned index,
                             input logic [DATA_W-1:0] wdata, input int unsigned words,
-                            output cmd_err_e err, output logic [DATA_W-1:0] rdata);
+                            output cmd_err_e err, output logic [DATA_W-1:0] rdata,
+                            output bit lost);
   cmd_t                         cmd;
   cmd_err_e                     exp_err;
   logic            [DATA_W-1:0] exp_data;
@@ -88,7 +161,12 @@ task automatic host_run_cmd(input cmd_op_e op, input table_e tbl, input int unsi
   logic            [      31:0] word;
   logic            [      31:0] status;
   longint unsigned              issued;
+  logic            [      15:0] addr_list  [$];
+  logic            [      31:0] data_list  [$];
+  logic            [       1:0] resp_list  [$];
 
+  err = CERR_NONE;
+  rdata = '0;
   cmd = '0;
   cmd.op = op;
   cmd.tbl = tbl;
@@ -96,13 +174,25 @@ task automatic host_run_cmd(input cmd_op_e op, input table_e tbl, input int unsi
   cmd.inject = model.ecc_inject;
   cmd.wdata = wdata;
   if (op inside {CMD_WRITE, CMD_COMMIT, CMD_LOOKUP}) begin
-    for (int k = 0; k < words; k++) host_write_reg(REG_DATA + 16'(4 * k), wdata[32*k+:32]);
+    for (int k = 0; k < words; k++) begin
+      addr_list.push_back(REG_DATA + 16'(4 * k));
+      data_list.push_back(wdata[32*k+:32]);
+    end
   end
-  host_write_reg(REG_CMD_INDEX, 32'(index));
+  addr_list.push_back(REG_CMD_INDEX);
+  data_list.push_back(32'(index));
+  addr_list.push_back(REG_CMD);
+  data_list.push_back({19'd0, 5'(tbl), 4'd0, 4'(op)});
   order_begin(cmd);
-  host_write_reg(REG_CMD, {19'd0, 5'(tbl), 4'd0, 4'(op)});
+  axi_write_burst(addr_list, data_list, resp_list, lost);
+  if (lost) return;
+  foreach (resp_list[i]) begin
+    check(resp_list[i] == RESP_OKAY, $sformatf(
+          "write of 0x%04h answered %0d", addr_list[i], resp_list[i]));
+  end
   issued = cycle;
-  host_read_reg(REG_DATA, word);
+  host_read_reg(REG_DATA, word, lost);
+  if (lost) return;
 
   // Direct gate commands complete within GATES + 16 cycles, plus the host's
   // own read of the held register.
@@ -111,10 +201,12 @@ task automatic host_run_cmd(input cmd_op_e op, input table_e tbl, input int unsi
     check(cycle - issued <= GATE_CMD_LIMIT, $sformatf(
           "%s on %s[%0d] took %0d cycles", op.name(), tbl.name(), index, cycle - issued));
   end
-  exp_err = order_end(ptp_now(), exp_data, data_valid);
+  exp_err = order_end(op == CMD_CHANGE && tbl == TBL_GATE_CFG ? cmd_ref_local : ptp_now(),
+                      exp_data, data_valid);
   host_commands++;
 
-  host_read_reg(REG_CMD_STATUS, status);
+  host_read_reg(REG_CMD_STATUS, status, lost);
+  if (lost) return;
   err = cmd_err_e'(status[6:4]);
   command_cover.sample(op, tbl, err);
   if (tbl inside {[TBL_SEQ_MAP : TBL_SEQ_CNT]}) seq_command_cover.sample(tbl, err);
@@ -131,7 +223,8 @@ task automatic host_run_cmd(input cmd_op_e op, input table_e tbl, input int unsi
   rdata[31:0] = word;
   if (op inside {CMD_READ, CMD_READ_CLEAR, CMD_LOOKUP} && err == CERR_NONE) begin
     for (int k = 1; k < words; k++) begin
-      host_read_reg(REG_DATA + 16'(4 * k), word);
+      host_read_reg(REG_DATA + 16'(4 * k), word, lost);
+      if (lost) return;
       rdata[32*k+:32] = word;
     end
 
@@ -181,12 +274,13 @@ initial begin : host_driver
     reply.data  = '0;
     reply.err   = CERR_NONE;
     reply.rdata = '0;
+    reply.lost  = 0;
     case (request.kind)
-      HOST_WRITE: host_write_reg_tracked(request.addr, request.data);
-      HOST_READ:  host_read_reg(request.addr, reply.data);
+      HOST_WRITE: host_write_reg(request.addr, request.data, reply.lost);
+      HOST_READ:  host_read_reg(request.addr, reply.data, reply.lost);
       default: begin
         host_run_cmd(request.op, request.tbl, request.index, request.wdata, request.words,
-                     reply.err, reply.rdata);
+                     reply.err, reply.rdata, reply.lost);
       end
     endcase
     host_replies[host_served] = reply;
@@ -208,7 +302,7 @@ function automatic host_request_t blank_request();
   return request;
 endfunction
 
-task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+task automatic reg_write_lost(input logic [15:0] addr, input logic [31:0] data, output bit lost);
   host_request_t request;
   host_reply_t   reply;
   request      = blank_request();
@@ -216,9 +310,15 @@ task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
   request.addr = addr;
   request.data = data;
   host_request(request, reply);
+  lost = reply.lost;
 endtask
 
-task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+  bit lost;
+  reg_write_lost(addr, data, lost);
+endtask
+
+task automatic reg_read_lost(input logic [15:0] addr, output logic [31:0] data, output bit lost);
   host_request_t request;
   host_reply_t   reply;
   request      = blank_request();
@@ -226,6 +326,12 @@ task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
   request.addr = addr;
   host_request(request, reply);
   data = reply.data;
+  lost = reply.lost;
+endtask
+
+task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+  bit lost;
+  reg_read_lost(addr, data, lost);
 endtask
 
 task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned index,

@@ -63,6 +63,7 @@ package tb_top_pkg;
     logic [31:0]       data;
     cmd_err_e          err;
     logic [DATA_W-1:0] rdata;
+    bit                lost;   // cut off by a reset of the block
   } host_reply_t;
 
   // FRAMES
@@ -79,6 +80,12 @@ package tb_top_pkg;
     desc_t           desc;
     longint unsigned t_local;
   } tb_expect_t;
+
+  typedef struct {
+    logic [15:0]     addr;
+    logic [31:0]     data;
+    longint unsigned cycle;  // of RVALID
+  } tb_read_t;
 
   function automatic void split_time(longint unsigned t, output logic [PTP_SEC_W-1:0] sec,
                                      output logic [PTP_NS_W-1:0] ns);

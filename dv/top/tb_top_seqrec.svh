@@ -3,16 +3,17 @@
 // TICK MODEL
 // The monitor steps the block's prescaler and tick count in every cycle it
 // samples, so seq_tick is the count of the sampled cycle while its ops are
-// applied to the model. A SEQ_TICK write is in force from the cycle in which
-// its BVALID shows, because the register is written at the edge that raises it.
+// applied to the model. A SEQ_TICK write is in force from the cycle before
+// its BVALID, so the monitor redoes the last prescaler step with the new
+// value when it sees the response.
 localparam int unsigned TICK_RING = 16;
 
 logic [TICK_DIV_W-1:0] seq_tick_reg;
-logic [TICK_DIV_W-1:0] seq_tick_written;
-bit seq_tick_pending;
-realtime seq_tick_pending_time;
 logic [TICK_DIV_W-1:0] seq_presc;
+logic [TICK_DIV_W-1:0] seq_presc_last;
 logic [TICK_W-1:0] seq_tick;
+logic [TICK_W-1:0] seq_tick_last;
+bit seq_step_valid;
 logic [TICK_W-1:0] seq_tick_ring[TICK_RING];
 longint unsigned seq_samples;
 realtime seq_sample_time;
@@ -29,17 +30,21 @@ function automatic void seq_tick_reset();
   seq_presc = '0;
   seq_tick = '0;
   seq_tick_reg = TICK_DIV_MIN;
+  seq_step_valid = 0;
 endfunction
 
 function automatic void seq_tick_begin();
-  if (seq_tick_pending && axi_bvalid && $realtime > seq_tick_pending_time) begin
-    seq_tick_reg = seq_tick_written;
-    seq_tick_pending = 0;
-  end
   seq_tick_record();
 endfunction
 
 function automatic void seq_tick_end();
+  seq_presc_last = seq_presc;
+  seq_tick_last = seq_tick;
+  seq_step_valid = 1;
+  seq_tick_step();
+endfunction
+
+function automatic void seq_tick_step();
   if (seq_presc >= seq_tick_reg) begin
     seq_presc = '0;
     seq_tick++;
@@ -48,28 +53,33 @@ function automatic void seq_tick_end();
   end
 endfunction
 
-// A value below the minimum is taken as the minimum and reads back so
-function automatic void seq_tick_expect_write(logic [TICK_DIV_W-1:0] value);
-  seq_tick_written = value < TICK_DIV_MIN ? TICK_DIV_MIN : value;
-  seq_tick_pending = 1;
-  seq_tick_pending_time = $realtime;
+// BVALID of a SEQ_TICK write in the sampled cycle, before seq_tick_begin.
+// A value below the minimum is taken as the minimum and reads back so.
+function automatic void seq_tick_written(logic [TICK_DIV_W-1:0] value);
+  seq_tick_reg = value < TICK_DIV_MIN ? TICK_DIV_MIN : value;
+  if (seq_step_valid) begin
+    seq_presc = seq_presc_last;
+    seq_tick  = seq_tick_last;
+    seq_tick_step();
+  end
 endfunction
 
-// A read samples the cycle before RVALID. In the time step of the RVALID
-// edge the monitor may or may not have sampled that cycle yet.
+// A read samples the count two cycles before RVALID. In the time step of the
+// RVALID edge the monitor may or may not have sampled that cycle yet.
 function automatic logic [TICK_W-1:0] seq_tick_read_expect();
   longint unsigned back;
-  back = seq_sample_time == $realtime ? 2 : 1;
+  back = seq_sample_time == $realtime ? 3 : 2;
   return seq_tick_ring[(seq_samples-back)%TICK_RING];
 endfunction
 
 initial begin
-  seq_tick_pending = 0;
-  seq_tick_pending_time = 0;
   seq_samples = 0;
   seq_sample_time = 0;
   seq_tick = '0;
   seq_presc = '0;
+  seq_presc_last = '0;
+  seq_tick_last = '0;
+  seq_step_valid = 0;
   seq_tick_reg = TICK_DIV_MIN;
 end
 

@@ -367,7 +367,7 @@ task automatic tagless_monitor();
   tagless_watch = 1;
   while (tagless_watch) begin
     @(posedge clk);
-    if (res_valid && rst_n && res_handle_valid && res_handle == TAGLESS_UNMAPPED) begin
+    if (res_valid && rst_int && res_handle_valid && res_handle == TAGLESS_UNMAPPED) begin
       tagless_unmapped += res_pass && !res_recovered;
     end
   end

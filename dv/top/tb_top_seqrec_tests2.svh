@@ -1254,11 +1254,11 @@ task automatic test_seq_reset();
   wait (desc_valid[RESET_HELD_PORT]);
   rst_n <= 0;
   run_cycles(3);
-  model.reset();
   rst_n <= 1;
+  to_first_cycle();
 
-  // Registers in the first cycles after the reset, and commands that wait
-  // for the end of initialization
+  // Registers from the first cycle after the internal reset, and commands
+  // that wait for the end of initialization
   reg_read(REG_SEQ_TICK_COUNT, data);
   reg_expect(REG_SEQ_TICK, 32'(TICK_DIV_MIN), "SEQ_TICK after the reset");
   reg_read(REG_STATUS, data);

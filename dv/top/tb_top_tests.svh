@@ -60,6 +60,10 @@
 `define TB_TEST_scrub_seq_ecc
 `define TB_TEST_seq_reset
 `define TB_TEST_seq_scrub_inject
+`define TB_TEST_reset_line_rate
+`define TB_TEST_reset_first_cycle
+`define TB_TEST_reset_pulse
+`define TB_TEST_reset_delay
 `endif
 // Each test runs as a process of its own, so that Verilator builds it as a
 // coroutine of its own instead of inlining every test into one.
@@ -161,6 +165,18 @@ task automatic run_test(string name);
     `endif
     `ifdef TB_TEST_ecc_log
     "ecc_log":                    fork test_ecc_log(); join
+    `endif
+    `ifdef TB_TEST_reset_line_rate
+    "reset_line_rate":            fork test_reset_line_rate(); join
+    `endif
+    `ifdef TB_TEST_reset_first_cycle
+    "reset_first_cycle":          fork test_reset_first_cycle(); join
+    `endif
+    `ifdef TB_TEST_reset_pulse
+    "reset_pulse":                fork test_reset_pulse(); join
+    `endif
+    `ifdef TB_TEST_reset_delay
+    "reset_delay":                fork test_reset_delay(); join
     `endif
     default:                      order_test(name);
   endcase
@@ -949,22 +965,17 @@ task automatic test_reset_traffic();
   for (int p = 0; p < NUM_PORTS; p++) traffic_on(p, p, 1, 1, MIN_FRAME, 600, 100);
   run_cycles(3_000);
 
-  // Reset for a few cycles in mid-traffic, then a read and a write of the
-  // host in the first cycle after it while every port keeps offering
+  // Reset for three cycles in mid-traffic, then a read of the host in the
+  // first cycle after the internal reset while every port keeps offering
   rst_n <= 0;
   run_cycles(3);
-  model.reset();
-  fork
-    begin
-      rst_n <= 1;
-      axi_read(REG_ID, data, resp);
-      check(data == BLOCK_ID && resp == RESP_OKAY, "ID read in the first cycle after reset");
-    end
-    begin
-      @(posedge clk);
-      check(rst_n, "reset still low");
-    end
-  join
+  rst_n <= 1;
+  to_first_cycle();
+  axi_read(REG_ID, data, resp);
+  check(data == BLOCK_ID && resp == RESP_OKAY, "ID read in the first cycle after reset");
+  check(bus_ar_cycle == reset_end_cycle, $sformatf(
+        "ID read offered in the first cycle after reset taken %0d cycles later",
+        bus_ar_cycle - reset_end_cycle));
   reg_write(REG_INT_ENABLE, 32'h0000_0FFF);
   reg_expect(REG_INT_ENABLE, 32'h0000_0FFF, "INT_ENABLE written right after reset");
   reg_read(REG_STATUS, data);
@@ -1353,7 +1364,7 @@ task automatic gap_monitor();
   gap_watch = 1;
   while (gap_watch) begin
     @(posedge clk);
-    if (res_valid && rst_n) begin
+    if (res_valid && rst_int) begin
       if (res_port < FAST_PORTS && res_reason == REASON_MALFORMED) gap_malformed_fast++;
       if (res_port < FAST_PORTS && res_reason == REASON_ECC) gap_ecc_fast++;
       if (res_port >= FAST_PORTS && res_reason == REASON_OCTETS) gap_octets_slow++;
