@@ -41,12 +41,18 @@ The testbench contains the following parts.
 - A PTP source that adds 10.417 ns per cycle in whole nanoseconds and can
   step by any signed amount, with the strobe in the first cycle that shows
   the new time.
-- An AXI4-Lite host that issues address and data together and takes each
-  response in its cycle, so back-to-back writes run at the slave's rate.
+- Copies of the block's reset synchronizer and PTP input registers. The
+  internal reset is ``i_rst_n`` three cycles late, the local time of a cycle
+  is the PTP input of the cycle before, and a step strobe reaches the model
+  one cycle after it shows.
+- An AXI4-Lite host that issues address and data together. The writes of a
+  table command go out as one burst, each as soon as the slave takes the one
+  before, and the responses are counted as they arrive. An access still
+  open when the internal reset falls is given up and reported lost.
 - The model (``hm_ref_top_pkg``), which processes descriptors in dispatch
   order. The monitor pops the oldest accepted descriptor of ``o_disp_port``
   whenever ``o_disp_valid`` is high and runs it through the model with the
-  local time sampled in that cycle.
+  local time of that cycle.
 - A second instance of the block built with ``SCRUB_PERIOD`` = 4. Only one
   of the two is clocked, chosen by the test name, and its outputs drive the
   testbench. The ``scrub_*`` and ``seq_scrub_*`` tests run on it.
@@ -56,7 +62,18 @@ The testbench contains the following parts.
 
 Host commands are applied to the model when their completion is seen, which
 is when a read of ``DATA[0]`` issued after ``CMD`` returns (the holding
-rule). The testbench cannot see when a command is dispatched, so tests change
+rule). A ``CMD_CHANGE`` takes as its reference the local time of the cycle in
+which ``BVALID`` of its ``CMD`` write rises (the PTP input three cycles
+earlier), or of the first cycle with a ready port when that write was
+answered during initialization.
+
+The monitor takes every reset from its copy of the internal reset. In the
+first cycle of internal reset it still checks a result due in that cycle,
+then resets the model and drops every accepted descriptor, every expected
+result, the command in flight and every open bus transaction. Tests time the
+first cycle after reset from the internal reset. The specification does not
+tie the rise of ready to the cycle in which ``STATUS`` bit 0 is set, so we
+accept that cycle or the next. The testbench cannot see when a command is dispatched, so tests change
 a table only while no traffic depends on the row, or check the effect on
 descriptors dispatched after completion, or use the order rules of the
 specification:
@@ -109,9 +126,17 @@ Checks
    * - Direct gate commands complete within ``GATES + 16`` cycles (plus 8
        for the host's read)
      - every gate list, configuration and status command
-   * - AXI response stability, valid held until ready on every port, ready
-       low and no result in the cycle after reset, known control outputs
+   * - AXI response stability, valid held until ready on every port, known
+       control outputs
      - concurrent assertions in ``tb_top``
+   * - Every ready, ``BVALID`` and ``RVALID`` low in every cycle of internal
+       reset, the AXI readies high in the first cycle after it, reset values
+       on the other outputs from the second cycle of reset and no result in
+       the cycle after it
+     - concurrent assertions in ``tb_top``
+   * - No transfer on any port in a cycle of internal reset, and no AXI
+       response without an access taken since the last reset
+     - monitor, every test
 
 Tests
 ~~~~~
@@ -182,10 +207,37 @@ lines.
        the six filter and three meter counters, commit and gate ranges,
        cancel with nothing pending, unmapped and read-only accesses.
    * - ``reset_traffic``
-     - Reset for three cycles under traffic on all ports, an ``ID`` read and
-       a descriptor in the first cycle after reset, a table command issued
-       during initialization, no ECC error logged after it, then the tables
-       set up again.
+     - Reset for three cycles under traffic on all ports, an ``ID`` read
+       offered in the first cycle after the internal reset and taken in it,
+       held descriptors, a table command issued during initialization, no
+       ECC error logged after it, then the tables set up again.
+   * - ``reset_line_rate``
+     - The reset alone, in mid-traffic with minimum-size frames on all
+       twelve ports and the host rewriting filter-index rows back to back
+       through it. Every result before the reset, in its delay and after it
+       is checked. Descriptors must be taken in the delay and be in flight
+       at the internal reset. The tables are set up again under the same load
+       and every counter is read back.
+   * - ``reset_first_cycle``
+     - A descriptor on every port, an AXI write of ``INT_ENABLE``, a read of
+       ``ID`` and a PTP step strobe, all in the first cycle after the
+       internal reset. Both accesses must be taken in that cycle and answer
+       ``OKAY`` (``ID`` with its value), and no sooner than two cycles later.
+       Every port takes its descriptor in the same cycle, after the last
+       ``STATUS`` read of 0 and by the cycle after the first read of 1. The
+       step raises its cause and the interrupt line.
+   * - ``reset_pulse``
+     - A reset of one cycle under traffic, then one of 40 cycles. The AXI
+       readies must be low in exactly as many cycles, starting three cycles
+       after ``i_rst_n`` falls. Initialization must take as long after both,
+       and the register map, table rows, a counter, a meter state and
+       ``SEQ_TICK_COUNT`` read back their reset values after each.
+   * - ``reset_delay``
+     - Four resets under traffic on all ports. Placed by the latency measured
+       on the idle bus, a read and then a write is answered in the last cycle
+       before the internal reset and must return, and a read and then a write
+       is due in its first cycle and must be lost. Descriptors taken in the
+       delay are lost with the FIFOs.
    * - ``meter_cases``
      - A gate-closed frame between two frames of one meter (the second must
        be green), frames exactly equal to the bucket in both modes, CIR
@@ -288,10 +340,10 @@ valid map row. Host commands on the recovery tables are applied at their
 dispatch, every refresh op seen on ``o_disp_op_valid`` visits function ``r``
 of its row and every scrub op rewrites an uncorrectable state row of its
 row. The monitor steps the block's tick prescaler in every cycle from the
-release of reset. A ``SEQ_TICK`` write is taken to be in force from the cycle
-in which its ``BVALID`` shows, since the register is written at the edge that
-raises it, and every read of ``SEQ_TICK_COUNT`` is checked against the count
-of the cycle before ``RVALID``. The scoreboard compares ``o_res_recovered``
+end of internal reset. A ``SEQ_TICK`` write is taken to be in force from the
+cycle before its ``BVALID``, since it takes effect two cycles before, and
+every read of ``SEQ_TICK_COUNT`` is checked against the count two cycles
+before ``RVALID``. The scoreboard compares ``o_res_recovered``
 with the other result fields, and every read of a recovery state, counter,
 map or configuration row is compared with the model at the read's dispatch.
 
@@ -400,8 +452,9 @@ map or configuration row is compared with the model at the read's dispatch.
        until the host rewrites them.
    * - ``seq_reset``
      - Four functions with timers and latent error detection running under
-       traffic on eight ports, and ``SEQ_TICK`` at 300. The block is reset
-       while port 11 holds a descriptor. In the first cycles after the reset
+       traffic on eight ports, and ``SEQ_TICK`` at 300. The block is reset,
+       and port 11 offers a descriptor in the first cycle after the internal
+       reset. From that cycle
        ``SEQ_TICK_COUNT`` and ``SEQ_TICK`` (95) are read, and a configuration
        write, a map write of the port's default handle and state reads are
        issued during initialization. The held descriptor and the commands

@@ -445,6 +445,7 @@ module tb_top;
 
   // Offers in the first cycle after the internal reset
   bit                              first_offer_armed;
+  logic            [NUM_PORTS-1:0] first_offer_ports;
   tb_frame_t                       first_offer       [NUM_PORTS];
   longint signed                   first_offer_step;
   longint unsigned                 first_offer_cycle;
@@ -577,7 +578,7 @@ module tb_top;
       // dropped at the port; only the descriptor already offered waits.
       if (ports_muted) ports[p].flush();
       if (desc_valid[p] && desc_ready[p] && rst_int) desc_valid[p] <= 0;
-      if (first) begin
+      if (first && first_offer_ports[p]) begin
         first_offer[p].ts = ptp_total;
         split_time(ptp_total, first_offer[p].desc.ts_sec, first_offer[p].desc.ts_ns);
         current[p] = first_offer[p];
@@ -635,6 +636,7 @@ module tb_top;
     bus_w.delete();
     bus_ar.delete();
     cmd_ref_wait = 0;
+    order_reset();
   endfunction
 
   // Every cycle of internal reset
@@ -654,7 +656,6 @@ module tb_top;
     foreach (accepted[p]) accepted[p].delete();
     foreach (current[p]) current[p].check_bound = 0;
     expected.delete();
-    order_reset();
     init_seen   = 0;
     ports_muted = 1;
   endfunction
@@ -1031,6 +1032,7 @@ module tb_top;
     cmd_ref_local = 0;
     cmd_ref_wait = 0;
     first_offer_armed = 0;
+    first_offer_ports = '0;
     first_offer_step = 0;
     first_offer_cycle = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";

@@ -285,6 +285,10 @@ initial begin : host_driver
     endcase
     host_replies[host_served] = reply;
     host_served++;
+
+    // The monitor drops the order state of a lost command at the same edge,
+    // so the next command starts one cycle later
+    if (reply.lost) @(posedge clk);
   end
 end
 

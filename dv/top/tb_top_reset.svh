@@ -124,6 +124,7 @@ task automatic test_reset_first_cycle();
     first_offer[p].ready_ps = 0;
     first_offer[p].check_bound = 0;
   end
+  first_offer_ports = '1;
   first_offer_step  = FIRST_STEP_NS;
   first_offer_armed = 1;
   rst_n <= 0;
@@ -172,10 +173,11 @@ task automatic test_reset_first_cycle();
   end
   check(status_high != 0, "initialization did not end");
 
-  // Ready rises on every port when initialization ends, and each port has
-  // held its descriptor since the first cycle
+  // Ready rises on every port when initialization ends, in the cycle in
+  // which STATUS is set or the next, and each port has held its descriptor
+  // since the first cycle
   for (int p = 0; p < NUM_PORTS; p++) begin
-    check(first_accept_cycle[p] > status_low && first_accept_cycle[p] <= status_high, $sformatf(
+    check(first_accept_cycle[p] > status_low && first_accept_cycle[p] <= status_high + 1, $sformatf(
           "port %0d took its descriptor in cycle +%0d, STATUS read 0 in +%0d and 1 in +%0d",
           p,
           first_accept_cycle[p] - reset_end_cycle,
@@ -317,7 +319,7 @@ task automatic test_reset_delay();
     offset = int'(due) - int'(is_read ? read_latency : write_latency);
     reset_counts_clear();
     run_cycles(1);
-    for (int e = offset < 0 ? offset : 0; e <= RESET_LONG; e++) begin
+    for (int e = offset < 0 ? offset : 0; e <= int'(RESET_LONG); e++) begin
       if (e == offset) begin
         fork
           if (is_read) axi_read_lost(REG_ID, data, resp, lost);
@@ -325,7 +327,7 @@ task automatic test_reset_delay();
         join_none
       end
       if (e == 0) rst_n <= 0;
-      if (e == RESET_LONG) rst_n <= 1;
+      if (e == int'(RESET_LONG)) rst_n <= 1;
       else @(posedge clk);
     end
     wait fork;

@@ -1247,11 +1247,16 @@ task automatic test_seq_reset();
   check(model.seq.st[0].timer_run && model.seq.st[0].lat_run,
         "function 0 has no running timer or latent error detection before the reset");
 
-  // Reset with port 11 offering a descriptor, which it holds through reset
-  // and initialization
+  // Reset, with port 11 offering a descriptor in the first cycle after the
+  // internal reset and holding it through initialization. One offered before
+  // would be taken in the reset delay and lost.
   held_frames = seq_frames_of(RESET_DEFAULT_HANDLE);
-  send(RESET_HELD_PORT, seq_desc(RESET_DEFAULT_HANDLE, 1, 16'd5), ptp_now(), 0);
-  wait (desc_valid[RESET_HELD_PORT]);
+  first_offer[RESET_HELD_PORT].desc = seq_desc(RESET_DEFAULT_HANDLE, 1, 16'd5);
+  first_offer[RESET_HELD_PORT].desc.port = RESET_HELD_PORT;
+  first_offer[RESET_HELD_PORT].check_bound = 0;
+  first_offer_ports = 1 << RESET_HELD_PORT;
+  first_offer_step = 0;
+  first_offer_armed = 1;
   rst_n <= 0;
   run_cycles(3);
   rst_n <= 1;
