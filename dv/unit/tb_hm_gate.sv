@@ -2004,6 +2004,293 @@ module tb_hm_gate;
     read_back(g);
   endtask
 
+  // DIVIDER HANDOVER AND HELD RESULTS
+  // A visit that serves a configuration write picks no divider result, so
+  // a refused write in every visit of a gate keeps that gate's result in
+  // the four-entry result buffer. With four results held, the divider keeps
+  // the next result until one of them is picked, and hands it over in the
+  // cycle after that pick. The commands below are served in the visit of
+  // their gate, one after another, so the gate numbers set the cycles.
+  int unsigned handover_hits;
+  longint unsigned div_start_cyc[int unsigned];
+  longint unsigned div_span_cyc[int unsigned];  // start of the last job to its handover
+
+  logic seq_div_start;
+  logic seq_div_take;
+  int unsigned seq_div_gate;
+  int unsigned seq_next_gate;
+  int unsigned seq_visit_gate;
+  bit seq_epoch_same;
+
+  always_comb begin
+    if (full_size) begin
+      seq_div_start = dut_full.u_engine.u_sequence.div_start;
+      seq_div_take = dut_full.u_engine.u_sequence.div_take;
+      seq_div_gate = dut_full.u_engine.u_sequence.div_gate;
+      seq_next_gate = dut_full.u_engine.u_sequence.i_next_gate;
+      seq_visit_gate = dut_full.u_engine.u_sequence.i_visit_gate;
+      seq_epoch_same = dut_full.u_engine.u_sequence.div_epoch == dut_full.u_engine.u_sequence.i_epoch;
+    end else begin
+      seq_div_start  = dut.u_engine.u_sequence.div_start;
+      seq_div_take   = dut.u_engine.u_sequence.div_take;
+      seq_div_gate   = dut.u_engine.u_sequence.div_gate;
+      seq_next_gate  = dut.u_engine.u_sequence.i_next_gate;
+      seq_visit_gate = dut.u_engine.u_sequence.i_visit_gate;
+      seq_epoch_same = dut.u_engine.u_sequence.div_epoch == dut.u_engine.u_sequence.i_epoch;
+    end
+  end
+
+  // Every input of these signals is a register, so they are read mid-cycle
+  always @(negedge clk) begin
+    if (rst_n && init_done) begin
+      if (seq_div_start) div_start_cyc[seq_visit_gate] = cyc;
+      if (seq_div_take) begin
+        if (div_start_cyc.exists(seq_div_gate)) begin
+          div_span_cyc[seq_div_gate] = cyc - div_start_cyc[seq_div_gate];
+        end
+        if (seq_div_gate == seq_next_gate && seq_epoch_same) begin
+          handover_hits++;
+          cover_hit("divider handover in the cycle of the early pick");
+        end
+      end
+    end
+  end
+
+  // Refused configuration write in the gate's next visit
+  task automatic hold_result(int unsigned g);
+    write_cfg(g, model.admin_config(g));
+    check(last_err == CERR_PENDING, $sformatf(
+          "gate %0d: configuration write during a change answered %s", g, last_err.name()));
+  endtask
+
+  // One entry, a base far enough ahead that every job is a short one
+  task automatic program_idle_gate(int unsigned g, longint unsigned ahead);
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    rand_list(c, list, 1, 1'b0);
+    program_gate(g, c, list, BASE_FUTURE, ahead);
+  endtask
+
+  // Gate TARGET runs a schedule, and its new base lies ahead, so the result
+  // handed over differs from the reference time that its state row holds.
+  // The changes of gates 0, 32, 62 and 96 are served in one round and
+  // their jobs run in the next one. Refused writes then hold those results
+  // while TARGET's job finishes, until the visit of gate 62 picks its
+  // result and the divider hands TARGET's over in the cycle before TARGET's
+  // own visit.
+  localparam int unsigned HANDOVER_TARGET = 64;
+
+  task automatic test_div_handover();
+    int unsigned held[ 4];
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    held = '{0, 32, HANDOVER_TARGET - 2, 96};
+
+    rand_list(c, list, 3, 1'b0);
+    program_gate(HANDOVER_TARGET, c, list, BASE_FUTURE, 0);
+    change(HANDOVER_TARGET);
+    run_until(model.change_time(HANDOVER_TARGET) + 10_000, 0);
+    foreach (held[i]) program_idle_gate(held[i], 100_000);
+    rand_list(c, list, 4, 1'b0);
+    program_gate(HANDOVER_TARGET, c, list, BASE_FUTURE, 50_000 + $urandom_range(50_000));
+    probe_start(HANDOVER_TARGET, now_ns);
+
+    // Changes, then held results for two rounds
+    foreach (held[i]) change(held[i]);
+    change(HANDOVER_TARGET);
+    foreach (held[i]) hold_result(held[i]);
+    hold_result(held[0]);
+    hold_result(held[1]);
+
+    run_until(model.change_time(held[0]) + 20_000, 10);
+    probe_stop_all();
+    check(handover_hits > 0, "no divider result handed over in the cycle of the early pick");
+    foreach (held[i]) read_back(held[i]);
+    read_back(HANDOVER_TARGET);
+    $display("MEASURE div_handover hits=%0d", handover_hits);
+  endtask
+
+  // SLOW DIVISION
+  // The results of four gates are held as above while TARGET's job runs,
+  // so the divider keeps TARGET's result for longer than 2^17 ns. Its base
+  // lies in the past, so the job divides. The held gates sit 24 cycles
+  // apart and leave room in every round for a status read of TARGET.
+  localparam int unsigned SLOW_TARGET = 100;
+  localparam longint unsigned SLOW_SPAN = (64'd1 << 17) + 8_000;
+
+  task automatic test_slow_division();
+    int unsigned held[4];
+    gate_cfg_t c;
+    gate_entry_t list[];
+    longint unsigned issued;
+    longint unsigned change_at;
+    bit unknown_seen;
+    held = '{0, 24, 48, 72};
+
+    rand_list(c, list, 3, 1'b0);
+    program_gate(SLOW_TARGET, c, list, BASE_FUTURE, 0);
+    change(SLOW_TARGET);
+    run_until(model.change_time(SLOW_TARGET) + 10_000, 0);
+    foreach (held[i]) program_idle_gate(held[i], 100_000);
+    rand_list(c, list, 2 + $urandom_range(3), 1'b0);
+    program_gate(SLOW_TARGET, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
+    probe_start(SLOW_TARGET, now_ns);
+
+    foreach (held[i]) change(held[i]);
+    change(SLOW_TARGET);
+    issued = cmd_issue_ns;
+    change_at = model.change_time(SLOW_TARGET);
+
+    // The first held write must miss gate 0's visit of this round, in which
+    // that gate still starts its job.
+    idle(40);
+    unknown_seen = 1'b0;
+    while (now_ns < issued + SLOW_SPAN) begin
+      foreach (held[i]) hold_result(held[i]);
+      if (now_ns > issued + (64'd1 << 17) && !unknown_seen) begin
+        read_status(SLOW_TARGET);
+        check(last_status.pending && !last_status.change_known, $sformatf(
+              "gate %0d: change known %0d ns after its command, the division was not held",
+              SLOW_TARGET,
+              now_ns - issued
+              ));
+        unknown_seen = 1'b1;
+      end
+    end
+    check(unknown_seen, "status of the held division never read");
+
+    // Released: the time is the one of the command's reference
+    run_for(4 * cycles_ns(gates), 10);
+    read_status(SLOW_TARGET);
+    check(last_status.pending && last_status.change_known && last_status.change_time == change_at,
+          $sformatf(
+          "gate %0d: after the slow division pending %0b known %0b time %0d, expected %0d",
+          SLOW_TARGET,
+          last_status.pending,
+          last_status.change_known,
+          last_status.change_time,
+          change_at
+          ));
+    check(div_span_cyc.exists(SLOW_TARGET) && cycles_ns(div_span_cyc[SLOW_TARGET]) > (64'd1 << 17),
+          "the division did not take longer than 2^17 ns");
+    $display("MEASURE slow_division span_ns=%0d change_ahead_ns=%0d", div_span_cyc.exists(
+             SLOW_TARGET) ? cycles_ns(div_span_cyc[SLOW_TARGET]) : 0, change_at - now_ns);
+
+    run_until(change_at + 40_000, 10);
+    probe_stop_all();
+    read_back(SLOW_TARGET);
+    foreach (held[i]) read_status(held[i]);
+  endtask
+
+  // TAKE AFTER A ZERO-INTERVAL ENTRY
+  // Lists end at an unwritten row in short cycles, so three cycle starts
+  // fill the window and the zero entry of the cycle that holds the change
+  // is fetched in the visit in which the change becomes due. The take then
+  // comes one round later. Gates whose list has no zero row take the
+  // change in the first round.
+  localparam int unsigned TAKE_GATES = 16;
+  localparam int unsigned TAKE_PIPE = 12;  // visit stage to the flag, in cycles
+
+  longint unsigned take_seen_ns[int unsigned];
+  logic [FULL_GATES-1:0] taken_prev;
+
+  always @(negedge clk) begin
+    logic [FULL_GATES-1:0] taken;
+    taken = full_size ? FULL_GATES'(dut_full.u_engine.taken_r) : FULL_GATES'(dut.u_engine.taken_r);
+    if (!(rst_n && init_done)) taken = '0;
+    for (int unsigned g = 0; g < FULL_GATES; g++) begin
+      if (taken[g] && !taken_prev[g]) take_seen_ns[g] = now_ns;
+    end
+    taken_prev = taken;
+  end
+
+  task automatic zero_take_list(int unsigned k, output gate_cfg_t c, output gate_entry_t list[]);
+    int unsigned written;
+    longint unsigned sum;
+    written = 1 + k % 3;
+    list = new[list_len];
+    foreach (list[i]) list[i] = '0;
+    sum = 0;
+    for (int unsigned i = 0; i < written; i++) begin
+      list[i] = rand_entry(2_000 + $urandom_range(3_000));
+      sum += list[i].interval;
+    end
+    c = '0;
+    c.enable = 1'b1;
+    c.admin_state = $urandom_range(1);
+    c.list_len = (k % 4 == 3) ? written : written + 1 + $urandom_range(2);
+    c.cycle_time = sum + 2_000 + $urandom_range(6_000);
+    if (c.cycle_time < 16_000) c.cycle_time = 16_000;
+  endtask
+
+  task automatic test_zero_take();
+    gate_cfg_t c;
+    gate_entry_t list[];
+    int unsigned g;
+    longint unsigned period_ns;
+    longint unsigned earliest[int unsigned];
+    int unsigned extra[int unsigned];  // rounds the specification adds
+    bit zero[int unsigned];  // the old list ends at a zero entry
+    int unsigned later;
+    int unsigned zero_gates;
+    longint unsigned last_change;
+    period_ns   = cycles_ns(gates > 16 ? gates : 16);
+
+    // Schedules with and without a zero row
+    last_change = 0;
+    for (int unsigned k = 0; k < TAKE_GATES; k++) begin
+      g = k * (gates / TAKE_GATES);
+      zero_take_list(k, c, list);
+      program_gate(g, c, list, BASE_FUTURE, $urandom_range(20_000));
+      change(g);
+      if (model.change_time(g) > last_change) last_change = model.change_time(g);
+    end
+    run_until(last_change + 20_000, 0);
+
+    // Changes taken from those schedules
+    take_seen_ns.delete();
+    last_change = 0;
+    zero_gates  = 0;
+    for (int unsigned k = 0; k < TAKE_GATES; k++) begin
+      g = k * (gates / TAKE_GATES);
+      zero_take_list(k + 1, c, list);
+      program_gate(g, c, list, k % 2 ? BASE_PAST : BASE_FUTURE, $urandom_range(30_000));
+      change(g);
+      earliest[g] = model.take_time(g);
+      check(earliest[g] != hm_ref_gate::NEVER, $sformatf("gate %0d: no take time", g));
+      zero[g]  = hm_ref_gate::zero_ended(model.sched[g].change_prev);
+      extra[g] = 1 + int'(model.take_lead_q[g]) + int'(zero[g]);
+      if (zero[g]) zero_gates++;
+      if (model.change_time(g) > last_change) last_change = model.change_time(g);
+      probe_start(g, now_ns);
+    end
+    run_until(last_change + 20_000, 5);
+    probe_stop_all();
+
+    later = 0;
+    foreach (earliest[g]) begin
+      longint unsigned seen;
+      longint unsigned latest;
+      if (!take_seen_ns.exists(g)) begin
+        fail($sformatf("gate %0d: change never taken", g));
+        continue;
+      end
+      seen   = take_seen_ns[g];
+      latest = earliest[g] + extra[g] * period_ns + cycles_ns(TAKE_PIPE);
+      check(seen + hm_ref_gate::TAKE_EDGE >= earliest[g] && seen <= latest, $sformatf(
+            "gate %0d: change taken at %0d, allowed %0d to %0d", g, seen, earliest[g], latest));
+      if (zero[g] && !model.take_lead_q[g] && seen > earliest[g] + period_ns + cycles_ns(
+              TAKE_PIPE
+          )) begin
+        later++;
+      end
+    end
+    check(zero_gates > 0 && later > 0, $sformatf(
+          "no take one round late after a zero entry (%0d gates with one)", zero_gates));
+    $display("MEASURE zero_take gates=%0d with_zero=%0d taken_a_round_late=%0d", earliest.size(),
+             zero_gates, later);
+  endtask
+
   // GATE RAM ERRORS
   // Bits are flipped in the RAM models of the window, the octet counts and
   // the engine state, which no host write reaches. Rows of gates that get
@@ -2591,7 +2878,8 @@ module tb_hm_gate;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "transitions";
     full_size = test_name inside {
-      "full_size", "change_all_step", "zero_interval", "gate_double_short", "copy_back"
+      "full_size", "change_all_step", "zero_interval", "gate_double_short", "copy_back",
+      "div_handover", "slow_division", "zero_take"
     };
     gates = full_size ? FULL_GATES : GATES;
     list_len = full_size ? FULL_LIST_LEN : LIST_LEN;
@@ -2690,6 +2978,9 @@ module tb_hm_gate;
       "ecc_count": test_ecc_count();
       "ecc_config": test_ecc_config();
       "copy_back": test_copy_back();
+      "div_handover": test_div_handover();
+      "slow_division": test_slow_division();
+      "zero_take": test_zero_take();
       default: fail({"unknown test ", test_name});
     endcase
 
