@@ -1,3 +1,5 @@
+`include "tb_top_order_load.svh"
+
 // TEST SELECTION
 task automatic order_test(string name);
   // verilog_format: off
@@ -31,6 +33,9 @@ task automatic order_test(string name);
     `endif
     `ifdef TB_TEST_sid_placement_half
     "sid_placement_half":    fork test_sid_placement(2); join
+    `endif
+    `ifdef TB_TEST_scrub_load_writeback
+    "scrub_load_writeback":  fork test_scrub_load_writeback(); join
     `endif
     default:                 seq_test(name);
   endcase

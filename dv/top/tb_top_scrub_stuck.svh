@@ -158,3 +158,5 @@ task automatic test_scrub_stuck_rows();
   $display("MEASURE scrub_stuck_rows passes=%0d corrected_per_pass=%0d", STUCK_PASSES,
            2 * STUCK_ROWS);
 endtask
+
+`include "tb_top_scrub_load.svh"
