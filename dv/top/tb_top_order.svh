@@ -45,6 +45,10 @@ table_e probe_table;
 int unsigned table_probed[table_e];
 int unsigned table_early_diffs[table_e];
 int unsigned table_late_diffs[table_e];
+longint unsigned table_early_margin[table_e];  // widest difference of one command
+longint unsigned table_late_margin[table_e];
+longint unsigned cmd_early_margin;
+longint unsigned cmd_late_margin;
 
 function automatic bit pipeline_cmd(cmd_t c);
   if (model.static_error(c) != CERR_NONE) return 0;
@@ -224,21 +228,53 @@ function automatic void probe_start(table_e first, int second = -1, int third = 
   table_probed.delete();
   table_early_diffs.delete();
   table_late_diffs.delete();
+  table_early_margin.delete();
+  table_late_margin.delete();
+  cmd_early_margin = 0;
+  cmd_late_margin = 0;
   table_probed[first] = 0;
   if (second >= 0) table_probed[table_e'(second)] = 0;
   if (third >= 0) table_probed[table_e'(third)] = 0;
   foreach (table_probed[tbl]) begin
-    table_early_diffs[tbl] = 0;
-    table_late_diffs[tbl]  = 0;
+    table_early_diffs[tbl]  = 0;
+    table_late_diffs[tbl]   = 0;
+    table_early_margin[tbl] = 0;
+    table_late_margin[tbl]  = 0;
   end
 endfunction
 
-function automatic void count_diff(bit late);
-  if (late) table_late_diffs[probe_table]++;
-  else table_early_diffs[probe_table]++;
+// The margin of a command adds up the frames that its copy decides
+// otherwise, or is the distance between two counter values it read.
+function automatic void count_diff(bit late, longint unsigned weight = 1);
+  if (late) begin
+    table_late_diffs[probe_table]++;
+    cmd_late_margin += weight;
+  end else begin
+    table_early_diffs[probe_table]++;
+    cmd_early_margin += weight;
+  end
+endfunction
+
+function automatic longint unsigned data_distance(logic [DATA_W-1:0] a, logic [DATA_W-1:0] b);
+  if (!(order_cmd.tbl inside {TBL_FILTER_CNT, TBL_METER_CNT})) return 1;
+  return a[CNT_W-1:0] > b[CNT_W-1:0] ? a[CNT_W-1:0] - b[CNT_W-1:0] : b[CNT_W-1:0] - a[CNT_W-1:0];
+endfunction
+
+// The copies of a command live until the next probed command
+function automatic void margin_close();
+  if (!table_probed.exists(probe_table)) return;
+  if (cmd_early_margin > table_early_margin[probe_table]) begin
+    table_early_margin[probe_table] = cmd_early_margin;
+  end
+  if (cmd_late_margin > table_late_margin[probe_table]) begin
+    table_late_margin[probe_table] = cmd_late_margin;
+  end
+  cmd_early_margin = 0;
+  cmd_late_margin  = 0;
 endfunction
 
 function automatic void probe_stop();
+  margin_close();
   probing = 0;
   early_model = null;
   late_model = null;
@@ -251,6 +287,7 @@ endfunction
 function automatic void probe_begin();
   bit valid;
   if (!probed_cmd()) return;
+  if (probed > 0) margin_close();
   probed++;
   probe_table = order_cmd.tbl;
   table_probed[probe_table]++;
@@ -269,7 +306,9 @@ function automatic void probe_dispatched(longint unsigned t_local, cmd_err_e err
   logic [DATA_W-1:0] copy_data;
   bit                valid;
   if (probed_cmd()) begin
-    if (early_model != null && (early_err != err || early_data != data)) count_diff(0);
+    if (early_model != null && (early_err != err || early_data != data)) begin
+      count_diff(0, early_err != err ? 1 : data_distance(early_data, data));
+    end
   end else begin
     if (early_model != null) begin
       void'(early_model.command(order_cmd, t_local, seq_tick, copy_data, valid));
@@ -293,7 +332,9 @@ function automatic void probe_end(longint unsigned t_local, cmd_err_e err, logic
     end
   end else if (probed_cmd() && late_model != null) begin
     late_err = late_model.command(order_cmd, t_local, seq_tick, late_data, valid);
-    if (late_err != err || late_data != data) count_diff(1);
+    if (late_err != err || late_data != data) begin
+      count_diff(1, late_err != err ? 1 : data_distance(late_data, data));
+    end
   end
 endfunction
 
@@ -323,13 +364,25 @@ function automatic bit probe_shown();
   return 1;
 endfunction
 
-// Both copies must have differed from the model on every probed table
-function automatic void probe_check(string what);
+// Both copies must have differed from the model on every probed table, by
+// at least the margin where one is given
+function automatic void probe_check(string what, int unsigned margin = 0);
   check(probed > 0, {what, ": no command probed"});
+  margin_close();
   foreach (table_probed[tbl]) begin
     $display("MEASURE %s %s %s probed=%0d differ_if_at_issue=%0d differ_if_at_completion=%0d",
              test_name, what, tbl.name(), table_probed[tbl], table_early_diffs[tbl],
              table_late_diffs[tbl]);
+    $display("MEASURE %s %s %s widest_if_at_issue=%0d widest_if_at_completion=%0d", test_name,
+             what, tbl.name(), table_early_margin[tbl], table_late_margin[tbl]);
+    check(table_early_margin[tbl] >= margin && table_late_margin[tbl] >= margin, $sformatf(
+          "%s on %s: widest difference %0d at issue and %0d at completion, margin %0d",
+          what,
+          tbl.name(),
+          table_early_margin[tbl],
+          table_late_margin[tbl],
+          margin
+          ));
     check(table_early_diffs[tbl] > 0, $sformatf(
           "%s on %s: applying the commands at their issue changes nothing", what, tbl.name()));
     check(table_late_diffs[tbl] > 0, $sformatf(

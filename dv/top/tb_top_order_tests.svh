@@ -109,28 +109,35 @@ task automatic test_order_commit_keep();
   check_all_counters(1, 1);
 endtask
 
+// Smallest count or number of frames by which the widest command of a test
+// must differ in each order
+localparam int unsigned ORDER_MARGIN = 8;
+
 // READ-AND-CLEAR WHILE COUNTING
 // Every descriptor of stream 0 increments the matching and passing-SDU
-// counters of filter 0 and one color counter of meter 0, four fast ports
-// at line rate, so counts land on both sides of every clear.
+// counters of filter 0 and one color counter of meter 0. Every port floods
+// the stream with minimum frames, about 49 Gb/s, and the meter's rates
+// make some 45% of them green and 37% yellow, so each clear leaves many
+// counts on either side.
 task automatic test_order_read_clear();
   logic [CNT_W-1:0] value;
   start_block();
   stream_setup(0, 1, filter_cfg(0, 0, -1, 0));
-  meter_commit(0, meter_cfg(MODE_RFC2698, 5 * GBPS, 4_000, 10 * GBPS, 8_000), 1);
-  for (int p = 0; p < FAST_PORTS; p++) traffic_on(p, 0, 1, 1, MIN_FRAME, 128, 0);
+  meter_commit(0, meter_cfg(MODE_RFC2698, 22 * GBPS, 4_000, 40 * GBPS, 8_000), 1);
+  foreach (flood_stream[p]) flood_stream[p] = 0;
+  flood_start();
   run_cycles(1_000);
 
   probe_start(TBL_FILTER_CNT, TBL_METER_CNT);
-  for (int i = 0; i < 6; i++) begin
+  for (int i = 0; i < 12; i++) begin
     counter_read(TBL_FILTER_CNT, FCNT_MATCH, 1, value);
     counter_read(TBL_FILTER_CNT, FCNT_SDU_PASS, 1, value);
     counter_read(TBL_METER_CNT, COLOR_GREEN, 1, value);
     counter_read(TBL_METER_CNT, COLOR_YELLOW, 1, value);
     run_cycles($urandom_range(50, 300));
   end
-  probe_check("read-and-clear");
-  drain();
+  probe_check("read-and-clear", ORDER_MARGIN);
+  flood_stop();
   check_all_counters(1, 1);
 endtask
 
@@ -138,9 +145,12 @@ endtask
 // Stream 0 sets its filter's blocked latch with one oversize frame, stream
 // 1 sets mark-all-red with one frame above both buckets and stream 2 sets
 // its gate's invalid-receive latch in the closed half of the gate cycle.
-// Each latch is then cleared while its stream keeps arriving, so frames
-// dispatched after the clear pass where those before it drop.
+// Each latch is then cleared while ten ports flood its stream, so frames
+// dispatched after the clear pass where those before it drop. The flood
+// moves to the next stream after each clear, and LATCH_TURN cycles let the
+// queued frames of the old one pass.
 localparam longint unsigned LATCH_HALF = 8_000;
+localparam int unsigned LATCH_TURN = 60;
 
 task automatic test_order_latch_clear();
   meter_cfg_t                   mcfg;
@@ -169,11 +179,8 @@ task automatic test_order_latch_clear();
   host_cmd(CMD_CHANGE, TBL_GATE_CFG, 0, '0, 0, err, rdata);
   wait_gate_time(model.gate.change_time(0) + 1_000);
 
-  traffic_on(0, 0, 1, 1, MIN_FRAME, 300, 0);
-  traffic_on(1, 0, 1, 1, MIN_FRAME, 300, 0);
-  traffic_on(2, 1, 1, 1, MIN_FRAME, 100, 0);
-  traffic_on(3, 2, 1, 1, MIN_FRAME, 200, 0);
-  for (int p = 6; p < 12; p++) traffic_on(p, 1 + p % 2, 1, 1, MIN_FRAME, 200, 0);
+  foreach (flood_stream[p]) flood_stream[p] = (p == 4 || p == 5) ? -1 : 0;
+  flood_start();
   run_cycles(500);
 
   probe_start(TBL_FILTER, TBL_METER_ST, TBL_GATE_ST);
@@ -186,7 +193,10 @@ task automatic test_order_latch_clear();
     send(5, d, ptp_now(), 0);
     run_cycles(300);
     simple_cmd(CMD_CLEAR, TBL_FILTER, 0, '0, 0, CERR_NONE);
+    flood_all(1);
+    run_cycles(LATCH_TURN);
     simple_cmd(CMD_CLEAR, TBL_METER_ST, 1, '0, 0, CERR_NONE);
+    flood_all(2);
 
     // Gate latch: set in a closed half and cleared in the open half after
     // it, once frames stamped in the closed half are past the port lag
@@ -195,15 +205,17 @@ task automatic test_order_latch_clear();
     wait_gate_time(t + LATCH_HALF + LAG_MAX_NS + 500);
     simple_cmd(CMD_CLEAR, TBL_GATE_ST, 0, '0, 0, CERR_NONE);
     run_cycles(200);
+    flood_all(0);
+    run_cycles(LATCH_TURN);
   end
-  probe_check("latch clear");
-  drain();
+  probe_check("latch clear", ORDER_MARGIN);
+  flood_stop();
   check_all_counters(3, 2);
 endtask
 
 // SID MOVE UNDER TRAFFIC
 // Stream 1 moves copy-then-delete from its way to the CAM and on to
-// another way while every port sends it; no frame may miss. A move keeps
+// another way while every port floods it; no frame may miss. A move keeps
 // the handle, so its order is free, and the test counts the frames that
 // were dispatched while both copies were installed. The entry's handle is
 // then rewritten between 1 and 2 under the same traffic, where order does
@@ -236,7 +248,8 @@ task automatic test_order_sid_move();
   fork
     sid_miss_monitor();
   join_none
-  for (int p = 0; p < NUM_PORTS; p++) traffic_on(p, 1, 1, 1, MIN_FRAME, 600, 50);
+  foreach (flood_stream[p]) flood_stream[p] = 1;
+  flood_start();
   run_cycles(500);
 
   for (int round = 0; round < 6; round++) begin
@@ -285,8 +298,8 @@ task automatic test_order_sid_move();
     end
     run_cycles($urandom_range(100, 300));
   end
-  probe_check("handle rewrite");
-  drain();
+  probe_check("handle rewrite", ORDER_MARGIN);
+  flood_stop();
   sid_watch = 0;
   check(sid_misses == 0, $sformatf("%0d frames of stream 1 missed", sid_misses));
   $display("MEASURE %s frames_with_both_copies=%0d misses=%0d", test_name, both_frames, sid_misses);
