@@ -250,6 +250,14 @@ lines.
        delay swept over 32 cycles, so that many land between the scrub read
        of the target row and its write-back. Every row is read back right
        after its second write and must hold it.
+   * - ``scrub_load_writeback``
+     - Every port floods minimum frames of its own stream, so every cycle
+       carries an op (measured). Single-bit errors, put into the RAM models
+       just ahead of the scrubber, in 24 SID way, filter-index and filter
+       rows that no frame reads. The delay from the scrub op's dispatch to
+       the clean row must stay within ``SWEEP_PERIOD + 48`` cycles (112), one
+       report per row. In ``make test`` at seed 1 the longest were 59 (SID
+       way), 78 (filter-index) and 49 (filter) cycles. Flop RAM build only.
    * - ``cover_gaps``
      - A gate admin list write, a configuration write and a second
        ``CMD_CHANGE`` while a change is pending, each refused with
@@ -989,6 +997,19 @@ dispatch is left to the traffic, so in ``order_commit_keep`` and
 ``seq_order`` a pass of commands that leaves a probed table without both
 differences is repeated, up to eight passes in all.
 
+The margin of a command is the number of frames that a copy decides
+otherwise while the copy lives (until the next probed command), or for a
+counter read the distance between the two values read.
+``order_read_clear``, ``order_latch_clear`` and ``order_sid_move`` fail
+unless the widest command of every probed table reaches 8 in both copies.
+In these three the ports flood the stream under test with frames stamped
+as they are queued, so the pipeline takes a descriptor in every free cycle
+and the margins do not rest on the exact host bus latency. In ``make
+test`` at seed 1, and in the same runs at seeds 2 and 3, the narrowest was
+9 (the meter counters at issue and the handle rewrite at completion). With
+the earlier line-rate traffic it was 1 in ``order_read_clear`` and
+``order_latch_clear`` and 2 in ``order_sid_move`` (seed 1).
+
 .. list-table:: ``tb_top``
    :header-rows: 1
 
@@ -1000,17 +1021,17 @@ differences is repeated, up to eight passes in all.
        are in flight and the buckets partly full
      - Every result and the state read back against the model
    * - ``order_read_clear``
-     - Read-and-clear of a filter counter and of a meter counter while frames
-       count on them
-     - Values read and the counters afterwards
+     - Read-and-clear of a filter counter and of a meter counter while every
+       port floods the stream, about 45% green and 37% yellow
+     - Values read and the counters afterwards, margin of 8 counts
    * - ``order_latch_clear``
-     - Stream block, gate latch and mark-all-red clears while frames of that
-       filter, gate and meter arrive
-     - Every result against the model at dispatch
+     - Stream block, gate latch and mark-all-red clears while ten ports flood
+       the stream of that filter, gate and meter
+     - Every result against the model at dispatch, margin of 8 frames
    * - ``order_sid_move``
-     - A copy-then-delete move of a SID entry while frames of its key arrive,
-       and a handle rewrite in place
-     - No frame misses, every result against the model
+     - A copy-then-delete move of a SID entry while every port floods its
+       key, and a handle rewrite in place
+     - No frame misses, every result against the model, margin of 8 frames
    * - ``order_filter_idx``
      - Filter-index rewrites under traffic on the same handle
      - Every result against the model
@@ -1061,6 +1082,27 @@ differences is repeated, up to eight passes in all.
    * - ``tb_hm_gate.step_rewind``
      - A backward step over changes already taken
      - Every decision and status read against the model
+   * - ``tb_hm_gate.div_handover``
+     - 128 gates. Refused configuration writes in the visits of four gates
+       with pending changes keep their results in the divider's result
+       buffer, so the divider hands over the change result of a running gate
+       in the cycle of its early pick, a cycle ahead of its visit
+     - The handover seen in that cycle (a bench count of the unit's divider
+       signals), the visit sum assertions, probes and status reads. With the
+       handover left out of a scratch copy of the RTL the test fails on
+       ``a_chg_rel``
+   * - ``tb_hm_gate.slow_division``
+     - 128 gates. Four results held as above while a running gate divides a
+       base time in the past, for 139 us of local time (seed 1, ``make test``)
+     - The change still unknown after 2^17 ns, then ConfigChangeTime equal to
+       the model's and probes through the change
+   * - ``tb_hm_gate.zero_take``
+     - 128 gates, twelve of sixteen on short cycles whose lists end at an
+       unwritten row, then a change on each
+     - The take (the engine's taken flag) between the model's earliest take
+       and one engine round later, two after a zero entry or when the lead
+       decides, and at least one take in that second round (7 of 12 at
+       seed 1, ``make test``)
    * - ``tb_hm_gate.scrub_idle``, ``scrub_busy``, ``scrub_race``
      - Single and double flips in the window, octet count and engine state of
        idle and running gates, and repeated flips under 70% traffic
