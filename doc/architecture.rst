@@ -1253,8 +1253,10 @@ that no gate has two results of one kind. At full size the four latest
 register paths of the synthesis estimate are then all in the meter (+0.074
 to +0.174 ns in the last run), where the latest were
 ``CycleStart + OperCycleTime`` (+0.079 ns) and ConfigChangeTime less
-``CycleStart`` (+0.127 ns) before. The tests do not hit the case of a
-result handed over in the cycle of the early pick.
+``CycleStart`` (+0.127 ns) before. The case of a result handed over in
+the cycle of the early pick is reached only while refused configuration
+writes hold other results in the divider's buffer, and
+``tb_hm_gate.div_handover`` does that.
 
 Entries of zero interval
 ~~~~~~~~~~~~~~~~~~~~~~~~

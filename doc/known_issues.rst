@@ -120,14 +120,10 @@ Verification
   top-level test; the window, count and configuration cases are tested in
   ``tb_hm_gate``.
 - The scrub walk is checked only for its order and a constant wrap row.
-- No test hits the case in which the divider hands over a result in the
-  cycle that the gate engine picks the results of that gate a cycle ahead of
-  its visit. A test run with that case left out of the RTL passed, so only
-  the assertions on the visit sums would catch a fault there.
 - The stuck bits of ``tb_top.scrub_stuck_rows`` are held through the RAM
-  models, so that test runs only on the flop RAM build, with no traffic. The
-  write-back delay under full load, up to ``SWEEP_PERIOD + 48`` cycles, is
-  not tested.
+  models, so that test runs only on the flop RAM build, with no traffic.
+  The write-back delay under full load (``tb_top.scrub_load_writeback``)
+  is also measured on the flop RAM build only.
 - The descriptor hold checks of the block (``a_desc_stable``) and of the
   testbench (``a_valid_held``) compare the descriptor with a copy taken at
   every edge. Written with ``$stable``, both failed in Verilator two edges
@@ -141,9 +137,6 @@ Verification
   reference end to end for 30 cycles (``bmc``). No proof injects ECC errors.
   Longer distances and every error path are checked in simulation only
   (``tb_hm_seqrec``, ``make formal-sim``).
-- The take of a change one engine round later after a zero-interval entry is
-  specified but not tested, and no test forces a division slower than
-  2^17 ns.
 
 Design
 ------
