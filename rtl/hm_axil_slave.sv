@@ -225,12 +225,12 @@ module hm_axil_slave #(
   // Slave side
   a_b_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_bvalid && !i_axi_bready |=> o_axi_bvalid && $stable(
+    i_rst_n && o_axi_bvalid && !i_axi_bready |=> o_axi_bvalid && $stable(
       o_axi_bresp
   ));
   a_r_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_rvalid && !i_axi_rready |=> o_axi_rvalid && $stable(
+    i_rst_n && o_axi_rvalid && !i_axi_rready |=> o_axi_rvalid && $stable(
       o_axi_rdata
   ) && $stable(
       o_axi_rresp

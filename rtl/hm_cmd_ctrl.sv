@@ -341,7 +341,7 @@ module hm_cmd_ctrl
   a_open_at_most_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count_r <= 2'd1);
   a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_live && !rsp_any.valid |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && cmd_live && !rsp_any.valid |=> $stable(
       o_cmd
   ));
   a_rsp_expected :
@@ -353,7 +353,7 @@ module hm_cmd_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_count_r < 11'(RSP_TIMEOUT));
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_host_req && !i_host_gnt |=> o_host_req);
+    i_rst_n && o_host_req && !i_host_gnt |=> o_host_req);
   a_direct_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_direct |=> !o_cmd_direct);
   a_direct_or_req :

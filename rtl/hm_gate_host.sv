@@ -234,7 +234,7 @@ module hm_gate_host
     i_engine_taken |-> (state_r == HS_ENGINE));
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((state_r != HS_IDLE) && !o_rsp.valid) |=> $stable(
+    (i_rst_n && (state_r != HS_IDLE) && !o_rsp.valid) |=> $stable(
       i_cmd
   ));
 `endif

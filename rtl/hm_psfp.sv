@@ -537,31 +537,31 @@ module hm_psfp
 
     a_desc_valid_held :
     assert property (@(posedge i_clk) disable iff (!rst_n)
-      (i_desc_valid[p] && !o_desc_ready[p]) |=> i_desc_valid[p]);
+      (rst_n && i_desc_valid[p] && !o_desc_ready[p]) |=> i_desc_valid[p]);
     a_desc_stable :
     assert property (@(posedge i_clk) disable iff (!rst_n)
-      (i_desc_valid[p] && !o_desc_ready[p]) |=> (desc == desc_last));
+      (rst_n && i_desc_valid[p] && !o_desc_ready[p]) |=> (desc == desc_last));
   end
 
   // AXI4-Lite: every channel holds valid and payload until ready
   a_axi_aw_held :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    (i_axi_awvalid && !o_axi_awready) |=> (i_axi_awvalid && $stable(i_axi_awaddr)
+    (rst_n && i_axi_awvalid && !o_axi_awready) |=> (i_axi_awvalid && $stable(i_axi_awaddr)
       && $stable(i_axi_awprot)));
   a_axi_w_held :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    (i_axi_wvalid && !o_axi_wready) |=> (i_axi_wvalid && $stable(i_axi_wdata)
+    (rst_n && i_axi_wvalid && !o_axi_wready) |=> (i_axi_wvalid && $stable(i_axi_wdata)
       && $stable(i_axi_wstrb)));
   a_axi_ar_held :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    (i_axi_arvalid && !o_axi_arready) |=> (i_axi_arvalid && $stable(i_axi_araddr)
+    (rst_n && i_axi_arvalid && !o_axi_arready) |=> (i_axi_arvalid && $stable(i_axi_araddr)
       && $stable(i_axi_arprot)));
   a_axi_b_held :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    (o_axi_bvalid && !i_axi_bready) |=> (o_axi_bvalid && $stable(o_axi_bresp)));
+    (rst_n && o_axi_bvalid && !i_axi_bready) |=> (o_axi_bvalid && $stable(o_axi_bresp)));
   a_axi_r_held :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    (o_axi_rvalid && !i_axi_rready) |=> (o_axi_rvalid && $stable(o_axi_rdata)
+    (rst_n && o_axi_rvalid && !i_axi_rready) |=> (o_axi_rvalid && $stable(o_axi_rdata)
       && $stable(o_axi_rresp)));
 `endif
 
