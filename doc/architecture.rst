@@ -79,6 +79,59 @@ is registered with no logic in front, so a read takes two cycles and the SECDED
 decode a third. The sections below give each unit's tables, macros, code
 layout and forwarding paths.
 
+Chip boundary and reset
+-----------------------
+
+Every chip input lands in a register before any logic other than a write
+enable, and every chip output is driven straight from a register. We keep to
+this because the full-size layout puts 4 to 8 ns of hold buffers behind the
+chip inputs, which leaves no time for logic on those paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - First or last register
+   * - ``i_desc[p]``, ``i_desc_valid[p]``
+     - FIFO entry (written whenever ready is high) and FIFO pointer and count
+       in ``hm_ingress_fifo``
+   * - ``o_desc_ready[p]``
+     - ``ready_r`` in ``hm_ingress_fifo``
+   * - ``i_ptp_sec``, ``i_ptp_ns``, ``i_ptp_step``
+     - ``ptp_sec_r``, ``ptp_ns_r``, ``ptp_step_r`` in ``hm_ingress``
+   * - ``i_axi_*``, ``o_axi_*``
+     - ``hm_axil_slice`` of each channel in ``hm_csr``
+   * - ``o_disp_*``
+     - Stage 0 registers of ``hm_ingress``
+   * - ``o_res_*``
+     - Result register of ``hm_action``
+   * - ``o_irq``
+     - ``irq_r`` in ``hm_csr``
+   * - ``i_rst_n``
+     - First stage of ``hm_sync``
+
+The reset passes ``hm_reset``. Its ``hm_sync`` instance takes ``i_rst_n``
+through two stages, and ``hm_reset`` then registers one copy for each unit
+instance of ``hm_psfp`` (``unit_rst_n``, indexed by the ``RST_*`` constants of
+the top level). All copies load the last synchronizer stage at the same edge,
+so every unit enters and leaves reset in the same cycle, three cycles after
+``i_rst_n``. The copies carry a ``keep`` attribute, so synthesis does not join
+them and the layout can place each one near its unit. ``hm_sync`` is the only
+synchronizer in the design, so a library cell can take its place.
+
+The last synchronizer stage also leaves ``hm_reset`` as ``rst_next_n``. It is
+the value that every copy takes at the next edge, and ``hm_ingress`` and
+``hm_csr`` take it beside their own copy. The descriptor ready registers and
+the chip-facing ready and valid registers of the host slices load from it, so
+they are low in every cycle of internal reset without any gate between the
+reset and the port. The host readies rise in the first cycle after the
+internal reset. The descriptor readies wait for the end of initialization.
+
+The synchronizer stages and the copies have no reset of their own. They start
+low in simulation, so a simulation starts in reset. Synthesis drops that start
+value, and in silicon the first three cycles after power-up run from an
+unknown state until the reset arrives.
+
 Ingress and shared building blocks
 ----------------------------------
 
@@ -106,13 +159,15 @@ in the stage 0 register.
      - The arbiter sees the FIFO non-empty flags (registers) and the host,
        sweep and scrub requests, and grants at most one. The granted FIFO is
        popped and its head goes into the stage 0 register through a one-hot
-       AND-OR mux. A sweep or scrub index is taken with its grant.
+       AND-OR mux. A sweep or scrub index is taken with its grant. The PTP
+       inputs of this cycle go into their own registers.
      - ``o_host_gnt``, ``o_sweep_gnt``, ``o_scrub_gnt`` (combinational)
    * - 0
-     - Dispatch. The local PTP time is sampled and both linearizers form
+     - Dispatch. The registered PTP time is sampled and both linearizers form
        their partial sums. The malformed test, the three seconds comparisons
        and the nanosecond difference are formed from the descriptor register.
-     - ``o_disp_valid``, ``o_disp_port``, ``o_key_kind``, ``o_key_desc``
+     - ``o_disp_valid``, ``o_disp_port``, ``o_disp_op_valid``,
+       ``o_disp_op_kind``, ``o_disp_op_index``, ``o_key_kind``, ``o_key_desc``
    * - 1
      - The linearizers add their partial sums. The window test runs on the
        registered comparisons.
@@ -122,18 +177,29 @@ in the stage 0 register.
      - ``o_op``, ``o_local_ns``, ``o_ptp_step``, ``o_evt_malformed``,
        ``o_evt_range``
 
-``o_local_ns`` always equals ``o_op.local_ns``, and ``o_ptp_step`` is the
-``i_ptp_step`` of cycle 0, delayed to line up with it.
+``o_local_ns`` always equals ``o_op.local_ns``. Both come from the PTP
+inputs of cycle -1, and ``o_ptp_step`` is the ``i_ptp_step`` of cycle -1,
+delayed to line up with them. ``o_disp_op_valid`` has a register of its own,
+loaded with a grant to the host, sweep or scrubber, so that every dispatch
+output leaves from a register.
 
 Port FIFOs
 ^^^^^^^^^^
 
 Each FIFO holds ``FIFO_DEPTH`` descriptors of 533 bits in flops. A push is
 ``i_desc_valid[p]`` and ``o_desc_ready[p]`` in the same cycle. Ready is a
-register computed from the occupancy after this cycle's push and pop, so it is
-high from the cycle after ``i_init_done`` rises for as long as the FIFO will
-have room. The non-empty flag is registered the same way. A descriptor
-accepted in cycle ``c`` can be dispatched in ``c+2`` at the earliest.
+register computed from the occupancy after this cycle's push and pop and from
+``rst_next_n``, so it is high from the cycle after ``i_init_done`` rises for as
+long as the FIFO will have room, and low in every cycle of internal reset. The
+non-empty flag is registered the same way. A descriptor accepted in cycle
+``c`` can be dispatched in ``c+2`` at the earliest.
+
+The entry at the write pointer is free whenever ready is high, so it is
+written in every such cycle, and only the write pointer and the count wait for
+valid. Each entry has its own registered write enable (``load_r``), loaded
+with the next ready and write pointer. Neither valid nor ready then reaches
+the enables of the wide entries, which the full-size layout missed by 3 ps
+when ready and valid gated them.
 
 The default depth of four is enough for a port that keeps to its line rate.
 The top-level testbench fails a test if ready is ever low on such a port
@@ -355,7 +421,8 @@ Assertions
 We check these properties in every simulation:
 
 - FIFO overflow, underflow, occupancy range and the non-empty flag
-- ready low while the FIFO is disabled and until init ends
+- ready low while the FIFO is disabled or full, until init ends and in every
+  reset cycle, and the entry enables at the write pointer while ready is high
 - one grant per cycle, grants only to requesters, the slot owner served, no
   idle slot while anyone requests, and the pointer range
 - no grant before init, and every host, sweep and scrub grant requested
@@ -2374,8 +2441,10 @@ gates).
 Host interface (hm_csr)
 -----------------------
 
-``hm_csr`` is the host's view of the block. It is split into three modules:
+``hm_csr`` is the host's view of the block. It is split into four modules:
 
+- ``hm_axil_slice`` is the register slice at the port of each of the five
+  channels.
 - ``hm_axil_slave`` takes AXI4-Lite transfers into holding registers and
   registers the responses.
 - ``hm_csr`` decodes the address, keeps the registers, the event counters and
@@ -2394,6 +2463,10 @@ The AXI ports are those of the top level. The rest connect to the other units.
    * - Port
      - Dir
      - Description
+   * - ``i_rst_next_n``
+     - in
+     - Last reset synchronizer stage, for the ready and valid registers of
+       the slices
    * - ``i_init_done``
      - in
      - Table initialization has ended, commands may issue
@@ -2431,17 +2504,28 @@ The AXI ports are those of the top level. The rest connect to the other units.
 AXI front end
 ~~~~~~~~~~~~~
 
-Each of the AW, W and AR channels has one holding register. Its ready output
-is a flop that is set when the holding register will be empty in the next
-cycle. The flops reset to zero, so ready is low in reset and in the first
-cycle after it, and rises in the second cycle. This is the first cycle in
-which an AXI master may assert a valid, so no transfer waits. No AXI input
-reaches an AXI output without passing a register.
+Every channel first passes an ``hm_axil_slice``, placed in ``hm_csr`` so that
+the unit's own layout also sees registered host ports. A slice is a two-entry
+skid buffer. Its output valid and data and its input ready are registers, and
+the second entry catches the transfer that arrives while the output is held,
+so a slice takes one transfer per cycle and adds one cycle on its channel.
+The slices of AW, W and AR face the host with their ready, and those of B and
+R with their valid. These registers load from ``rst_next_n``, so they are low
+in every cycle of internal reset, and the AW, W and AR readies are high in the
+first cycle after it.
+
+Behind the slices, each of the AW, W and AR channels has one holding register
+in ``hm_axil_slave``. Its ready is a flop that is set when the holding
+register will be empty in the next cycle. The flops reset to zero, so this
+ready rises in the second cycle after reset. A transfer taken by a slice in
+the first cycle reaches the slave in that second cycle and does not wait.
 
 A write is performed when both its address and its data are held and no write
-response is pending. It takes effect at the clock edge that raises BVALID. A
-read samples its register in the cycle before RVALID rises. With the master
-ready for responses, the slave takes one write and one read every two cycles.
+response is pending in the slave. It takes effect at the clock edge that
+raises the slave's BVALID, which reaches the port one cycle later. A read
+samples its register two cycles before RVALID rises at the port. With the host
+ready for responses, the slave takes one write and one read every two cycles,
+and the slices hold the transfers that the host offers in between.
 Address bits [1:0] are ignored, so every access reads or writes a whole
 register.
 
@@ -2537,10 +2621,10 @@ no error. A refused command leaves ``DATA`` unchanged. ``CMD_STATUS`` keeps
 the previous error while a command runs.
 
 Cycles are counted from the first cycle in which BVALID of the ``CMD`` write
-is high (cycle 0):
+is high at the port (cycle 0):
 
-- A static error is visible in ``CMD_STATUS`` and ``INT_STATUS`` in cycle 1.
-- ``o_host_req`` or ``o_cmd_direct`` is first high in cycle 1 when
+- A static error is visible in ``CMD_STATUS`` and ``INT_STATUS`` in cycle 0.
+- ``o_host_req`` or ``o_cmd_direct`` is first high in cycle 0 when
   initialization has ended.
 - A response in cycle ``r`` is visible in the registers and in ``o_irq`` in
   cycle ``r + 1``, and a held access to ``DATA`` is performed from then on.
@@ -2569,7 +2653,8 @@ Reset
 
 Reset clears every register, including ``DATA`` and ``PORT_CFG``, and returns
 the sequencer to idle. A command in flight is lost, and no unit answers it
-because the whole block is reset together.
+because every unit takes its reset copy in the same cycle. AXI transfers held
+in the slices or the slave are lost without a response.
 
 Assertions
 ~~~~~~~~~~
@@ -2577,6 +2662,9 @@ Assertions
 - AXI: every valid is held with a stable payload until its ready, on the
   master and the slave side. Every response has a request, at most two
   transfers per channel are in flight, and ready is low after a reset cycle.
+- Slices: ready and valid are low after a cycle with ``rst_next_n`` low, ready
+  is high in the first cycle after reset, the second entry is full only while
+  the output is held, and a held output keeps its data.
 - Commands: ``CMD`` is written only while idle, at most one command is open,
   ``o_cmd`` is stable from issue to response, a response comes only while one
   is awaited, at most one ``i_rsp`` entry is valid, and a response arrives
