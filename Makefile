@@ -67,7 +67,7 @@ FORMAL_TASKS := \
   hm_ingress.d2_prove hm_ingress.d4_prove hm_ingress.cover hm_ingress.reset_ready \
   hm_stats.rows2_bmc hm_stats.rows4_bmc hm_stats.rows2_cover hm_stats.rows4_cover \
   hm_stats.rows2_prove hm_stats.rows4_prove \
-  hm_order.prove hm_order.cover \
+  hm_order.prove hm_order.reset hm_order.cover \
   hm_sid_row_ok.m18_prove hm_sid_row_ok.m18_cover eq_meter_fwd.m19_prove eq_meter.m19_env
 FORMAL_TASKS += hm_meter.prove hm_meter.bmc hm_meter.full hm_meter.cover
 FORMAL_TASKS += hm_gate_octets.prove hm_gate_octets.bmc hm_gate_octets.result hm_gate_octets.cover

@@ -223,19 +223,38 @@ module fv_hm_order
     end
   end
 
+  // PROOF LEMMAS
+  // Formal only. The synchronizer holds the reset input of the last two
+  // cycles, and the op valid of dispatch follows the stage 0 kind.
+  logic reset_chain_ok;
+  logic disp_op_ok;
+
+  assign reset_chain_ok = (u_dut.u_reset.u_sync.stage_r == rst_delay_r[RESET_DELAY-2:0]);
+  assign disp_op_ok = (u_dut.u_ingress.s0_op_r
+      == (u_dut.u_ingress.s0_valid_r && u_dut.u_ingress.s0_kind_r != OP_DESC));
+
   // PROPERTIES
+  // The reset checks are a task of their own (FV_RESET). Beside the order
+  // checks they kept the induction from closing within the time limit.
   always_comb begin
+    if (!first_r) begin
+      f_reset_chain : assert (reset_chain_ok);
+    end
+`ifdef FV_RESET
     if (!first_r) begin
       f_internal_reset : assert (reset_ok);
     end
     if (!rst_n && !first_r) begin
       f_no_transfer_in_reset : assert (quiet_ok);
     end
+`else
     if (rst_n && !first_r) begin
+      f_disp_op_state : assert (disp_op_ok);
       f_op_after_dispatch : assert (disp_ok);
       f_result_after_dispatch : assert (res_ok);
       f_op_unchanged : assert (op_ok);
     end
+`endif
   end
 
   // COVERS
