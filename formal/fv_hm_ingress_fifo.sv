@@ -110,7 +110,8 @@ module fv_hm_ingress_fifo #(
   a_nonempty :
   assert property (@(posedge i_clk) disable iff (!rst_n_r) nonempty == (pending != '0));
   a_ready :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) ready == (en_r && 32'(pending) < DEPTH));
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+    rst_n_r |-> ready == (en_r && 32'(pending) < DEPTH));
 `endif
 
 endmodule

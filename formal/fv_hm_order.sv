@@ -283,7 +283,7 @@ module fv_hm_order
   assert property (@(posedge i_clk) !rst_delay_r[RESET_DELAY-2] |=> quiet_ok);
   a_op_after_dispatch :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    (disp_valid || disp_op_valid) |-> ##LATENCY op_done.valid
+    (rst_n && (disp_valid || disp_op_valid)) |-> ##LATENCY op_done.valid
         && op_done.kind == $past(
       disp_now.kind, LATENCY
   ) && (op_done.kind == OP_DESC ? op_done.port == $past(
@@ -297,14 +297,14 @@ module fv_hm_order
   ));
   a_result_after_dispatch :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    disp_valid |-> ##LATENCY res_valid && res_port == $past(
+    (rst_n && disp_valid) |-> ##LATENCY res_valid && res_port == $past(
       disp_port, LATENCY
   ));
   a_result_from_dispatch :
   assert property (@(posedge i_clk) disable iff (!rst_n) res_valid |-> $past(disp_valid, LATENCY));
   a_op_unchanged :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-    op_lin.valid |-> ##OP_HOPS op_done == $past(
+    (rst_n && op_lin.valid) |-> ##OP_HOPS op_done == $past(
       op_lin, OP_HOPS
   ));
 `endif

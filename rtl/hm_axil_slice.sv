@@ -84,7 +84,8 @@ module hm_axil_slice #(
   a_ready_after_reset :
   assert property (@(posedge i_clk) (!i_rst_n && i_rst_next_n) |=> o_ready);
   a_skid_only_when_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_r |-> (valid_r && !ready_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && skid_r) |-> (valid_r && !ready_r));
   a_valid_held :
   assert property (@(posedge i_clk) (i_rst_n && i_rst_next_n && valid_r && !i_ready)
     |=> (valid_r && data_r == data_last_r));

@@ -360,9 +360,10 @@ module hm_ingress
       held_r <= i_rst_n && i_desc_valid[p] && !o_desc_ready[p];
     end
     m_valid_held :
-    assume property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> i_desc_valid[p]);
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && held_r) |-> i_desc_valid[p]);
     m_desc_stable :
-    assume property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> (desc_bits == desc_prev_r));
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rst_n && held_r) |-> (desc_bits == desc_prev_r));
   end
 
   a_one_grant :
