@@ -9,8 +9,8 @@ module hm_sync #(
 
   // A library synchronizer cell can replace this chain. The stages have no
   // reset because the chain itself carries the reset into the block. They
-  // start low in simulation so that the block starts in reset; synthesis
-  // drops the start value.
+  // start low in simulation, which starts the block in reset, and synthesis
+  // drops that start value.
   /* verilator lint_off PROCASSINIT */
   (* async_reg = "true" *) logic [STAGES-1:0] stage_r = '0;
   /* verilator lint_on PROCASSINIT */
