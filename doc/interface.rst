@@ -205,9 +205,11 @@ Ports
      - Interrupt, level, active high
 
 Every output is driven from a register. Every input lands in a register
-before any logic other than a write enable: the descriptors in the port FIFOs,
-the PTP inputs in their own registers, the host bus in a register slice on each
-channel and the reset in its synchronizer.
+before any logic other than a write enable or the handshake of its port: the
+descriptors in the port FIFOs, the PTP inputs in their own registers, the host
+bus in a register slice on each channel and the reset in its synchronizer. The
+valid and ready inputs pass the handshake logic that updates the FIFO
+pointers and the slice state.
 
 Descriptors
 -----------
@@ -1167,10 +1169,12 @@ strobes apply to writable registers. An access to an unmapped address returns
 returns ``OKAY``. Each of the five channels passes a register slice at the
 port that takes one transfer per cycle. The ready outputs are low in every
 cycle of internal reset and rise in the first cycle after it, so an access
-offered in that cycle is accepted in it. The slave takes at least one write and
-one read every two cycles, also during initialization. A write takes effect two
-cycles before its ``BVALID`` rises, and a read samples its register two cycles
-before ``RVALID`` rises.
+offered in that cycle is accepted in it. With the host ready for responses,
+the slave takes at least one write and one read every two cycles, also during
+initialization, a write takes effect two cycles before its ``BVALID`` rises,
+and a read samples its register two cycles before ``RVALID`` rises. A response
+that the host holds can delay the responses after it, and then the later
+accesses too.
 
 Register map
 ~~~~~~~~~~~~
