@@ -514,6 +514,42 @@ module fv_hm_gate_octets
     end
   end
 
+  // OPS IN THE UNIT
+  // Stage ST_FLT_OUT + a of the unit holds the op of age a
+  logic                  dut_decide[ 1:AT_WR];
+  logic [GATE_IDX_W-1:0] dut_gate  [ 1:AT_WR];
+  logic [    TIME_W-1:0] dut_time  [1:AT_WIN];
+  logic                  pipe_ok;
+  logic                  select_ok;
+  logic                  write_ok;
+
+  for (genvar a = 1; a <= AT_WR; a++) begin : g_dut_age
+    assign dut_decide[a] = u_dut.pipe_r[ST_FLT_OUT+a].decide;
+    assign dut_gate[a]   = u_dut.pipe_r[ST_FLT_OUT+a].gate;
+  end
+
+  for (genvar a = 1; a <= AT_WIN; a++) begin : g_dut_time
+    assign dut_time[a] = u_dut.pipe_r[ST_FLT_OUT+a].t;
+  end
+
+  always_comb begin
+    pipe_ok = 1'b1;
+    for (int a = 1; a <= AT_WR; a++) begin
+      pipe_ok &= (dut_decide[a] == age_decide_r[a]);
+      pipe_ok &= !age_decide_r[a] || (dut_gate[a] == age_gate_r[a]);
+    end
+    for (int a = 1; a <= AT_WIN; a++) begin
+      pipe_ok &= !age_decide_r[a] || (dut_time[a] == age_time_r[a]);
+    end
+  end
+
+  assign select_ok = (!age_decide_r[AT_RAM]
+      || ((u_dut.sel_found == hold_found_r) && (u_dut.sel_slot == hold_slot_r)))
+      && (!age_decide_r[AT_DEC] || ((u_dut.found_r == found_r) && (u_dut.slot_r == slot_r)));
+
+  assign write_ok = !u_dut.hist_r[1].valid || (age_decide_r[AT_WR] && wr_found_r
+      && (u_dut.hist_r[1].gate == age_gate_r[AT_WR]) && (u_dut.hist_r[1].slot == wr_slot_r));
+
   // CHECK TERMS
   logic result_ok;
   logic stray_write;
@@ -594,6 +630,10 @@ module fv_hm_gate_octets
   always_comb begin
     if (rst_n) begin
       f_no_stray_write : assert (!stray_write);
+      // Lemmas of the unbounded task
+      f_pipe_state : assert (pipe_ok);
+      f_select_state : assert (select_ok);
+      f_write_state : assert (write_ok);
       // Left out of the unbounded task, where PDR does not close them
 `ifndef FV_NO_DATA
       f_scrub_keeps : assert (!(cnt_we && !init_wr && fix_write) || fix_keeps);
@@ -624,6 +664,12 @@ module fv_hm_gate_octets
   assert property (@(posedge i_clk) disable iff (!rst_n) own_write |-> count_ok);
   a_no_stray_write :
   assert property (@(posedge i_clk) disable iff (!rst_n) !stray_write);
+  a_pipe_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) pipe_ok);
+  a_select_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) select_ok);
+  a_write_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) write_ok);
   a_scrub_keeps :
   assert property (@(posedge i_clk) disable iff (!rst_n)
     (cnt_we && !init_wr && fix_write) |-> fix_keeps);

@@ -9,6 +9,7 @@ timeout 2000
 bmc: mode bmc
 bmc: depth 20
 prove: mode prove
+prove: depth 1
 result: mode bmc
 result: depth 12
 cover: mode cover
@@ -17,10 +18,7 @@ cover: depth 20
 [engines]
 bmc: abc bmc3
 result: abc bmc3
-# Two runs of the same engine race, and the first answer ends the task. On
-# the same model one run of pdr took 65 s and another passed 2,000 s.
-prove: abc pdr
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
