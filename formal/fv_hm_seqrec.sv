@@ -28,7 +28,6 @@ module fv_hm_seqrec
   localparam int unsigned LAG = ST_ACT_OUT;  // cycles by which the late tick runs behind
   localparam int unsigned HIST = 32;
   localparam int unsigned TICK_JUMP_MAX = 1 << 20;
-  localparam int unsigned TICK_SHORT_MAX = 127;  // divider bound of the tick task
   localparam int unsigned NO_RSP_WAIT = AT_OUT + 4;
   localparam int unsigned MAP_W = $bits(seq_map_t);
   localparam int unsigned CFG_W = $bits(seq_cfg_t);
@@ -573,6 +572,32 @@ module fv_hm_seqrec
     end
   end
 
+  // TICK COUNTER STATE
+  // Every count recorded since reset equals the late copy plus the strobes
+  // of its age and newer that the delay line still holds
+  logic [TICK_DIV_W-1:0] presc_dut;
+  logic [         LAG:1] strobe_line;
+  logic [    TICK_W-1:0] late_dut;
+  logic                  presc_ok;
+  logic                  line_ok;
+  logic                  hist_ok;
+
+  assign presc_dut = u_dut.u_tick.count_r;
+  assign strobe_line = u_dut.u_tick.strobe_r;
+  assign late_dut = u_dut.u_tick.late_r;
+  assign presc_ok = (presc_dut == presc_r);
+
+  always_comb begin
+    logic [TICK_W-1:0] pending;
+    pending = '0;
+    hist_ok = 1'b1;
+    for (int j = LAG; j >= 1; j--) begin
+      hist_ok &= (32'(since_r) < j) || (tick_hist[j-1] == late_dut + pending);
+      pending += TICK_W'(strobe_line[j]);
+    end
+    line_ok = (tick == late_dut + pending);
+  end
+
   // CHECKS
   logic     late_known;
   logic     same_fn_next;
@@ -658,9 +683,6 @@ module fv_hm_seqrec
   // ENVIRONMENT
   always_comb begin
     assume (i_tick_div >= TICK_DIV_MIN);
-`ifdef FV_SHORT_TICK
-    assume (i_tick_div <= TICK_DIV_W'(TICK_SHORT_MAX));
-`endif
     assume (int'(i_handle) < HANDLES);
     assume (i_cmd.inject == 2'b00);
   end
@@ -705,6 +727,10 @@ module fv_hm_seqrec
 `ifndef FV_NO_TICK
       f_tick : assert (tick_ok);
       f_tick_late : assert (late_ok);
+      // Lemmas of the tick task
+      f_tick_presc : assert (presc_ok);
+      f_tick_line : assert (line_ok);
+      f_tick_hist : assert (hist_ok);
 `endif
 `endif
 `ifndef FV_TICK_ONLY
@@ -755,6 +781,12 @@ module fv_hm_seqrec
   assert property (@(posedge i_clk) disable iff (!rst_n) tick_ok);
   a_tick_late :
   assert property (@(posedge i_clk) disable iff (!rst_n) late_ok);
+  a_tick_presc :
+  assert property (@(posedge i_clk) disable iff (!rst_n) presc_ok);
+  a_tick_line :
+  assert property (@(posedge i_clk) disable iff (!rst_n) line_ok);
+  a_tick_hist :
+  assert property (@(posedge i_clk) disable iff (!rst_n) hist_ok);
   a_step_op :
   assert property (@(posedge i_clk) disable iff (!rst_n) step_op_ok);
   a_step_from_last :

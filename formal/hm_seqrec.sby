@@ -7,7 +7,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 170
+prove: depth 1
 fwd: mode bmc
 fwd: depth 31
 step: mode prove
@@ -18,14 +18,14 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 fwd: smtbmc bitwuzla
 step: smtbmc bitwuzla
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang --no-implicit-memories -D FORMAL -D FV_TICK_ONLY -D FV_SHORT_TICK --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
+prove: read_slang --no-implicit-memories -D FORMAL -D FV_TICK_ONLY --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
 fwd: read_slang --no-implicit-memories -D FORMAL -D FV_NO_TICK -D FV_CUT_STEP --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
 step: read_slang --no-implicit-memories -D FORMAL --top fv_hm_seqrec_step hm_pkg.sv seqrec_ref_pkg.sv hm_seqrec_pkg.sv hm_seqrec_step.sv fv_hm_seqrec_step.sv
 bmc: read_slang --no-implicit-memories -D FORMAL -D FV_FREE_TICK --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
