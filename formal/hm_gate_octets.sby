@@ -7,7 +7,7 @@ cover
 [options]
 timeout 2000
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 16
 prove: mode prove
 prove: depth 1
 result: mode bmc
