@@ -8,12 +8,20 @@ module fv_hm_ecc
     input logic [$bits(meter_state_t)-1:0] i_st,
     input logic [  $bits(meter_cfg_t)-1:0] i_cfg,
     input logic [             OCTET_W-1:0] i_count,
+    input logic [   NUM_SEQ_CNT*CNT_W-1:0] i_stats,  // counter row, widest table
     input logic [                     1:0] i_flip
 );
 
-  // One codec per row width of the forwarding proofs
-  localparam int unsigned NUM_W = 3;
-  localparam int unsigned WIDTHS[NUM_W] = '{$bits(meter_state_t), $bits(meter_cfg_t), OCTET_W};
+  // One codec per row width of the forwarding proofs and the counter tables
+  localparam int unsigned NUM_W = 6;
+  localparam int unsigned WIDTHS[NUM_W] = '{
+      $bits(meter_state_t),
+      $bits(meter_cfg_t),
+      OCTET_W,
+      NUM_FILTER_CNT * CNT_W,
+      NUM_METER_CNT * CNT_W,
+      NUM_SEQ_CNT * CNT_W
+  };
 
   logic [NUM_W-1:0] data_ok;
   logic [NUM_W-1:0] corr_ok;
@@ -29,7 +37,8 @@ module fv_hm_ecc
     logic              dec_corr;
     logic              dec_uncorr;
 
-    assign data = (w == 0) ? DATA_W'(i_st) : (w == 1) ? DATA_W'(i_cfg) : DATA_W'(i_count);
+    assign data = (w == 0) ? DATA_W'(i_st) : (w == 1) ? DATA_W'(i_cfg) :
+        (w == 2) ? DATA_W'(i_count) : DATA_W'(i_stats);
 
     hm_ecc_enc #(
         .DATA_W(DATA_W)

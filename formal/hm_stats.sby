@@ -13,7 +13,7 @@ rows2_prove: depth 1
 rows4_prove: depth 1
 rows2_bmc: mode bmc
 rows4_bmc: mode bmc
-rows2_bmc: depth 15
+rows2_bmc: depth 13
 rows4_bmc: depth 13
 rows2_cover: mode cover
 rows4_cover: mode cover

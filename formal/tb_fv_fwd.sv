@@ -11,6 +11,7 @@ module tb_fv_fwd;
   localparam int unsigned GATES = 2;
   localparam int unsigned CFG_W = $bits(meter_cfg_t);
   localparam int unsigned COUNT_W = OCTET_W + ecc_code_w(OCTET_W);
+  localparam int unsigned ROW_W = NUM_SEQ_CNT * CNT_W;
 
   logic                       clk;
   logic                       rst_n;
@@ -45,6 +46,7 @@ module tb_fv_fwd;
   meter_state_t               e_st;
   meter_cfg_t                 e_cfg;
   logic         [OCTET_W-1:0] e_count;
+  logic         [  ROW_W-1:0] e_stats;
   logic         [        1:0] e_flip;
 
   fv_hm_ecc u_ecc (
@@ -52,6 +54,7 @@ module tb_fv_fwd;
       .i_st   (e_st),
       .i_cfg  (e_cfg),
       .i_count(e_count),
+      .i_stats(e_stats),
       .i_flip (e_flip)
   );
 
@@ -370,6 +373,7 @@ module tb_fv_fwd;
     e_st = '0;
     e_cfg = '0;
     e_count = '0;
+    e_stats = '0;
     e_flip = '0;
     for (int unsigned c = 0; c < CYCLES; c++) begin
       @(negedge clk);
@@ -381,6 +385,7 @@ module tb_fv_fwd;
       e_st = {6{$urandom}};
       e_cfg = {5{$urandom}};
       e_count = $urandom;
+      e_stats = {12{$urandom}};
       e_flip = 2'($urandom);
       meter_stimulus(now, load);
       gate_stimulus(now, load);
