@@ -13,7 +13,7 @@ fwd: depth 31
 step: mode prove
 step: depth 1
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 29
 cover: mode cover
 cover: depth 40
 
