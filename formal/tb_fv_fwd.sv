@@ -385,7 +385,7 @@ module tb_fv_fwd;
       e_st = {6{$urandom}};
       e_cfg = {5{$urandom}};
       e_count = $urandom;
-      e_stats = {12{$urandom}};
+      e_stats = ROW_W'({3{e_st}});
       e_flip = 2'($urandom);
       meter_stimulus(now, load);
       gate_stimulus(now, load);
