@@ -78,15 +78,11 @@ Verification
   and compiling the design once for all groups was not tried.
 - The formal time limits count wall time: 2,000 s for the gate octet tasks
   and 2,400 s for every task. In a run of ``.ci/run`` beside layout jobs on
-  the 8-core machine, every task passed, the slowest in 1,267 s
-  (``hm_stats.rows2_bmc``) and 1,261 s (``hm_gate_octets.bmc``). On a
-  slower or busier machine these two are the first to reach their limits.
-  ``hm_gate_octets.prove`` passed in 154 to 408 s in three runs and ran out
-  of its 2,000 s in a fourth, on the same model, because the run time of
-  its engine (``abc pdr``) varies widely from run to run (65 to 137 s in
-  three runs by hand). Its task now races two runs of that engine. That
-  lowers the chance of a time-out but does not remove it, and it has not
-  been through a full CI run.
+  the 8-core machine, before the changes to the longest tasks, the slowest
+  took 1,267 s (``hm_stats.rows2_bmc``) and 1,261 s
+  (``hm_gate_octets.bmc``). In the runs of ``formal/README.rst``, two at a
+  time, every task now takes 241 s of wall time or less and 1,110 s of CPU
+  together, against 2,414 s before. ``.ci/run`` has not been run since.
 - The Verilator build of the whole top-level testbench needed 14 to 20 GB,
   and runs of ``.ci/run`` lost it to the out-of-memory killer. It is now
   built once per group of at most eight tests. In the full run above no
@@ -95,11 +91,12 @@ Verification
 
 - The statistics proofs are unbounded only with the SECDED decoders cut free.
   That every word read from a counter RAM is a code word rests on the RAM
-  wrapper and the decoder as written, and is checked in simulation and by the
-  15- and 13-step bounded runs (``make formal``).
+  wrapper as written, and is checked in simulation and by the 13-step
+  bounded runs (``make formal``). The decoder itself is proved to pass every
+  code word unchanged (``hm_ecc.prove``).
 - The meter's time, bucket and configuration forwarding and the gate's
   octet count forwarding are proved bounded only: the meter to 30 cycles
-  comparing four bits per field and to 18 cycles on every bit, the gate to 20
+  comparing four bits per field and to 18 cycles on every bit, the gate to 16
   cycles and its decision result to 12 (``make formal``).
 - The base case of the top-level order proof (32 steps) reaches no op at the
   end of the pipeline, so a fault there ends as UNKNOWN rather than as a

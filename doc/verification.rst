@@ -1559,7 +1559,7 @@ of the unit testbench:
   step's outcome (bounded, with the step cut free). The outcome of every op
   and every response equals the reference end to end (bounded).
 - The tick count follows the specification and the late copy that the step
-  uses is the count 27 cycles before (unbounded, for dividers 95 to 127).
+  uses is the count 27 cycles before (unbounded, for every divider from 95).
 
 The descriptors in the ingress proof carry only their acceptance number and
 port. The other fields are zero and the local time is tied to zero, because no
@@ -1595,7 +1595,7 @@ Depths
    * - ``hm_stats``
      - 2 and 4 rows, real decoders
      - bounded
-     - 15 and 13 cycles from reset
+     - 13 cycles from reset
    * - ``hm_psfp`` (order and latency)
      - reduced sizes, unit results and requests cut free
      - k-induction (unbounded)
@@ -1607,8 +1607,9 @@ Depths
      - 30 cycles (four bits per field), 18 (every bit)
    * - ``hm_gate_decide`` (octet counts)
      - 2 gates, all slots
-     - PDR for stray writes; bounded for the count an op reads
-     - 20 cycles, the decision result 12
+     - 1-induction with lemmas for stray writes; bounded for the count an
+       op reads
+     - 16 cycles, the decision result 12
    * - ``hm_seqrec_step``
      - every input
      - 1-induction (combinational)
@@ -1620,17 +1621,19 @@ Depths
    * - ``hm_seqrec`` (end to end)
      - as above, real step, tick count free
      - bounded
-     - 30 cycles
+     - 29 cycles
    * - ``hm_seqrec`` (tick)
-     - dividers 95 to 127
-     - k-induction (unbounded)
-     - 170
+     - every divider from 95
+     - 1-induction with lemmas (unbounded)
+     - 1
 
 The statistics induction closes with lemmas on every op in flight once the
 three SECDED decoders are cut free and assumed to pass an op's word unchanged.
 No solver proved that a RAM row stays a code word when it is written through
-its multiplexer, so that part rests on the RAM wrapper and the decoder as
-written, and the bounded tasks with the real decoders stay in the set.
+its multiplexer, so that part rests on the RAM wrapper as written, and the
+bounded tasks with the real decoders stay in the set. That the decoder passes
+every code word of the three row widths unchanged is proved on its own
+(``hm_ecc.prove``).
 
 The order proof runs on ``hm_psfp`` itself at reduced sizes, with the unit
 results (the recovery outcome among them), commands, port configuration,
