@@ -104,7 +104,7 @@ versions, are listed in `tools/README.rst`.
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: 702,705 cells and 170 macros routed with every net routed and no router violation, hold +0.146 ns (slow) and +0.070 ns (fast), setup +2.170 ns at the fast corner and -0.949 ns at the slow corner on 1,506 endpoints, all but four reached from a chip input through hold buffers for a 4.5 ns clock tree; every path between two units meets (worst +0.230 ns setup, +0.085 ns hold); 76 minutes, 12.2 GB | `make pnr-top` |
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,179 descriptors, 0 lost, 0 mismatches, latency 30, control outputs known from the first cycle after reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 34 caught, 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
-| Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 30, statistics with the recovery counters (decoders cut free), the meter's write and response properties, and the recovery step unbounded; meter, gate and recovery forwarding bounded (30, 20 and 31 cycles) | `make formal` |
+| Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 30, statistics with the recovery counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick unbounded; meter, gate and recovery forwarding bounded (30, 16 and 31 cycles) | `make formal` |
 | Line and branch coverage of the RTL | 90% each, also for the recovery unit alone, every cover point | 99.2% of lines (3,639 of 3,670) and 98.2% of branches (1,413 of 1,439); recovery unit 100% of both; 286 of 286 cover group bins hit (20 waived) and 16 of 16 RTL cover properties | `make coverage` |
 | CI time on a 2-core machine | within 60 minutes | not met: a full run of `.ci/run` took 42.6 minutes on 8 cores and 240 CPU minutes, so at least 120 minutes on two cores; not run pinned to two cores | `make ci` |
 
