@@ -16,6 +16,7 @@ cover: vcd_sim on
 
 [engines]
 prove: smtbmc yices
+reset: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
