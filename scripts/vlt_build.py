@@ -42,10 +42,12 @@ BUILD_TIMEOUT = 7200
 
 # Verilator inlines every test that the test selection of tb_top reaches into
 # one model, and its time and memory grow much faster than the number of
-# tests (4 tests 24 s and 0.2 GB, 32 tests 178 s and 3.1 GB, all 57 over
+# tests (4 tests 24 s and 0.2 GB, 28 tests 118 s and 2.2 GB, all 57 over
 # 17 minutes and 18 GB). A top-level testbench is therefore built once per
 # group of at most this many tests, each build selecting only its own group.
-GROUP_TESTS = 8
+# The C++ of the design takes most of a build (about 600 CPU seconds with 7
+# tests, 630 with 28), so the groups are kept few and large.
+GROUP_TESTS = 30
 
 # Builds that run at once, each on one slot. The verilation of the group of
 # recovery tests has reached 2.0 GB and the compiler on a unit testbench
