@@ -418,14 +418,18 @@ def main():
                                          sram_models=args.sram_models,
                                          build_budget=args.build_jobs)
         problems += [f"{tb} did not build" for tb in result["unbuilt"]]
+        known_failures = 0
         for tb, test, seed, _ in result["failures"]:
             if (tb, test, str(seed)) in known:
                 print(f"{tb}.{test} seed={seed} failed, listed as known failing; its data is left out")
+                known_failures += 1
             else:
                 problems.append(f"{tb}.{test} seed={seed} failed")
+        failed = result["failed"] - known_failures
         builds = ", ".join(f"{tb} {seconds:.0f} s" for tb, seconds in result["build_seconds"].items())
         print(f"builds: {builds}; builds and runs {time.time() - start:.0f} s, "
-              f"{result['passed']} passed, {result['failed']} failed")
+              f"{result['passed']} passed, {failed} failed, {known_failures} known failures")
+        (out_dir / "counts").write_text(f"{result['passed']} {failed}\n")
 
     data_files = []
     for tb, test, seed in rows:

@@ -243,6 +243,8 @@ def main():
     if not rows:
         print("no tests listed")
         return 1
+    # The tiled top-level tests are the longest, so they start first
+    rows.sort(key=lambda row: top_of(row[0]) != "tb_top")
 
     counts = {"passed": 0, "failed": 0, "known": 0}
     slots = JobSlots(args.jobs)
@@ -271,6 +273,7 @@ def main():
 
     print(f"known failures: {counts['known']} (see doc/known_issues.rst)")
     print(f"{counts['passed']} passed, {counts['failed']} failed")
+    (out_dir / "counts").write_text(f"{counts['passed']} {counts['failed']}\n")
     return 1 if counts["failed"] else 0
 
 
