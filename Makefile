@@ -2,6 +2,7 @@ include tools/tools.mk
 
 RTL_F := rtl/hm_psfp.f
 TEST_LISTS := dv/tests_unit.list dv/tests_top.list dv/tests_tiles.list
+SIM_LISTS ?= $(TEST_LISTS)
 BUILD := build
 JOBS ?= $(shell nproc)
 BUILD_JOBS ?= $(JOBS)
@@ -11,18 +12,22 @@ BUILD_JOBS ?= $(JOBS)
 
 all: ci
 
-# The checks run in one make with JOBS slots, and the scripts take the jobs
-# of their tests, builds and mutants from the same slots through make's
-# jobserver, so that every core stays busy to the end. With -k every step
-# runs to its end and reports. Coverage runs alone afterwards. It was put
-# there when the top-level testbench was verilated whole, in up to 20 GB,
-# and the group builds have not been run beside the other checks.
-CI_STEPS := lint elab formal test mutants
+# Every check runs in one make with JOBS slots, coverage included, and the
+# scripts take the jobs of their tests, builds and mutants from the same slots
+# through make's jobserver. With -k every step runs to its end and reports.
+# Make starts the steps in this order, the longest first. The top-level tests
+# run once, in the coverage build, which gives their verdicts as well, so the
+# simulator runs the unit and tiled lists only. The closing line sums the
+# tests of both.
+CI_STEPS := coverage formal test mutants lint elab
+CI_SIM_LISTS := dv/tests_unit.list dv/tests_tiles.list
+CI_COUNTS := $(BUILD)/test/counts $(BUILD)/coverage/counts
 
 ci:
-	$(MAKE) -k -j$(JOBS) $(CI_STEPS); checks=$$?; \
-	  $(MAKE) -k -j$(JOBS) coverage; cover=$$?; \
-	  test $$checks -eq 0 && test $$cover -eq 0
+	rm -f $(CI_COUNTS)
+	$(MAKE) -k -j$(JOBS) $(CI_STEPS) SIM_LISTS='$(CI_SIM_LISTS)'; status=$$?; \
+	  python3 scripts/ci_total.py $(CI_COUNTS); total=$$?; \
+	  test $$status -eq 0 && test $$total -eq 0
 
 lint: lint-verilator lint-slang
 
@@ -34,7 +39,7 @@ lint-slang:
 
 test:
 	python3 scripts/run_tests.py --template '$(SIM_TEMPLATE)' --rtl $(RTL_F) \
-	  --lists $(TEST_LISTS) --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
+	  --lists $(SIM_LISTS) --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
 	  --sram-models '$(SRAM_MODELS)'
 
 elab:
