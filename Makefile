@@ -79,7 +79,10 @@ FORMAL_TASKS += hm_gate_octets.prove hm_gate_octets.bmc hm_gate_octets.result hm
 FORMAL_TASKS += hm_ecc.prove
 FORMAL_TASKS += hm_seqrec.prove hm_seqrec.step hm_seqrec.fwd hm_seqrec.bmc hm_seqrec.cover
 
-formal: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim
+# The slowest tasks start first, so that none of them is left to run alone
+# at the end of make ci
+FORMAL_FIRST := hm_stats.rows2_bmc hm_gate_octets.bmc hm_gate_octets.prove
+formal: $(addprefix formal-,$(FORMAL_FIRST) $(FORMAL_TASKS)) formal-sim
 
 # ABC hangs with a long TMPDIR. A task past the time limit fails like one
 # that ends in FAIL or UNKNOWN.
