@@ -18,6 +18,11 @@ statistics and the forwarding of the meter and of the gate's octet counts
 (``make formal``). Planted one-line faults check that
 the tests can fail (``make mutants``, table ``dv/mutants.tsv``).
 
+In ``make ci`` each top-level test of ``dv/tests_top.list`` runs once, in the
+coverage build with assertions on, and that run gives both its verdict and
+its coverage. The simulator runs the unit and tiled lists there, and every
+mutant.
+
 Top-level verification
 ----------------------
 
@@ -1709,11 +1714,11 @@ Builds and runs
 ~~~~~~~~~~~~~~~
 
 Both targets build each unit testbench once and each top-level testbench
-(``tb_top``, ``tb_top_tiles``) once per group of at most eight of its listed
+(``tb_top``, ``tb_top_tiles``) once per group of at most 30 of its listed
 tests, with the options below, and start the tests of a build as soon as it
 is done. The groups follow the list order and differ in size by one at most,
-so ``tb_top`` has eight builds of seven or eight tests (``tb_top.g1`` to
-``tb_top.g8`` in the output folder).
+so ``tb_top`` has two builds of 28 and 29 tests (``tb_top.g1`` and
+``tb_top.g2`` in the output folder).
 
 Verilator inlines every test task that the test selection in ``run_test``
 reaches into one model, with every task that it calls. Built with all of its

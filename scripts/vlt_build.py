@@ -42,12 +42,13 @@ BUILD_TIMEOUT = 7200
 
 # Verilator inlines every test that the test selection of tb_top reaches into
 # one model, and its time and memory grow much faster than the number of
-# tests (4 tests 24 s and 0.2 GB, 28 tests 118 s and 2.2 GB, all 57 over
-# 17 minutes and 18 GB). A top-level testbench is therefore built once per
-# group of at most this many tests, each build selecting only its own group.
-# The C++ of the design takes most of a build (about 600 CPU seconds with 7
-# tests, 630 with 28), so the groups are kept few and large.
-GROUP_TESTS = 30
+# tests, fastest with the recovery tests (28 tests 118 s and 2.2 GB, 29 tests
+# of which 15 recovery tests past 650 s and 9.4 GB, all 57 over 17 minutes
+# and 18 GB). A top-level testbench is therefore built once per group of at
+# most this many tests, each build selecting only its own group. The C++ of
+# the design takes most of a group build (about 550 CPU seconds with 7 or 28
+# tests), so the groups are no smaller than they must be.
+GROUP_TESTS = 15
 
 # Builds that run at once, each on one slot. The verilation of the group of
 # recovery tests has reached 2.0 GB and the compiler on a unit testbench
@@ -66,7 +67,8 @@ def builds_of(rows):
     """Builds in the order they start: the top-level testbenches, which take
     longest and run the longest tests, first, then the unit testbenches by
     their number of tests. A top-level testbench has one build per group of
-    its tests, in list order, the groups differing in size by one at most."""
+    its tests, in list order, the groups differing in size by one at most,
+    and its larger groups start first."""
     names = []
     for tb, _test, _seed in rows:
         if tb not in names:
@@ -83,10 +85,12 @@ def builds_of(rows):
             if row_tb == tb and test not in tests:
                 tests.append(test)
         groups = -(-len(tests) // GROUP_TESTS)
+        group_builds = []
         for index in range(groups):
             chosen = tests[index * len(tests) // groups:(index + 1) * len(tests) // groups]
             defines = ["+define+TB_SELECT"] + [f"+define+TB_TEST_{test}" for test in chosen]
-            builds.append(Build(f"{tb}.g{index + 1}", tb, tuple(chosen), tuple(defines)))
+            group_builds.append(Build(f"{tb}.g{index + 1}", tb, tuple(chosen), tuple(defines)))
+        builds += sorted(group_builds, key=lambda build: -len(build.tests))
     return builds
 
 
