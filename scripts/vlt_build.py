@@ -42,17 +42,17 @@ BUILD_TIMEOUT = 7200
 
 # Verilator inlines every test that the test selection of tb_top reaches into
 # one model, and its time and memory grow much faster than the number of
-# tests, fastest with the recovery tests (28 tests 118 s and 2.2 GB, 29 tests
-# of which 15 recovery tests past 650 s and 9.4 GB, all 57 over 17 minutes
-# and 18 GB). A top-level testbench is therefore built once per group of at
-# most this many tests, each build selecting only its own group. The C++ of
-# the design takes most of a group build (about 550 CPU seconds with 7 or 28
-# tests), so the groups are no smaller than they must be.
+# tests, fastest with the recovery tests (14 tests 30 s and 0.5 GB, the 15
+# recovery tests 298 s and 4.6 GB, 29 tests with those 15 past 650 s and
+# 9.4 GB, all 57 over 17 minutes and 18 GB). A top-level testbench is
+# therefore built once per group of at most this many tests, each build
+# selecting only its own group. The C++ takes most of a group build (311 of
+# 341 CPU seconds for tb_top.g1) and grows little with the number of tests,
+# so the groups are no smaller than they must be.
 GROUP_TESTS = 15
 
 # Builds that run at once, each on one slot. The verilation of the group of
-# recovery tests has reached 2.0 GB and the compiler on a unit testbench
-# 2.4 GB, but three builds at once have stayed under 3 GB in all.
+# recovery tests reaches 4.6 GB and the compiler on a unit testbench 2.4 GB.
 PARALLEL_BUILDS = 3
 
 # Lint waivers for dv/ only, so the RTL keeps every warning. The model and
