@@ -1944,8 +1944,8 @@ failing (``tb_top.sid_placement_half``) is counted only when it passes.
      - 16 of 16 hit
      - reported
 
-The coverage run took 1,091 s of wall time and 7,829 s of CPU on the 8-core
-machine, with 13 builds and 158 runs.
+The coverage run took 2,527 s of wall time and 3,474 s of CPU within
+``make ci`` on two cores, with 9 builds and 158 runs (see "Run time" below).
 
 The lowest file is ``hm_filter`` (84.9% of lines, 73.9% of branches): its
 command checks that the host interface already refuses (the same errors
@@ -1955,59 +1955,123 @@ in ``build/coverage/report.txt`` after a run.
 Run time
 ~~~~~~~~
 
-The top-level tests run 10 to 30 times slower in Verilator than in the
-simulator. Every test is its own process and host accesses go through one
-driver process, which keeps most C++ functions of a build small.
+``make ci`` runs every step in one make with ``JOBS`` slots, coverage
+included, and starts the longest first: the coverage builds, then the
+slowest formal tasks (``FORMAL_FIRST`` in the ``Makefile``). Each top-level
+test runs once, in its coverage build, and the simulator runs only the unit
+and tiled lists there. The closing line adds the tests of ``make test`` and
+of the coverage run.
 
-The group builds of ``tb_top`` below were measured with ``JOBS=4`` on the
-8-core machine while another full CI run shared it, so their wall times are
-longer than on an idle machine. Verilator's own report gives the verilation
-time and memory, and the build time covers verilation and C++ at one
-compiler job.
+We measured on clean clones with an empty ``HOME``, with the run pinned to two
+cores of the 8-core machine (``taskset -c 6,7``, so ``JOBS=2``). Other work
+shared the machine and its load average was 7 to 30, so wall times are
+longer than on an idle 2-core machine. The CPU times are the steadier
+figure.
+
+Before the change (commit ``aa8f049``), each step alone:
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Group
+   * - Step
+     - Wall
+     - CPU
+     - Notes
+   * - ``make lint``
+     - 7 s
+     - 7 s
+     -
+   * - ``make elab``
+     - 1 s
+     - 1 s
+     -
+   * - ``make test``
+     - 751 s
+     - 1,070 s
+     - 166 runs, of which the 58 top-level runs took 708 s of CPU
+   * - ``make mutants``
+     - 98 s
+     - 163 s
+     - 38 rows
+   * - ``make formal``
+     - 2,188 s
+     - 2,171 s
+     - run on one core (``-j1``), every task passed
+   * - ``make coverage``
+     - not run alone
+     - 7,829 s
+     - the earlier full run on 8 cores, 13 builds of which 8 of ``tb_top``
+
+The full ``.ci/run`` after the change (commit ``2016fed``) passed in 49.9
+minutes of wall time and 5,905 s of CPU, and closed with
+``264 passed, 0 failed``. The steps overlap, so only their CPU time is given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU
+     - Notes
+   * - ``make coverage``
+     - 3,474 s
+     - 9 builds in 2,479 s, 158 runs (the top-level runs in 701 s)
+   * - ``make formal``
+     - about 2,000 s
+     - slowest tasks ``hm_gate_octets.bmc`` (363 s) and
+       ``hm_stats.rows2_bmc`` (356 s)
+   * - ``make test``
+     - 273 s
+     - 107 runs of the unit and tiled lists
+   * - ``make mutants``
+     - 121 s
+     - 34 caught, 2 proved, 2 waived
+   * - ``make lint``, ``make elab``
+     - 8 s
+     -
+
+The run kept both cores busy, with 5,905 s of CPU in 2,994 s of wall time,
+and its processes never held more than 5.4 GB together.
+
+The coverage builds were the following. Verilator's report gives the
+verilation time and memory, and the build time covers verilation and C++.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
      - Verilation
      - Verilator memory
-     - Build
-   * - ``make vlt ONLY=tb_top.seq``
-     - ``g1`` (6 tests)
-     - 77 s
-     - 648 MB
-     - 576 s
-   * - ``make vlt ONLY=tb_top.seq``
-     - ``g2`` (6 tests)
-     - 138 s
-     - 1,263 MB
-     - 624 s, 725 CPU seconds
-   * - ``make coverage``
-     - ``g1`` to ``g6`` (7 tests each)
-     - 40 to 61 s
-     - 443 to 471 MB
-     - 632 to 719 s, 595 to 676 CPU seconds
-   * - ``make coverage``
-     - ``g7`` (7 tests)
-     - 87 s
-     - 718 MB
-     - 756 s, 735 CPU seconds
-   * - ``make coverage``
-     - ``g8`` (8 recovery tests)
-     - 173 s
-     - 2,019 MB
-     - 894 s, 877 CPU seconds
+     - Build, CPU
+   * - ``tb_top.g4``
+     - 15 (``seq_commands`` to ``seq_scrub_inject``)
+     - 298 s
+     - 4,586 MB
+     - 790 s
+   * - ``tb_top.g1`` to ``tb_top.g3``
+     - 14 each
+     - 30 to 45 s
+     - 490 to 996 MB
+     - 341 to 405 s
+   * - ``tb_hm_gate``, ``tb_hm_seqrec``
+     - 34, 25
+     - 23 s, 22 s
+     - 291 MB, 183 MB
+     - 158 s, 180 s
+   * - ``tb_hm_meter``, ``tb_hm_ram``, ``tb_hm_ram_tiles``
+     - 24, 8, 8
+     - 2 to 4 s
+     - 87 to 97 MB
+     - 75 to 88 s
 
-Most of a group's build time is the C++ of the design, which every group
-compiles again (about 50 MB of C++). The largest compiler processes were
-those of ``tb_hm_seqrec`` (2.4 GB) and ``tb_hm_gate`` (2.2 GB), and in a
-top-level group 1.2 GB, on a testbench file with a function past 50,000
-lines, which is compiled at ``-O0``. At most three builds run at a time
-(``PARALLEL_BUILDS`` in ``scripts/vlt_build.py``). In the coverage run the
-verilations and compilers together never passed 3.0 GB. The whole run, 13
-builds and 158 tests with ``JOBS=4``, took 41.5 minutes and 7,994 CPU
-seconds.
+Most of a top-level build is the C++ of the design, which every group
+compiles again. The groups were therefore made as large as memory allows.
+The recovery tests grow a build fastest. Built together with the 14 tests
+before them, they took over 650 s and 9.4 GB to verilate before we stopped
+it, so the groups hold at most 15 tests and the largest group starts first.
+A top-level test takes about the same CPU time in the coverage build as in
+the simulator (``basic`` 5.9 s against 7.0 s, ``line_rate`` 21.3 s against
+20.7 s, measured one at a time).
 
 Mutants
 -------
