@@ -66,16 +66,15 @@ Verification
 - The ``cg_ecc`` bins of the meter state depend on which row the design logs
   when an op finds a bad configuration row and a bad state row together. The
   specification leaves this free, and the test accepts either.
-- CI is not within 60 minutes on a 2-core machine. A full run of
-  ``.ci/run`` on a clean clone took 42.6 minutes of wall time on the 8-core
-  machine and 240 CPU minutes (``make ci``), so two cores need at least 120
-  minutes. ``make ci`` was not run pinned to two cores on the current tree.
-  The coverage run took 130 CPU minutes of that (7,829 s). In the CI run
-  before the group builds, with the top-level testbench verilated whole and
-  the tiled top-level build included, it took 291. Most of the rest is the formal tasks and the simulator runs of
-  ``make test`` and ``make mutants``. Each of the eight group builds of
-  ``tb_top`` compiles the design's C++ again, about 600 CPU seconds a group,
-  and compiling the design once for all groups was not tried.
+- CI is within 60 minutes on two cores but above the 45 minutes we aim at.
+  A full run of ``.ci/run`` on a clean clone, pinned to two cores of the
+  shared 8-core machine, took 49.9 minutes and 5,905 s of CPU (``make ci``,
+  see doc/verification.rst, "Run time"). Both cores were busy throughout, so
+  the run is bound by its CPU time. Coverage takes 3,474 s of it, of which
+  2,479 s are the builds, and formal about 2,000 s. Each of the four
+  top-level group builds compiles the design's C++ again (310 to 490 CPU
+  seconds each). Tests added on other branches lengthen the run, and it was
+  not measured after their integration.
 - The formal time limits count wall time: 2,000 s for the gate octet tasks
   and 2,400 s for every task. In a run of ``.ci/run`` beside layout jobs on
   the 8-core machine, every task passed, the slowest in 1,267 s
@@ -89,9 +88,10 @@ Verification
   been through a full CI run.
 - The Verilator build of the whole top-level testbench needed 14 to 20 GB,
   and runs of ``.ci/run`` lost it to the out-of-memory killer. It is now
-  built once per group of at most eight tests. In the full run above no
-  process passed 2.5 GB. ``make ci`` still runs the coverage after the
-  other checks, alone, and has not been tried with the two overlapped.
+  built once per group of at most 15 tests. The verilation of the group of
+  recovery tests takes 4.6 GB, and ``make ci`` with the coverage overlapping
+  the other checks never held more than 5.4 GB on two cores. With more cores,
+  up to three builds run at once.
 
 - The statistics proofs are unbounded only with the SECDED decoders cut free.
   That every word read from a counter RAM is a code word rests on the RAM

@@ -73,7 +73,7 @@ make lint      # Verilator -Wall and slang on the full-size top
 make test      # every unit and top-level test in the simulator
 make elab      # synthesis elaboration: no latch, loop, undriven or multiply driven net
 make mutants   # planted one-line faults that the tests must catch
-make ci        # lint, test, elab, mutants, coverage and formal, as CI runs them
+make ci        # lint, elab, formal, test, mutants and coverage, as CI runs them
 make vlt       # the testbenches built and run with Verilator
 make formal    # SymbiYosys proofs at small sizes, and their concurrent forms
 make synth     # full-size synthesis and timing at the slow corner
@@ -106,7 +106,7 @@ versions, are listed in `tools/README.rst`.
 | Planted one-line faults | 30 caught, at most two waived | 34 caught, 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 30, statistics with the recovery counters (decoders cut free), the meter's write and response properties, and the recovery step unbounded; meter, gate and recovery forwarding bounded (30, 20 and 31 cycles) | `make formal` |
 | Line and branch coverage of the RTL | 90% each, also for the recovery unit alone, every cover point | 99.2% of lines (3,639 of 3,670) and 98.2% of branches (1,413 of 1,439); recovery unit 100% of both; 286 of 286 cover group bins hit (20 waived) and 16 of 16 RTL cover properties | `make coverage` |
-| CI time on a 2-core machine | within 60 minutes | not met: a full run of `.ci/run` took 42.6 minutes on 8 cores and 240 CPU minutes, so at least 120 minutes on two cores; not run pinned to two cores | `make ci` |
+| CI time on a 2-core machine | within 60 minutes | 49.9 minutes and 98 CPU minutes for a full run of `.ci/run` on a clean clone, pinned to two cores of the shared 8-core machine | `make ci` |
 
 ## Known issues
 
