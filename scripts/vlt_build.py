@@ -42,14 +42,17 @@ BUILD_TIMEOUT = 7200
 
 # Verilator inlines every test that the test selection of tb_top reaches into
 # one model, and its time and memory grow much faster than the number of
-# tests (4 tests 24 s and 0.2 GB, 32 tests 178 s and 3.1 GB, all 57 over
-# 17 minutes and 18 GB). A top-level testbench is therefore built once per
-# group of at most this many tests, each build selecting only its own group.
-GROUP_TESTS = 8
+# tests, fastest with the recovery tests (14 tests 30 s and 0.5 GB, the 15
+# recovery tests 298 s and 4.6 GB, 29 tests with those 15 past 650 s and
+# 9.4 GB, all 57 over 17 minutes and 18 GB). A top-level testbench is
+# therefore built once per group of at most this many tests, each build
+# selecting only its own group. The C++ takes most of a group build (311 of
+# 341 CPU seconds for tb_top.g1) and grows little with the number of tests,
+# so the groups are no smaller than they must be.
+GROUP_TESTS = 15
 
 # Builds that run at once, each on one slot. The verilation of the group of
-# recovery tests has reached 2.0 GB and the compiler on a unit testbench
-# 2.4 GB, but three builds at once have stayed under 3 GB in all.
+# recovery tests reaches 4.6 GB and the compiler on a unit testbench 2.4 GB.
 PARALLEL_BUILDS = 3
 
 # Lint waivers for dv/ only, so the RTL keeps every warning. The model and
@@ -64,7 +67,8 @@ def builds_of(rows):
     """Builds in the order they start: the top-level testbenches, which take
     longest and run the longest tests, first, then the unit testbenches by
     their number of tests. A top-level testbench has one build per group of
-    its tests, in list order, the groups differing in size by one at most."""
+    its tests, in list order, the groups differing in size by one at most,
+    and its larger groups start first."""
     names = []
     for tb, _test, _seed in rows:
         if tb not in names:
@@ -81,10 +85,12 @@ def builds_of(rows):
             if row_tb == tb and test not in tests:
                 tests.append(test)
         groups = -(-len(tests) // GROUP_TESTS)
+        group_builds = []
         for index in range(groups):
             chosen = tests[index * len(tests) // groups:(index + 1) * len(tests) // groups]
             defines = ["+define+TB_SELECT"] + [f"+define+TB_TEST_{test}" for test in chosen]
-            builds.append(Build(f"{tb}.g{index + 1}", tb, tuple(chosen), tuple(defines)))
+            group_builds.append(Build(f"{tb}.g{index + 1}", tb, tuple(chosen), tuple(defines)))
+        builds += sorted(group_builds, key=lambda build: -len(build.tests))
     return builds
 
 
