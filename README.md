@@ -54,6 +54,11 @@ written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
   rows back, and a defined recovery from every uncorrectable row.
 - AXI4-Lite host interface, indirect table commands and interrupts. The
   register header is `sw/hm_psfp_regs.h`.
+- A registered chip boundary: every input lands in a register before any
+  logic (descriptor FIFOs, PTP time registers, a register slice on each AXI
+  channel), every output leaves from a register, and the reset passes a
+  synchronizer and one register per unit, so the internal reset follows
+  `i_rst_n` by three cycles in both directions.
 - A dispatch trace (`o_disp_valid`, `o_disp_op_valid` and their fields) that
   shows where every descriptor, host command, refresh and scrub enters the
   pipeline, so that the order of every op on a row can be seen at the ports.
@@ -62,7 +67,8 @@ The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the test plan `doc/verification.rst` and the review
 findings with their tests `doc/design_review.rst`.
 
-Release 1.0 plus IEEE 802.1CB sequence recovery. Every feature of the
+Release 1.0 plus IEEE 802.1CB sequence recovery and the registered chip
+boundary. Every feature of the
 specification is built and tested at the top level. `doc/known_issues.rst` lists what is not met, with the
 best figure reached, and every other open point.
 
