@@ -137,6 +137,9 @@ task automatic test_reset_first_cycle();
     axi_write(REG_INT_ENABLE, 32'(1 << IRQ_PTP_STEP), write_resp);
     axi_read(REG_ID, read_data, read_resp);
   join
+  // The bus monitor records the response cycles at the same edge at which
+  // the driver returns, in an order that differs between simulators
+  run_cycles(1);
   model.int_enable = 1 << IRQ_PTP_STEP;
   check(first_offer_cycle == reset_end_cycle, $sformatf(
         "descriptors offered %0d cycles after the first cycle after reset",
