@@ -21,9 +21,9 @@ if {[info exists ::env(DESIGN_NAME)]} {
 
 # CHIP PORTS
 # Ports of a unit that are chip ports in the top level. Every other port of
-# a unit faces another unit. The reset goes straight from its chip port to
-# every unit.
-set reset_port i_rst_n
+# a unit faces another unit. The unit resets (i_rst_n, and i_rst_next_n of
+# the ingress and the control unit) come from registers of the reset
+# synchronizer in the top level, so they are unit inputs like any other.
 set chip_ports(hm_ingress) {i_desc* i_ptp_* o_desc_ready* o_disp_*}
 set chip_ports(hm_csr) {i_axi_* o_axi_* o_irq}
 set chip_ports(hm_action) {o_result*}
@@ -93,7 +93,7 @@ if {$design eq "hm_psfp"} {
   set ports(chip_in) $input_names
   set ports(chip_out) $output_names
 } else {
-  set chip [concat [class_ports chip_ports $design] [port_names [get_ports -quiet $reset_port]]]
+  set chip [class_ports chip_ports $design]
   set glue [class_ports glue_inputs $design]
   set grant_in [class_ports grant_inputs $design]
   set grant_out [class_ports grant_outputs $design]
