@@ -7,7 +7,9 @@
 # equivalence check, and PNR_EQUIVALENCE=only runs it alone on the synthesis
 # and layout already in OUT_DIR. PNR_UNIT_PATHS=1 adds the worst path between
 # every pair of units to a layout of the top level, and PNR_UNIT_PATHS=only
-# runs that report alone on the layout already in OUT_DIR.
+# runs that report alone on the layout already in OUT_DIR. PNR_UNITS names
+# modules that synthesis keeps as units, whose RTL is then checked one unit
+# at a time.
 set -euo pipefail
 
 # The whole script is read before it runs, and the exit on the last line
@@ -31,6 +33,7 @@ main() {
   gds=${PNR_GDS:-1}
   equivalence=${PNR_EQUIVALENCE:-1}
   unit_paths=${PNR_UNIT_PATHS:-0}
+  read -ra units <<< "${PNR_UNITS:-}"
   repo=$(pwd)
   libs=$PDK_ROOT/ihp-sg13g2/libs.ref
   cell_lib=$libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
@@ -74,6 +77,14 @@ build() {
     || { echo "pnr: sign-off report of $block failed, see $out/signoff.log" >&2; exit 1; }
   cp "$out/flow/reports/ihp-sg13g2/$block/base/signoff.rpt" "$out/signoff.rpt"
   cp "$out/flow/reports/ihp-sg13g2/$block/base/5_route_drc.rpt" "$out/route_drc.rpt"
+  if [ "$gds" = 0 ]; then
+    echo "gds not merged" > "$out/gds.txt"
+  elif [ -s "$results/6_final.gds" ]; then
+    echo "gds merged $(stat -c %s "$results/6_final.gds")" > "$out/gds.txt"
+  else
+    echo "pnr: no merged GDS of $block" >&2
+    exit 1
+  fi
 
   # The databases of the steps before take most of the disk (11 GB for
   # hm_sid), and only the final one is read again
@@ -138,23 +149,60 @@ check() {
     echo "$status"
   }
 
-  # RTL TO SYNTHESIS
-  mkdir -p "$eq/synthesis/in"
-  cp "$out/synth/$block.v" "$eq/synthesis/in/net.v"
-  cp -r "$out/synth/stages" "$eq/synthesis/in/stages"
-  mapfile -t sources < <(grep -v -e '^\s*$' -e '^\s*#' -e '^\s*//' rtl/hm_psfp.f)
-  gatesyn ref --top "$block" "${lib_args[@]}" "${parameter_args[@]}" -o "$eq/synthesis/in/ref.v" \
-    --findings "$eq/synthesis/in/ref.found" "${sources[@]}" > "$eq/ref.log" 2>&1 \
-    || { echo "pnr: reference of $block failed, see $eq/ref.log" >&2; exit 1; }
+  # reference FOLDER BOXED.. writes the RTL reference of the block, with the
+  # modules named kept as black boxes
+  reference() {
+    local dir=$1
+    shift
+    local box_args=()
+    for module in "$@"; do
+      box_args+=(--blackbox "$module")
+    done
+    mkdir -p "$dir/in"
+    gatesyn ref --top "$block" "${lib_args[@]}" "${parameter_args[@]}" "${box_args[@]}" \
+      -o "$dir/in/ref.v" --findings "$dir/in/ref.found" "${sources[@]}" > "$dir/ref.log" 2>&1 \
+      || { echo "pnr: reference of $block failed, see $dir/ref.log" >&2; exit 1; }
+  }
 
   # An x of the RTL, such as a read past the end of an array or an undriven
   # bit, is a don't care for synthesis, and as a free value no netlist could
-  # match it. Only a unit whose reference holds one gets the weaker claim.
-  golden_x=free
-  if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$eq/synthesis/in/ref.found"; then
-    golden_x=dont_care
-  fi
-  synthesis_status=$(check_job "$eq/synthesis" <<EOF
+  # match it. Only a check whose reference holds one gets the weaker claim.
+  x_rule() {
+    if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$1/in/ref.found"; then
+      echo dont_care
+    else
+      echo free
+    fi
+  }
+
+  # record NAME STATUS X_RULE FOLDER adds the job's line to jobs.txt
+  record() {
+    python3 - "$@" >> "$eq/jobs.txt" <<'PY'
+import json
+import sys
+
+name, status, rule, folder = sys.argv[1:]
+try:
+    with open(folder + "/report.json") as report:
+        used = json.load(report)["resources"]
+    figures = f"wall_s {used['wall_s']:.0f} peak_mb {used['peak_rss_mb']}"
+except (OSError, ValueError, KeyError, TypeError):
+    figures = "wall_s none peak_mb none"
+print(f"{name} exit {status} golden_x {rule} {figures}")
+PY
+  }
+
+  mapfile -t sources < <(grep -v -e '^\s*$' -e '^\s*#' -e '^\s*//' rtl/hm_psfp.f)
+  failed=""
+  weakened=0
+
+  # RTL TO SYNTHESIS
+  if [ ${#units[@]} -eq 0 ]; then
+    reference "$eq/synthesis"
+    cp "$out/synth/$block.v" "$eq/synthesis/in/net.v"
+    cp -r "$out/synth/stages" "$eq/synthesis/in/stages"
+    golden_x=$(x_rule "$eq/synthesis")
+    status=$(check_job "$eq/synthesis" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -163,13 +211,67 @@ golden_x: $golden_x
 coarse_cells: true
 hints: ['in/stages']
 EOF
-  )
+    )
+    record synthesis "$status" "$golden_x" "$eq/synthesis"
+    if [ "$status" -ne 0 ]; then
+      failed="synthesis $status"
+    fi
+    if [ "$golden_x" != free ]; then
+      weakened=1
+    fi
+  else
+    # One job per unit covers the logic of the top level and that unit, with
+    # every other unit a black box on both sides. The copy of the netlist
+    # leaves out the modules of the boxed units. The stages of synthesis
+    # describe the whole design, which the checker cannot match against
+    # boxes, so these jobs run without them.
+    for unit in "${units[@]}"; do
+      boxed=()
+      for other in "${units[@]}"; do
+        if [ "$other" != "$unit" ]; then
+          boxed+=("$other")
+        fi
+      done
+      dir=$eq/synthesis_$unit
+      reference "$dir" "${boxed[@]}"
+      awk -v drop="${boxed[*]}" '
+        BEGIN { count = split(drop, names, " "); for (i = 1; i <= count; i++) boxed[names[i]] = 1 }
+        /^module / { name = $2; sub(/\(.*/, "", name); skip = (name in boxed) }
+        !skip { print }
+        /^endmodule/ { skip = 0 }
+      ' "$out/synth/${block}_units.v" > "$dir/in/net.v"
+      golden_x=$(x_rule "$dir")
+      status=$(check_job "$dir" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+EOF
+      )
+      record "synthesis_$unit" "$status" "$golden_x" "$dir"
+      if [ "$status" -ne 0 ] && [ -z "$failed" ]; then
+        failed="synthesis $unit $status"
+      fi
+      if [ "$golden_x" != free ]; then
+        weakened=1
+      fi
+    done
+  fi
 
   # SYNTHESIS TO LAYOUT
+  # Where synthesis kept units, the netlist with the units as modules is the
+  # golden, so that this job links the unit checks to the flat netlist that
+  # was laid out. Flattened, its names are those of the flat netlist.
+  synth_netlist=$out/synth/$block.v
+  if [ ${#units[@]} -gt 0 ]; then
+    synth_netlist=$out/synth/${block}_units.v
+  fi
   mkdir -p "$eq/layout/in"
-  cp "$out/synth/$block.v" "$eq/layout/in/synth.v"
+  cp "$synth_netlist" "$eq/layout/in/synth.v"
   cp "$results/6_final.v" "$eq/layout/in/net.v"
-  layout_status=$(check_job "$eq/layout" <<EOF
+  status=$(check_job "$eq/layout" <<EOF
 input_paths:
   - ['in/synth.v']
   - ['in/net.v']
@@ -177,18 +279,17 @@ registers: paired
 mode: strict
 EOF
   )
+  record layout "$status" free "$eq/layout"
+  if [ "$status" -ne 0 ] && [ -z "$failed" ]; then
+    failed="layout $status"
+  fi
 
-  if [ "$synthesis_status" -ne 0 ]; then
-    echo "equivalence failed synthesis $synthesis_status" > "$out/equivalence.txt"
-    echo "pnr: $block netlist not proved equal to the RTL (exit $synthesis_status), see $eq/synthesis/run.log" >&2
+  if [ -n "$failed" ]; then
+    echo "equivalence failed $failed" > "$out/equivalence.txt"
+    echo "pnr: routed $block not proved equal to its RTL ($failed), see $eq/jobs.txt" >&2
     exit 1
   fi
-  if [ "$layout_status" -ne 0 ]; then
-    echo "equivalence failed layout $layout_status" > "$out/equivalence.txt"
-    echo "pnr: routed $block not proved equal to its synthesis netlist (exit $layout_status), see $eq/layout/run.log" >&2
-    exit 1
-  fi
-  if [ "$golden_x" = free ]; then
+  if [ "$weakened" = 0 ]; then
     echo "equivalence proved" > "$out/equivalence.txt"
   else
     echo "equivalence proved x_dont_care" > "$out/equivalence.txt"

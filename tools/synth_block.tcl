@@ -1,6 +1,8 @@
 # Usage: gatesyn tools/synth_block.tcl BUILD_DIR TOP PARAMETERS MACRO..
 # Synthesis of one block for layout and the equivalence check. PARAMETERS is
 # one word of NAME=VALUE pairs parted by commas, or "-" for the defaults.
+# PNR_UNITS in the environment names modules that keep their hierarchy and
+# ports, and the script then also writes TOP_units.v with them as modules.
 # Run from the top of the repository.
 
 if {[llength $argv] < 4} {
@@ -32,6 +34,18 @@ if {$parameters ne "-"} {
     lappend parameter_words -parameter $pair
   }
 }
+
+# Each unit is built where it stands, with the times of the whole design,
+# and keeps the ports of its text, so that the netlist of each unit can be
+# checked on its own against the RTL
+set units {}
+if {[info exists env(PNR_UNITS)]} {
+  set units $env(PNR_UNITS)
+}
+if {[llength $units] > 0} {
+  set_keep_hierarchy -in_place $units
+}
+
 read_rtl -top $top -ignore_assertions {*}$parameter_words {*}$sources
 
 # SETTINGS
@@ -49,7 +63,14 @@ file delete -force $build_dir/stages
 synthesize -stages $build_dir/stages
 
 # NETLIST AND REPORTS
-write_netlist $build_dir/$top.v
+# Layout takes the flat netlist, in which the names of the unit cells begin
+# with their instance path
+if {[llength $units] > 0} {
+  write_netlist -flat -paths $build_dir/$top.v
+  write_netlist $build_dir/${top}_units.v
+} else {
+  write_netlist $build_dir/$top.v
+}
 report_results > $build_dir/results.txt
 report_estimate -path_count 4 > $build_dir/estimate.txt
 report_cell_usage > $build_dir/cells.txt
