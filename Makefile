@@ -140,13 +140,17 @@ pnr-report:
 	python3 scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_BLOCKS)
 
 # Full-size layout of the top level with the chip port budgets (outside make
-# pnr). It stops before the GDS merge and has no equivalence check, to stay
-# within the machine's memory and time. The worst path between every pair of
-# units goes to unit_paths.rpt.
+# pnr). Synthesis keeps the units of PNR_TOP_UNITS as modules, so that the
+# routed netlist is proved equal to the RTL one unit at a time, and the rest
+# of the top level goes with each of them. hm_sweep has two instances of
+# different sizes and stays in the logic of the top level. The worst path
+# between every pair of units goes to unit_paths.rpt.
+PNR_TOP_UNITS ?= hm_action hm_csr hm_filter hm_stats hm_meter hm_ingress hm_sid hm_gate hm_seqrec
+
 pnr-top:
-	NUM_CORES=$(PNR_CORES) PNR_GDS=0 PNR_EQUIVALENCE=0 PNR_UNIT_PATHS=1 \
+	NUM_CORES=$(PNR_CORES) PNR_UNIT_PATHS=1 PNR_UNITS="$(PNR_TOP_UNITS)" \
 	  $(PNR_BLOCK_CMD) hm_psfp - $(PNR_DIR)/hm_psfp $(SRAM_MACROS); status=$$?; \
-	  python3 scripts/pnr_report.py --dir $(PNR_DIR) --layout-only hm_psfp && test $$status -eq 0
+	  python3 scripts/pnr_report.py --dir $(PNR_DIR) hm_psfp && test $$status -eq 0
 
 # The paths between units again, on the top-level layout already made
 pnr-top-paths:

@@ -97,10 +97,21 @@ def read_verdict(path):
         return "proved"
     if lines[0] == "equivalence proved x_dont_care":
         return "proved (x in the RTL as don't care)"
-    match = re.fullmatch(r"equivalence failed (synthesis|layout) (\d+)", lines[0])
+    match = re.fullmatch(r"equivalence failed (synthesis|layout)(?: (\w+))? (\d+)", lines[0])
     if not match:
         raise ReportError(f"{path}: unparsed line '{lines[0]}'")
-    return f"not proved at the {match.group(1)} step (exit {match.group(2)})"
+    step = match.group(1) if match.group(2) is None else f"{match.group(1)} of {match.group(2)}"
+    return f"not proved at the {step} step (exit {match.group(3)})"
+
+
+def read_gds(path):
+    lines = read_lines(path)
+    if lines == ["gds not merged"]:
+        return None
+    match = re.fullmatch(r"gds merged (\d+)", lines[0]) if len(lines) == 1 else None
+    if not match:
+        raise ReportError(f"{path}: unparsed GDS line")
+    return int(match.group(1))
 
 
 def read_parameters(path):
@@ -120,6 +131,7 @@ def check_block(directory, block, layout_only):
         raise ReportError(f"{block}: {violations} router violations in route_drc.rpt, "
                           f"{figures['drc']} in signoff.rpt")
     verdict = "not run" if layout_only else read_verdict(base / "equivalence.txt")
+    gds_bytes = read_gds(base / "gds.txt")
 
     misses = []
     for kind in ("setup", "hold"):
@@ -135,6 +147,8 @@ def check_block(directory, block, layout_only):
             misses.append(f"power grid {net} {state}")
     if not verdict.startswith("proved") and not layout_only:
         misses.append(f"equivalence {verdict}")
+    if gds_bytes is None and not layout_only:
+        misses.append("GDS not merged")
 
     print(f"{block} ({parameters})")
     print(f"  cells {figures['cells']}, macros {figures['macros']}, "
@@ -153,6 +167,7 @@ def check_block(directory, block, layout_only):
     print(f"  router violations {figures['drc']}, unrouted nets {figures['unrouted']}, "
           f"equivalence {verdict}")
     print("  power grid " + ", ".join(f"{net} {state}" for net, state in figures["power"].items()))
+    print("  GDS " + ("not merged" if gds_bytes is None else f"merged, {gds_bytes / 1e6:.0f} MB"))
     for miss in misses:
         print(f"  MISS {miss}")
     return not misses
@@ -162,7 +177,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, type=pathlib.Path)
     parser.add_argument("--layout-only", action="store_true",
-                        help="a layout without an equivalence check")
+                        help="a layout without an equivalence check or GDS merge")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
 
