@@ -54,5 +54,8 @@ export PDN_TCL = $(SYN_DIR)pdn.tcl
 export POST_GLOBAL_PLACE_TCL = $(SYN_DIR)macro_regs.tcl
 
 # FINISH
+# Fill cells alone, because the decap cells break rule M1.b. The wide ones
+# keep the number of fill instances down, and with it the memory of the GDS
+# merge, which took 0.7 kB for each fill instance.
 export USE_FILL = 1
-export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8
