@@ -333,8 +333,7 @@ In simulation the array is behavioral. In synthesis (``SYNTHESIS`` defined) an
 array of 4,096 bits or fewer stays in flops, and a larger one is tiled in depth
 and width from a single IHP SG13G2 macro shape. The wrapper picks the shape of
 least total macro area from the datasheet figures, among the shapes that have
-bit masks and are no deeper than ``MAX_MACRO_WORDS`` (4,096 unless the unit
-sets it):
+bit masks:
 
 - Single port: 64 x 64, 256 x 8/16/32/48/64, 512 x 8/16/32/64,
   1024 x 8/16/32/64, 2048 x 64 and 4096 x 8/16.
@@ -349,9 +348,9 @@ Some choices at the default sizes:
    * - Array
      - Shape
      - Tiles
-   * - SID way, 2,048 x 232 (1P), at most 1,024 words a macro
-     - 1024 x 64
-     - 2 deep, 4 wide
+   * - SID way, 2,048 x 232 (1P)
+     - 2048 x 64
+     - 4 wide
    * - Filter index, 4,096 x 128 (1P)
      - 2048 x 64
      - 2 deep, 2 wide
@@ -537,11 +536,8 @@ Tables
 Each way is one ``hm_ram_1p`` of ``ROWS`` words of 232 bits: the 223-bit
 ``sid_way_row_t`` in bits [222:0] and its 9-bit code above it. Code bit 8 is
 the overall parity and bits [7:0] are the Hamming check bits of
-``hm_ecc_enc``. At the default size the wrapper builds every way from eight
-1,024 x 64 macros (2 deep, 4 wide, 24 bits unused), so the unit holds 32
-macros. The ways cap the macro depth at 1,024 words because the 2,048-word
-macro takes 9.05 ns from clock to data at the slow corner, against 7.35 ns,
-and its output register missed setup in the full-size layout. A read in
+``hm_ecc_enc``. At the default size the wrapper builds every way from four
+2,048 x 64 macros (24 bits unused), so the unit holds 16 macros. A read in
 stage 2 gives its row in stage 4, and the decoder output is registered in
 stage 5.
 

@@ -1,8 +1,7 @@
 // Single-port RAM wrapper with a registered read.
 module hm_ram_1p #(
-    parameter int unsigned DEPTH = 1024,
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned MAX_MACRO_WORDS = 4096,  // deepest macro shape allowed
+    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -49,7 +48,7 @@ module hm_ram_1p #(
   };
   // verilog_format: on
 
-  // Shape of least total macro area, up to the depth allowed
+  // Shape of least total macro area
   function automatic int unsigned pick_shape();
     longint unsigned best_area;
     longint unsigned area;
@@ -62,7 +61,7 @@ module hm_ram_1p #(
       tiles_deep = (DEPTH + SHAPE_WORDS[k] - 1) / SHAPE_WORDS[k];
       tiles_wide = (WIDTH + SHAPE_BITS[k] - 1) / SHAPE_BITS[k];
       area = 64'(tiles_deep * tiles_wide) * SHAPE_AREA[k];
-      if ((SHAPE_WORDS[k] <= MAX_MACRO_WORDS) && (area < best_area)) begin
+      if (area < best_area) begin
         best_area = area;
         best = k;
       end

@@ -91,14 +91,10 @@ module hm_sid_ways
   assign o_read = ram_re;
 
   // WAYS
-  // The ways take macros of at most 1,024 words. The 2,048-word macro takes
-  // 9.05 ns from clock to output at the slow corner, which left its output
-  // register short of the clock in the full-size layout.
   for (genvar w = 0; w < SID_WAYS; w++) begin : g_way
     hm_ram_1p #(
         .DEPTH(ROWS),
-        .WIDTH(WORD_W),
-        .MAX_MACRO_WORDS(1024)
+        .WIDTH(WORD_W)
     ) u_ram (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),

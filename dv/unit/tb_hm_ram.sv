@@ -4,14 +4,12 @@ module tb_hm_ram;
   parameter int unsigned RANDOM_CYCLES = 20_000;
 
   // SHAPES
-  // Every hm_ram_1p and hm_ram_2p shape of the full-size hm_psfp, with the
-  // deepest macro that its unit allows. The testbench must gain a row when a
-  // unit adds a new shape.
+  // Every hm_ram_1p and hm_ram_2p shape of the full-size hm_psfp. The
+  // testbench must gain a row when a unit adds a new shape.
   // verilog_format: off
   localparam int unsigned NUM_1P = 6;
   localparam int unsigned DEPTH_1P[NUM_1P] = '{1024, 1024, 2048, 4096, 4096, 8192};
   localparam int unsigned WIDTH_1P[NUM_1P] = '{144, 41, 232, 128, 16, 77};
-  localparam int unsigned MACRO_WORDS_1P[NUM_1P] = '{4096, 4096, 1024, 4096, 4096, 4096};
 
   localparam int unsigned NUM_2P = 10;
   localparam int unsigned DEPTH_2P[NUM_2P] = '{
@@ -143,8 +141,7 @@ module tb_hm_ram;
 
     hm_ram_1p #(
         .DEPTH(DEPTH),
-        .WIDTH(WIDTH),
-        .MAX_MACRO_WORDS(MACRO_WORDS_1P[i])
+        .WIDTH(WIDTH)
     ) u_ram (
         .i_clk  (clk),
         .i_rst_n(rst_n),
