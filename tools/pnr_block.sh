@@ -195,11 +195,13 @@ PY
   mapfile -t sources < <(grep -v -e '^\s*$' -e '^\s*#' -e '^\s*//' rtl/hm_psfp.f)
   failed=""
   weakened=0
+  open_units=()
 
-  # RTL TO SYNTHESIS
-  if [ ${#units[@]} -eq 0 ]; then
+  # whole_job NETLIST checks the RTL of the whole block against the netlist,
+  # with the stages of synthesis as hints, in eq/synthesis
+  whole_job() {
     reference "$eq/synthesis"
-    cp "$out/synth/$block.v" "$eq/synthesis/in/net.v"
+    cp "$1" "$eq/synthesis/in/net.v"
     cp -r "$out/synth/stages" "$eq/synthesis/in/stages"
     golden_x=$(x_rule "$eq/synthesis")
     status=$(check_job "$eq/synthesis" <<EOF
@@ -213,11 +215,16 @@ hints: ['in/stages']
 EOF
     )
     record synthesis "$status" "$golden_x" "$eq/synthesis"
-    if [ "$status" -ne 0 ]; then
-      failed="synthesis $status"
-    fi
     if [ "$golden_x" != free ]; then
       weakened=1
+    fi
+  }
+
+  # RTL TO SYNTHESIS
+  if [ ${#units[@]} -eq 0 ]; then
+    whole_job "$out/synth/$block.v"
+    if [ "$status" -ne 0 ]; then
+      failed="synthesis $status"
     fi
   else
     # One job per unit covers the logic of the top level and that unit, with
@@ -251,13 +258,26 @@ coarse_cells: true
 EOF
       )
       record "synthesis_$unit" "$status" "$golden_x" "$dir"
-      if [ "$status" -ne 0 ] && [ -z "$failed" ]; then
+      if [ "$status" -eq 2 ]; then
+        open_units+=("$unit")
+      elif [ "$status" -ne 0 ] && [ -z "$failed" ]; then
         failed="synthesis $unit $status"
       fi
       if [ "$golden_x" != free ]; then
         weakened=1
       fi
     done
+
+    # A unit job without an answer is taken over by one job of the whole
+    # design, which the stages can guide. On the full-size design that job
+    # took 10 GB, and it proved hm_meter, whose own job found no relation
+    # between the registers without the stages.
+    if [ -z "$failed" ] && [ ${#open_units[@]} -gt 0 ]; then
+      whole_job "$out/synth/${block}_units.v"
+      if [ "$status" -ne 0 ]; then
+        failed="synthesis $status"
+      fi
+    fi
   fi
 
   # SYNTHESIS TO LAYOUT
