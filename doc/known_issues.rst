@@ -19,39 +19,49 @@ Failing tests
 Layout and sign-off
 -------------------
 
-- ``hm_ingress`` misses setup at the slow corner by 0.081 ns on 5 endpoints
-  (``make pnr``), from the PTP time input ``i_ptp_sec`` through the op time
-  linearization into ``u_lin_op.part_lo_r``. The input keeps the chip budget,
-  whose minimum delay of 0 from the clock source puts 1.2 ns of hold buffers
-  on the path, and the linearization takes 7.0 ns. A second layout at 65%
-  utilization missed by 0.253 ns, so 60% stays. The fix is in the RTL:
-  register ``i_ptp_sec`` and ``i_ptp_ns`` in the dispatch cycle and linearize
-  the registered copy a stage later, which keeps the time that an op is
-  given but moves the time result one stage. A chip budget counted from the
-  clock at the registers would also remove the buffers. Neither was done
-  here.
-- ``hm_sid`` misses setup at the slow corner by 0.028 ns on 2 endpoints
-  (``make pnr``), from the reset ``i_rst_n`` into the host response register
-  ``u_host.o_rsp``, through 5 ns of hold and repair buffers against a clock
-  tree of 2.7 ns. A second layout at 40% utilization missed by 0.404 ns, so
-  30% stays. The reset keeps the chip budget in every unit. Registering the
-  reset once in the top level, and giving the unit reset inputs the unit
-  budget, would remove those buffers. That is a change of the RTL and the
-  SDC, and was not made.
-- The full-size layout (``make pnr-top``) routes with every net routed and
-  no router violation, and meets hold at both corners (+0.146 ns slow,
-  +0.070 ns fast) and setup at the fast corner, but misses setup at the slow
-  corner by 0.949 ns on 1,506 endpoints. All but four are reached from chip
-  inputs (the reset, the PTP time and the host bus), which carry 4 to 8 ns
-  of hold buffers for a clock tree of 4.5 ns. The four others lie inside
-  units: the configuration decoder of ``hm_seqrec`` (-0.376 ns, a decoder
-  output that drives a long wire with the smallest XOR cell), a macro output
-  of ``hm_sid`` (-0.010 ns) and a FIFO entry of ``hm_ingress`` (-0.003 ns).
-  The RTL of the paths in ``hm_seqrec`` and ``hm_sid`` has been changed since
-  (``syn/README.rst``, Full-size layout), and the full-size layout has not
-  been made again.
-  Every path between two units meets, so the unit budgets of the SDC held
-  on this layout. The run has no GDS merge and no equivalence check.
+- The full-size layout on the current RTL (``make pnr-top``) is not routed.
+  Three runs stopped at global route with congestion between the SRAM
+  macros, where above a macro only Metal5 is open to signals:
+
+  - signals up to Metal5, cell density 0.60, the ways of ``u_sid`` built
+    from 1,024-word macros (186 macros): 2.2% of the die over capacity, up
+    to 201%, between two way macros of ``u_sid``;
+  - the same RTL, signals up to TopMetal2, cell density 0.45: 1.8% of the
+    die over capacity, up to 205%, in a field of ``u_meter``, ``u_seqrec``
+    and ``u_stats`` macros that stand 28 to 30 um apart;
+  - the ways back on 2,048-word macros (170 macros), with the settings of
+    the second run: 9.9% of the die over capacity, up to 874%, mostly on
+    nets of ``u_gate`` and ``u_sid``.
+
+  The full-size design therefore has no routed netlist, GDS, routed timing
+  or equivalence verdict on this RTL. The timing of the second run after the
+  clock tree, with wires estimated from the placement, has no failing
+  endpoint at either corner (worst setup +0.050 ns, ``i_desc[5050]`` into
+  an ingress FIFO entry, worst hold +0.011 ns), so the chip inputs that
+  missed by up to 0.949 ns on the layout before the boundary change now
+  land in registers in time. The layout made before the boundary change,
+  with the settings of the first run and 2,048-word way macros, did route.
+  The macro placement with wider halos is the next thing to try.
+- The path from a way macro of ``u_sid`` to its output register missed by
+  0.010 ns in the layout before the boundary change. Building the ways from
+  1,024-word macros removed it in synthesis but added 16 macros and left
+  the first full-size run congested, so the ways are back on 2,048-word
+  macros and the path is as before.
+- ``hm_ingress`` misses setup at the slow corner by 0.016 ns on 1 endpoint
+  (``make pnr``), from ``i_init_done`` through the arbiter enable, the grant
+  and the 12-way FIFO head select into ``s0_desc_r``. Registering
+  ``init_done`` inside the unit, or gating only the requests, would remove
+  it. That changes when ready rises after initialization and was not done.
+- ``hm_filter`` misses setup at the slow corner by 0.047 ns on 10 endpoints
+  (``make pnr``), from ``op_r[16]`` to ``o_op``. Hold repair put 1.23 ns of
+  delay cells on these registered outputs against their output budget of 0
+  at the fast corner. The unit's RTL did not change, and it met in the
+  layout before.
+- The unit check of ``hm_meter`` in the equivalence of a full-size netlist
+  gives no answer in 17 minutes. One check of the whole design with the
+  synthesis stages as hints proved the synthesis netlist of the second run
+  in 3.6 minutes and 10.1 GB, and ``make pnr-top`` hands an unanswered unit
+  check to it. The routed netlist has not been through it.
 - ``hm_gate`` is laid out with 16 of its 128 gates, at 40% utilization. At
   30% it missed setup by 0.711 ns, on the wires of the engine state row
   from the macro output register through the decoder to ``st_d_r``.
@@ -127,24 +137,22 @@ Verification
   after a reset with the descriptor held (``tb_top.seq_reset``), while the
   simulator passed them. The cause inside Verilator was not looked into.
 - The recovery proofs (``make formal``, ``hm_seqrec.*``) close unbounded for
-  the step logic alone (``step``) and for the tick count with ``SEQ_TICK``
-  from 95 to 127 only (``prove``). The forwarding is proved bounded: each op
+  the step logic alone (``step``) and for the tick count with every
+  ``SEQ_TICK`` from 95 (``prove``). The forwarding is proved bounded: each op
   starts from the row that the previous op on its function left, for ops up
   to five cycles apart (``fwd``, 31 cycles), and the outputs equal the
-  reference end to end for 30 cycles (``bmc``). No proof injects ECC errors.
+  reference end to end for 29 cycles (``bmc``). No proof injects ECC errors.
   Longer distances and every error path are checked in simulation only
   (``tb_hm_seqrec``, ``make formal-sim``).
 
 Design
 ------
 
-- The full-size synthesis estimate meets 96 MHz by only 0.060 ns, on a PTP
-  time input into the ingress linearization, and the meter multiplier and
-  bucket step follow at +0.063 to +0.067 ns (``make synth``). Synthesis gives
-  up spare time for area up to the period, so shorter logic alone widens
-  this margin little. The recovery step no longer sets it, and the recovery
-  unit's layout on the current RTL meets setup with +0.402 ns at the slow
-  corner (``make pnr``).
+- The full-size synthesis estimate meets 96 MHz by 0.311 ns, on the
+  forwarding of the recovery state, with the meter bucket step and the
+  ingress op time close behind (``make synth``). Synthesis gives up spare
+  time for area up to the period, so shorter logic alone widens this margin
+  little.
 - A corrected row of the recovery configuration table is written back in the
   first cycle in which no op reads or writes that table. Every frame of a
   mapped stream and every sweep visit reads it, so under traffic that keeps
