@@ -98,17 +98,17 @@ versions, are listed in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,900 descriptors with 3,641 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,912 descriptors with 2,618 host commands, 0 lost | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`) |
+| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,896 descriptors with 3,311 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,896 descriptors with 2,504 host commands, 0 lost | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`) |
 | Latency from dispatch | at most 40 cycles, no variation | 30 cycles in every test, min = max, also asserted in the RTL | `make test` (every `tb_top` test) |
 | Sequence recovery results and counters against the model | 0 mismatches | 0 mismatches over two and three paths with loss, reordering within the history, rogue numbers, the wrap from 65535 to 0, history length changes, match recovery, TakeNoSequence, timeouts one tick before and at their tick, latent error points with the sweep shifted, commands under traffic and errors in every recovery table | `make test` (`tb_top.seq_*`, `tb_hm_seqrec.*`) |
 | Bucket and color mismatches against the model | 0 | 0, also across six PTP steps of 1 to 5 s with the sweep running and with host commands applied at their dispatch | `make test` (`tb_hm_meter.*`, `tb_top.*`, `tb_top.sweep_ptp_steps`) |
 | Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes, a cut plus a truncation and frames up to 2^10 ns ahead included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`, `gate_double_short`) |
 | Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); 3,848 with one in two | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
-| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.060 ns on the layout estimate of synthesis (a PTP time input into the ingress linearization; the recovery step is no longer among the latest paths), 406,423 cells, 42.73 mm², 170 SRAM macros | `make synth` |
-| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met in two of ten units, all on the current RTL: every net routed, no router violation and no negative hold slack in all ten, and no negative setup slack in eight (`hm_gate` at 16 gates and 40% utilization +0.040 ns); `hm_ingress` misses setup at the slow corner by 0.081 ns (PTP time input into the linearization) and `hm_sid` by 0.028 ns (reset into the host response), both through hold buffers that the chip-port budget asks for; worst hold +0.078 ns (`hm_gate`, fast corner); see `syn/README.rst` | `make pnr` |
+| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.311 ns on the layout estimate of synthesis (the forwarding of the recovery state), 405,735 cells, 42.75 mm², 170 SRAM macros | `make synth` |
+| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met in two of ten units: every net routed, no router violation, no negative hold slack and the GDS merged in all ten, and no negative setup slack in eight (`hm_gate` at 16 gates); `hm_ingress` misses setup at the slow corner by 0.016 ns (`i_init_done` through the arbiter into the stage 0 descriptor) and `hm_filter` by 0.047 ns (hold repair on its registered outputs); see `syn/README.rst` | `make pnr` |
 | Routed netlist equal to its RTL | proved per unit | proved for all ten units on the current RTL (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care) | `make pnr` |
-| Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: 702,705 cells and 170 macros routed with every net routed and no router violation, hold +0.146 ns (slow) and +0.070 ns (fast), setup +2.170 ns at the fast corner and -0.949 ns at the slow corner on 1,506 endpoints, all but four reached from a chip input through hold buffers for a 4.5 ns clock tree; every path between two units meets (worst +0.230 ns setup, +0.085 ns hold); 76 minutes, 12.2 GB | `make pnr-top` |
-| Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,179 descriptors, 0 lost, 0 mismatches, latency 30, control outputs known from the first cycle after reset | `make netlist-sim` |
+| Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros (best 1.8% of the die over capacity); after the clock tree, with wires estimated from the placement, no endpoint fails at either corner (worst setup +0.050 ns, worst hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
+| Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,169 descriptors, 0 lost, 0 mismatches, latency 30, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 34 caught, 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 30, statistics with the recovery counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick unbounded; meter, gate and recovery forwarding bounded (30, 16 and 31 cycles) | `make formal` |
 | Line and branch coverage of the RTL | 90% each, also for the recovery unit alone, every cover point | 99.2% of lines (3,639 of 3,670) and 98.2% of branches (1,413 of 1,439); recovery unit 100% of both; 286 of 286 cover group bins hit (20 waived) and 16 of 16 RTL cover properties | `make coverage` |
