@@ -79,22 +79,18 @@ Verification
 - The ``cg_ecc`` bins of the meter state depend on which row the design logs
   when an op finds a bad configuration row and a bad state row together. The
   specification leaves this free, and the test accepts either.
-- CI is within 60 minutes on two cores but above the 45 minutes we aim at.
-  A full run of ``.ci/run`` on a clean clone, pinned to two cores of the
-  shared 8-core machine, took 49.9 minutes and 5,905 s of CPU (``make ci``,
-  see doc/verification.rst, "Run time"). Both cores were busy throughout, so
-  the run is bound by its CPU time. Coverage takes 3,474 s of it, of which
-  2,479 s are the builds, and formal about 2,000 s. Each of the four
-  top-level group builds compiles the design's C++ again (310 to 490 CPU
-  seconds each). Tests added on other branches lengthen the run, and it was
-  not measured after their integration.
+- CI is within 60 minutes on two cores, with little to spare for the next
+  addition. The last full run of ``.ci/run`` on a clean clone, pinned to two
+  cores of the shared 8-core machine, took 46.8 minutes and 5,584 s of CPU
+  (``make ci``, see doc/verification.rst, "Run time"), while a layout shared
+  the machine. Both cores stay busy throughout, so the run is bound by its
+  CPU time, of which the coverage builds take the largest share: each of
+  the five top-level group builds compiles the design's C++ again. A group
+  of all top-level tests but the recovery ones would save about two of
+  these compiles and was not tried.
 - The formal time limits count wall time: 2,000 s for the gate octet tasks
-  and 2,400 s for every task. In a run of ``.ci/run`` beside layout jobs on
-  the 8-core machine, before the changes to the longest tasks, the slowest
-  took 1,267 s (``hm_stats.rows2_bmc``) and 1,261 s
-  (``hm_gate_octets.bmc``). In the runs of ``formal/README.rst``, two at a
-  time, every task now takes 241 s of wall time or less and 1,110 s of CPU
-  together, against 2,414 s before. ``.ci/run`` has not been run since.
+  and 2,400 s for every task. In the last CI run every task passed, the
+  slowest in 164 s (``hm_seqrec.fwd``).
 - The Verilator build of the whole top-level testbench needed 14 to 20 GB,
   and runs of ``.ci/run`` lost it to the out-of-memory killer. It is now
   built once per group of at most 15 tests. The verilation of the group of

@@ -2130,6 +2130,36 @@ minutes of wall time and 5,905 s of CPU, and closed with
 The run kept both cores busy, with 5,905 s of CPU in 2,994 s of wall time,
 and its processes never held more than 5.4 GB together.
 
+Two more full runs were made on the integrated tree, with the faster formal
+tasks, the chip boundary and its reset tests, pinned to two cores in the same
+way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Wall
+     - CPU
+     - Result
+   * - the integrated tree before one testbench fix
+     - 38.8 min
+     - 4,646 s
+     - ``274 passed, 1 failed``: ``tb_top.reset_first_cycle`` read the
+       response cycles of the bus monitor at the same edge at which its
+       driver returned, which Verilator orders the other way. The test now
+       reads them one edge later, and passes in both simulators.
+   * - the final tree
+     - 46.8 min
+     - 5,584 s
+     - ``275 passed, 0 failed``, exit 0. A full-size layout ran on the other
+       six cores, and until it was pinned away its processes also shared
+       the two cores of the run for about 35 minutes.
+
+In the final run the coverage builds took 2,491 s of wall time with their
+runs (the five ``tb_top`` groups 327 to 546 s each), and every formal task
+passed, the slowest ``hm_seqrec.fwd``. No process of the run held more than
+3.1 GB.
+
 The coverage builds were the following. Verilator's report gives the
 verilation time and memory, and the build time covers verilation and C++.
 

@@ -111,8 +111,8 @@ versions, are listed in `tools/README.rst`.
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,169 descriptors, 0 lost, 0 mismatches, latency 30, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 34 caught, 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 30, statistics with the recovery counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick unbounded; meter, gate and recovery forwarding bounded (30, 16 and 31 cycles) | `make formal` |
-| Line and branch coverage of the RTL | 90% each, also for the recovery unit alone, every cover point | 99.2% of lines (3,639 of 3,670) and 98.2% of branches (1,413 of 1,439); recovery unit 100% of both; 286 of 286 cover group bins hit (20 waived) and 16 of 16 RTL cover properties | `make coverage` |
-| CI time on a 2-core machine | within 60 minutes | 49.9 minutes and 98 CPU minutes for a full run of `.ci/run` on a clean clone, pinned to two cores of the shared 8-core machine | `make ci` |
+| Line and branch coverage of the RTL | 90% each, also for the recovery unit alone, every cover point | 99.2% of lines (3,684 of 3,713) and 98.3% of branches (1,427 of 1,451); recovery unit 100% of both; 286 of 286 cover group bins hit (20 waived) and 16 of 16 RTL cover properties | `make coverage` |
+| CI time on a 2-core machine | within 60 minutes | 46.8 minutes and 93 CPU minutes for a full run of `.ci/run` on a clean clone, pinned to two cores of the shared 8-core machine while a layout ran beside it | `make ci` |
 
 ## Known issues
 
