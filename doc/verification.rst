@@ -2027,13 +2027,13 @@ failing (``tb_top.sid_placement_half``) is counted only when it passes.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 99.2% (3,639 of 3,670)
+     - 99.2% (3,684 of 3,713)
      - 90%
    * - Branches of ``rtl/``
-     - 98.2% (1,413 of 1,439)
+     - 98.3% (1,427 of 1,451)
      - 90%
    * - Lines and branches of the recovery unit (``rtl/hm_seqrec*.sv``)
-     - 100% (461 of 461) and 100% (203 of 203)
+     - 100% (463 of 463) and 100% (203 of 203)
      - 90% each
    * - Cover group bins
      - 286 of 286 hit, 20 waived
@@ -2042,8 +2042,8 @@ failing (``tb_top.sid_placement_half``) is counted only when it passes.
      - 16 of 16 hit
      - reported
 
-The coverage run took 2,527 s of wall time and 3,474 s of CPU within
-``make ci`` on two cores, with 9 builds and 158 runs (see "Run time" below).
+The coverage run of the final ``make ci`` on two cores took 2,491 s of wall
+time for its 10 builds and 166 runs (see "Run time" below).
 
 The lowest file is ``hm_filter`` (84.9% of lines, 73.9% of branches): its
 command checks that the host interface already refuses (the same errors
