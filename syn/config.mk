@@ -46,24 +46,15 @@ CORE_UTIL_hm_psfp = 40
 BLOCK_MACROS := $(shell grep -l -m1 'RM_IHPSG13_' $(BLOCK_NETLIST) 2>/dev/null)
 export CORE_UTILIZATION = $(or $(CORE_UTIL_$(BLOCK)),$(if $(BLOCK_MACROS),30,40))
 PLACE_DENSITY_hm_ingress = 0.70
-PLACE_DENSITY_hm_psfp = 0.45
 export PLACE_DENSITY = $(or $(PLACE_DENSITY_$(BLOCK)),0.60)
-
-# The macro placer of the top level keeps the density of 0.60, at which its
-# arrangement of the macros was tried with the lower cell density
-RTLMP_ARGS_hm_psfp = -halo_width 20 -halo_height 20 -target_util 0.60
-export RTLMP_ARGS = $(RTLMP_ARGS_$(BLOCK))
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(SYN_DIR)pdn.tcl
 
 # ROUTING
-# The macros block Metal1 to Metal4, so above them only Metal5 runs, in one
-# direction. The full-size die holds fields of macros that the wires of the
-# units have to cross, and on Metal2 to Metal5 its global route left 2.2% of
-# the die over capacity. The top level therefore also routes signals on both
-# top metals, and its cells are spread to a lower density.
-MAX_ROUTING_LAYER_hm_psfp = TopMetal2
-export MAX_ROUTING_LAYER = $(or $(MAX_ROUTING_LAYER_$(BLOCK)),Metal5)
+# Signals stay on Metal2 to Metal5 in the top level too. Opening the top
+# metals and spreading the cells made the macro placer set the macros of the
+# top level in tighter fields, whose global route then failed.
+export MAX_ROUTING_LAYER = Metal5
 
 # PLACEMENT
 export POST_GLOBAL_PLACE_TCL = $(SYN_DIR)macro_regs.tcl
