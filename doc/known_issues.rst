@@ -21,7 +21,8 @@ Layout and sign-off
 
 - The full-size layout on the current RTL (``make pnr-top``) is not routed.
   Three runs stopped at global route with congestion between the SRAM
-  macros, where above a macro only Metal5 is open to signals:
+  macros, where above a macro only Metal5 is open to signals, and a fourth
+  was stopped in detailed route:
 
   - signals up to Metal5, cell density 0.60, the ways of ``u_sid`` built
     from 1,024-word macros (186 macros): 2.2% of the die over capacity, up
@@ -31,7 +32,14 @@ Layout and sign-off
     and ``u_stats`` macros that stand 28 to 30 um apart;
   - the ways back on 2,048-word macros (170 macros), with the settings of
     the second run: 9.9% of the die over capacity, up to 874%, mostly on
-    nets of ``u_gate`` and ``u_sid``.
+    nets of ``u_gate`` and ``u_sid``;
+  - the same RTL with the settings of the layout before the boundary change
+    (Metal5, density 0.60, now in ``syn/config.mk``): global route passed
+    (0.8% over capacity, up to 143%) but missed setup at the slow corner by
+    2.27 ns inside ``u_seqrec`` (``func_r`` through the forwarding compare
+    into ``u_fwd.o_state``, launched at the end of a 5.3 ns clock branch),
+    and detailed route had 2,005 violations after six passes when it was
+    stopped, 58 minutes in.
 
   The full-size design therefore has no routed netlist, GDS, routed timing
   or equivalence verdict on this RTL. The timing of the second run after the
