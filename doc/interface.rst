@@ -90,6 +90,12 @@ Table sizes are top-level parameters. The default build is the full size.
    * - ``SEQ_FUNCS``
      - 1024
      - Sequence recovery functions and their counters
+   * - ``ATS_SCHEDS``
+     - 1024
+     - ATS schedulers and their counters
+   * - ``ATS_GROUPS``
+     - 256
+     - ATS scheduler groups
    * - ``FIFO_DEPTH``
      - 4
      - Descriptors held per port
@@ -179,6 +185,18 @@ Ports
      - out
      - 1
      - The frame passed a recovery function with a sequence number
+   * - ``o_res_elig_valid``
+     - out
+     - 1
+     - The frame passes with an ATS eligibility time
+   * - ``o_res_elig_time``
+     - out
+     - 52
+     - Eligibility time in ns, modulo 2^52
+   * - ``o_ats_time``
+     - out
+     - 52
+     - ATS time in ns, modulo 2^52
    * - ``o_disp_valid``
      - out
      - 1
@@ -319,7 +337,7 @@ Dispatch and latency
 One op enters the pipeline per cycle. An op is a descriptor, a host table
 command, a meter refresh of the sweep or a scrub access. ``o_disp_valid``
 is high with ``o_disp_port`` in the cycle a descriptor leaves its port FIFO.
-The result of that descriptor is presented exactly ``L = 30`` cycles later.
+The result of that descriptor is presented exactly ``L = 32`` cycles later.
 Nothing stalls the pipeline after dispatch.
 
 Every other op shows on ``o_disp_op_valid`` in the cycle it enters the
@@ -382,6 +400,10 @@ The drop reason is the first that applies, in this order.
    * - 9
      - ``REASON_YELLOW``
      - Yellow with drop-on-yellow
+   * - 13
+     - ``REASON_RESIDENCE``
+     - ATS found the eligibility time beyond the arrival plus
+       ``MaxResidenceTime``
    * - 10
      - ``REASON_DUPLICATE``
      - Sequence recovery found the number already accepted
@@ -398,8 +420,9 @@ whose current entry has an IPV, and the frame's ``pcp`` otherwise. DE is set
 for a frame colored yellow, and otherwise equals the frame's ``dei``. The
 handle fields give the stream handle when the frame was identified.
 
-Sequence recovery runs only on frames that passed every earlier stage, so its
-reasons (10 to 12, and ``REASON_ECC`` for its own tables) never replace an
+ATS runs only on frames that passed the filter, gate and meter, and
+sequence recovery only on frames that ATS passed as well, so their reasons
+(13, then 10 to 12, and ``REASON_ECC`` for their own tables) never replace an
 earlier one.
 
 Stream identification
@@ -539,8 +562,8 @@ latch per filter.
 - A frame that failed here is not seen by its gate and is not colored by its
   meter, but still refreshes the meter's buckets.
 
-A filter's gate and meter are used when ``gate_valid`` and ``meter_valid`` are
-set.
+A filter's gate, meter and ATS scheduler are used when ``gate_valid``,
+``meter_valid`` and ``ats_valid`` are set.
 
 Stream gates
 ------------
@@ -776,10 +799,11 @@ Sweep
 ~~~~~
 
 The sweep issues one refresh every ``SWEEP_PERIOD`` cycles, visiting rows 0
-to ``max(METERS, SEQ_FUNCS) - 1`` round robin. A refresh of row ``r``
-refreshes meter ``r`` and visits recovery function ``r`` where they exist.
+to ``max(METERS, SEQ_FUNCS, ATS_SCHEDS) - 1`` round robin. A refresh of row
+``r`` refreshes meter ``r`` and visits recovery function ``r``, ATS
+scheduler ``r`` and ATS group ``r`` where they exist.
 Every meter is refreshed at least every 2^26 ns when
-``max(METERS, SEQ_FUNCS) x SWEEP_PERIOD`` cycles take less than that (the
+``max(METERS, SEQ_FUNCS, ATS_SCHEDS) x SWEEP_PERIOD`` cycles take less than that (the
 default takes 0.68 ms). A refresh makes the time step of the previous section at
 ``T_local - 2^13``, so in normal operation it never creates or loses a token.
 Across a PTP step it follows the same rules as any op: after a backward step a
@@ -787,6 +811,221 @@ refresh more than 2^20 ns behind ``t_last`` rebases ``t_last``, and after a
 forward step the first op on a meter gets at most ``2^27 - 1`` ns of elapsed
 time. The outcome then depends on where the refreshes fall among the
 descriptors, which ``o_disp_op_valid`` shows.
+
+Asynchronous traffic shaping
+----------------------------
+
+The block runs the ATS scheduler state machine of IEEE 802.1Qcr (clause
+8.6.11) for every scheduler instance and gives every frame that it passes an
+eligibility time. The egress queues outside the block hold the frame until
+the ATS time on ``o_ats_time`` reaches that time. ATS transmission selection
+and the queues are not part of the block.
+
+Schedulers and groups
+~~~~~~~~~~~~~~~~~~~~~
+
+A filter row with ``ats_valid`` set names scheduler ``ats_id``, so several
+filters can share a scheduler. There are ``ATS_SCHEDS`` schedulers, each with
+a configuration (``TBL_ATS_CFG``, ``ats_cfg_t``), a state (``TBL_ATS_ST``,
+``ats_state_t``) and two counters. Each scheduler names one of
+``ATS_GROUPS`` scheduler groups, which have a configuration
+(``TBL_ATS_GRP_CFG``, ``ats_group_cfg_t``) and a state
+(``TBL_ATS_GRP_ST``, ``ats_group_state_t``).
+
+.. list-table:: ``ats_cfg_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``enable``
+     - 1
+     - The scheduler is in use
+   * - ``group_id``
+     - 8
+     - Scheduler group
+   * - ``byte_time``
+     - 43
+     - ``P``, the time of one octet at ``CommittedInformationRate``, in
+       units of 2^-20 ns
+   * - ``cbs``
+     - 25
+     - ``CommittedBurstSize`` in octets
+
+.. list-table:: State and group rows
+   :header-rows: 1
+
+   * - Row
+     - Field
+     - Width
+     - Meaning
+   * - ``ats_state_t``
+     - ``bucket_empty``
+     - 72
+     - ``BucketEmptyTime``
+   * - ``ats_group_cfg_t``
+     - ``max_residence``
+     - 32
+     - ``MaxResidenceTime`` in ns
+   * - ``ats_group_state_t``
+     - ``group_elig``
+     - 72
+     - ``GroupEligibilityTime``
+
+Times and rates
+~~~~~~~~~~~~~~~
+
+ATS times are integers in units of 2^-20 ns, kept modulo 2^72. Two times
+``X`` and ``Y`` are compared through ``X - Y`` modulo 2^72 taken as a signed
+72-bit number. Every stored time stays within 2^69 units of the time of any op
+that compares it, so the comparison is exact.
+
+The rate is programmed as the octet time ``P = 8 x 10^9 x 2^20 / CIR``
+(``CIR`` in bit/s), rounded up, so the programmed rate never exceeds ``CIR``.
+The accepted range is 1 kb/s to 40 Gb/s, that is ``P`` from 209,716 to
+8,388,608,000,000. At 40 Gb/s the exact octet time is 209,715.2 units, so the
+programmed rate is below ``CIR`` by at most 3.9 x 10^-6 of it, and less at
+lower rates. ``cbs`` is at most 2^24 octets. A frame of ``n`` octets (the
+descriptor's ``length``) lasts ``d = n x P`` and a full bucket ``f = cbs x P``,
+so ``d`` is below 2^57 and ``f`` below 2^67 units.
+
+The constant ``D`` is 2^67 units (about 39 hours). It is at least every ``f``
+and every ``d`` in the accepted ranges.
+
+ATS time
+~~~~~~~~
+
+The ATS time ``A`` is a 72-bit count that a PTP step does not move. In the
+first cycle after reset ``A`` is zero, and ``A(k + 1) = A(k) + ATS_INC(k)``,
+where ``ATS_INC(k)`` is the value the ``ATS_INC`` register holds in cycle
+``k``. The reset value 10,922,667 is the 96 MHz period rounded to the nearest
+unit. ``o_ats_time`` shows ``floor(A(k) / 2^20)`` modulo 2^52 in cycle ``k``.
+A write of ``ATS_TIME_HI`` loads ``A`` (see Register map). The ATS time of an
+op is ``A`` in its dispatch cycle.
+
+The arrival time ``a`` of a descriptor is its ATS time less its age, where the
+age is ``T_local - t`` in ns (see Time)::
+
+    a = A(dispatch) - (T_local - t) x 2^20
+
+An out-of-range descriptor takes ``a = A(dispatch)``, and so does every
+descriptor dispatched while the step window is open. A strobe on
+``i_ptp_step`` in cycle ``n`` opens the window in cycle ``s = n + 1``, and a
+load of the ATS time that holds in cycle ``s`` opens it there too. The window
+stays open in every cycle ``k >= s`` with ``A(k) - A(s) < 2^33`` (2^13 ns),
+and a new strobe or load opens it again. A frame stamped before a small step
+still looks in range, but its age is wrong by the step, and the dispatch time
+can only make its arrival later.
+
+The step
+~~~~~~~~
+
+A descriptor reaches ATS when its filter row has ``ats_valid`` set and it
+passed every earlier stage, so its result would be a pass without ATS and
+recovery. A frame dropped before ATS leaves the ATS state and counters alone.
+A frame whose scheduler has ``enable`` clear passes with
+``o_res_elig_valid`` clear and changes nothing.
+
+For a frame of ``n`` octets on scheduler ``s`` in group ``g``, arriving at
+``a``, with ``BET`` the scheduler's ``bucket_empty`` and ``GET`` the group's
+``group_elig``:
+
+1. ``T = BET + d`` and ``E = max(a, GET, T)``.
+2. When ``E - a > max_residence x 2^20``, the frame is dropped with
+   ``REASON_RESIDENCE``, the scheduler's residence counter increments,
+   ``IRQ_ATS_DISCARD`` is raised and no state changes.
+3. Otherwise ``GET`` becomes ``E`` and ``BET`` becomes ``max(T, E - (f -
+   d))``, the passed counter increments, and the result carries the
+   eligibility time.
+
+The second update is the standard's ``T + max(0, E - BucketFullTime)`` with
+``BucketFullTime = BET + f``, written without it. A frame longer than
+``cbs`` is passed like any other, and leaves ``BET`` beyond ``E``.
+
+Every op on a scheduler or group runs in dispatch order and sees the effect
+of every op dispatched before it, also for frames of one scheduler, or of
+different schedulers of one group, in consecutive cycles.
+
+The eligibility time on the result is ``E`` rounded up to the whole
+nanosecond, ``ceil(E / 2^20)`` modulo 2^52, so no frame is released early.
+``o_res_elig_valid`` is set on a result that passes and was given an
+eligibility time. It is clear, and ``o_res_elig_time`` zero, on every other
+result. A frame that recovery drops after ATS passed it has taken its tokens
+and counts as passed in the ATS counters.
+
+Normalized times
+~~~~~~~~~~~~~~~~
+
+For an op with ATS time ``τ`` the floors are ``BET_min = τ - 2^33 - D`` and
+``GET_min = τ - 2^33``. No later descriptor arrives before ``τ - 2^33``, so a
+stored time raised to its floor gives every later frame the outcome it would
+have had. A host read of a state row returns ``max(stored, floor)`` at the
+read's ATS time. The sweep raises a stored time below its floor to the floor.
+What software reads therefore does not depend on when the sweep came.
+
+The row after initialization and after a host reset is the floor at that op's
+time: a full bucket, and a group with no eligibility time. Initialization
+writes ``BET = -2^33 - D`` and ``GET = -2^33`` modulo 2^72, the floors at
+``A = 0``.
+
+Host commands
+~~~~~~~~~~~~~
+
+Every ATS command is a pipeline op and takes effect between the descriptors
+dispatched before it and those dispatched after it.
+
+- A write of ``TBL_ATS_CFG`` installs the row for every frame dispatched
+  after it and keeps ``BET``, so a rate or burst change applies from the next
+  frame on. It is refused with ``CERR_RANGE`` when ``group_id`` is
+  ``ATS_GROUPS`` or more, or when ``enable`` is set and ``byte_time`` or
+  ``cbs`` is outside its range.
+- A write of ``TBL_ATS_GRP_CFG`` installs the row for every frame dispatched
+  after it and keeps ``GET``. Every ``max_residence`` is accepted.
+- ``CMD_RESET`` on ``TBL_ATS_ST`` or ``TBL_ATS_GRP_ST`` writes the floor at
+  the command's ATS time.
+- A read of a state row returns the normalized time as the ops dispatched
+  before it left it.
+- The counters of scheduler ``s`` are ``TBL_ATS_CNT`` indexes ``s x 2``
+  (passed) and ``s x 2 + 1`` (residence), with read and read-and-clear.
+
+A filter row with ``ats_valid`` set and ``ats_id`` of ``ATS_SCHEDS`` or more
+is refused with ``CERR_RANGE``.
+
+Sweep
+~~~~~
+
+The refresh op of sweep row ``r`` also visits scheduler ``r`` and group
+``r`` where they exist. A visit raises ``BET`` and ``GET`` to their floors at
+the visit's ATS time and changes nothing else. Rows run up to ``max(METERS,
+SEQ_FUNCS, ATS_SCHEDS) - 1``, so every scheduler and group is visited at
+least every ``max(METERS, SEQ_FUNCS, ATS_SCHEDS) x SWEEP_PERIOD + 32``
+cycles. With ``ATS_INC`` below 32 ns this keeps every stored time within the
+window of the comparison.
+
+Errors
+~~~~~~
+
+A frame that reaches ATS uses its scheduler's configuration row and, when
+that row is good and ``enable`` is set, the scheduler's state row and the
+group's configuration and state rows. Only these rows are counted for it.
+
+- A configuration row (scheduler or group) that cannot be corrected drops the
+  frame with ``REASON_ECC``, until a write replaces the row. The frame changes
+  no state or counter, and a lost state row that it used is still rewritten.
+  A host read of the row returns the stored data bits uncorrected without a
+  command error.
+- A state row that cannot be corrected is rewritten by the op that finds it
+  with the latest value it could have held: ``τ + 2^53 + D`` for ``BET`` and
+  ``τ + 2^53`` for ``GET``, where ``τ`` is that op's ATS time. No later frame
+  of the scheduler or group is then released early or out of order. A frame
+  that finds a lost state row is dropped with ``REASON_ECC`` and changes no
+  other state or counter. Every op that uses the row rewrites it: a frame, a
+  sweep visit, a scrub, a host read and a reset, which then writes its floor.
+- A frame dropped with ``REASON_ECC`` by ATS adds to no ATS counter.
+- The two counters of a scheduler are one row. An uncorrectable counter row
+  clears both, and ``ECC_LAST`` names it by index ``s x 2``.
+
+Rows with a corrected error are written back as under Scrubbing.
 
 Sequence recovery
 -----------------
@@ -1038,7 +1277,7 @@ Sweep and bounds
 
 The sweep visits the functions together with the meters: the refresh op of
 row ``r`` also visits function ``r``. Every function is visited at least
-every ``max(METERS, SEQ_FUNCS) x SWEEP_PERIOD + 32`` cycles (65,568 cycles,
+every ``max(METERS, SEQ_FUNCS, ATS_SCHEDS) x SWEEP_PERIOD + 32`` cycles (65,568 cycles,
 683 us, at the default sizes). An idle function's timeout and latent error
 work therefore take effect, and its resets count appears, within that bound
 after they fall due. Timeouts and periods are at least 1,024 ticks and a tick
@@ -1087,8 +1326,8 @@ tag. It is clear for every other result, including a tagless frame passed by
 Statistics
 ----------
 
-Every filter has six 48-bit counters, every meter three and every recovery
-function eight, updated for every descriptor result and, for the recovery
+Every filter has six 48-bit counters, every meter three, every recovery
+function eight and every ATS scheduler two, updated for every descriptor result and, for the recovery
 resets, for every sweep visit.
 
 .. list-table::
@@ -1117,8 +1356,10 @@ resets, for every sweep visit.
      - was colored red
 
 A meter's green, yellow and red counters (index ``m x 4 + color``) count the
-frames colored so. A frame dropped with ``REASON_ECC`` counts only as
-matching when its filter is known. A frame dropped by sequence recovery is
+frames colored so. An ATS scheduler's passed counter (index ``s x 2``) counts
+the frames given an eligibility time and its residence counter (``s x 2 +
+1``) the frames dropped with ``REASON_RESIDENCE``. A frame dropped with ``REASON_ECC`` counts only as
+matching when its filter is known. A frame dropped by ATS or sequence recovery is
 counted in the filter and meter counters as a passed frame. Counters wrap at
 2^48. ``CMD_READ_CLEAR``
 returns a counter and clears it in one step: every increment lands either in
@@ -1201,12 +1442,12 @@ Register map
      - ``INT_STATUS``
      - W1C
      - 0
-     - [12:0] interrupt causes
+     - [13:0] interrupt causes
    * - ``0x000C``
      - ``INT_ENABLE``
      - RW
      - 0
-     - [12:0] cause enables
+     - [13:0] cause enables
    * - ``0x0010``
      - ``CMD``
      - RW
@@ -1268,6 +1509,27 @@ Register map
      - RO
      - 0
      - Recovery tick count
+   * - ``0x0080``
+     - ``ATS_INC``
+     - RW
+     - 10,922,667
+     - ATS time increment per cycle in units of 2^-20 ns, 1,048,576 to
+       33,554,431
+   * - ``0x0084``
+     - ``ATS_TIME_LO``
+     - RW
+     - 0
+     - ATS time bits [31:0]
+   * - ``0x0088``
+     - ``ATS_TIME_MID``
+     - RW
+     - 0
+     - ATS time bits [63:32]
+   * - ``0x008C``
+     - ``ATS_TIME_HI``
+     - RW
+     - 0
+     - [7:0] ATS time bits [71:64]. A write loads the ATS time
    * - ``0x0040 + 4k``
      - ``DATA[k]``
      - RW
@@ -1284,7 +1546,16 @@ Register map
 Interrupt causes, by ``INT_STATUS`` bit: 0 malformed, 1 out of range,
 2 multi-hit, 3 corrected ECC error, 4 uncorrectable ECC error, 5 command done,
 6 command error, 7 stream blocked, 8 gate latch, 9 mark-all-red, 10 gate
-config change, 11 PTP step, 12 latent error. ``o_irq`` is high while any bit of
+config change, 11 PTP step, 12 latent error, 13 ATS residence discard. A write of ``ATS_INC`` below 1,048,576 is taken as 1,048,576 and one above
+33,554,431 as 33,554,431, and the register then reads that value. A read of
+``ATS_TIME_LO`` returns bits [31:0] of ``A`` in the cycle the read samples it
+and keeps the upper 40 bits, which reads of ``ATS_TIME_MID`` and
+``ATS_TIME_HI`` then return. Writes of ``ATS_TIME_LO`` and ``ATS_TIME_MID``
+are held, and a write of ``ATS_TIME_HI`` loads the 72 bits from the held words
+and its own, so ``A`` holds them in the cycle after the write takes effect.
+Stored ATS times are not moved by a load, so software loads the ATS time
+before it enables a scheduler, or resets every scheduler and group in use
+after the load. ``o_irq`` is high while any bit of
 ``INT_STATUS & INT_ENABLE`` is set, from the cycle in which the bit shows in
 ``INT_STATUS``. A cause raised in the cycle of a
 write-1-to-clear of the same bit stays set.
@@ -1419,8 +1690,33 @@ runs at a time.
      - ``function x 8 + counter``
      - 48-bit count
      - read, read-and-clear
+   * - ``TBL_ATS_CFG``
+     - 19
+     - scheduler
+     - ``ats_cfg_t``
+     - read, write
+   * - ``TBL_ATS_ST``
+     - 20
+     - scheduler
+     - ``ats_state_t``
+     - read, reset
+   * - ``TBL_ATS_GRP_CFG``
+     - 21
+     - group
+     - ``ats_group_cfg_t``
+     - read, write
+   * - ``TBL_ATS_GRP_ST``
+     - 22
+     - group
+     - ``ats_group_state_t``
+     - read, reset
+   * - ``TBL_ATS_CNT``
+     - 23
+     - ``scheduler x 2 + counter``
+     - 48-bit count
+     - read, read-and-clear
 
-A command on tables 12 to 14 or above 18 is refused with ``CERR_TABLE``.
+A command on tables 12 to 14 or above 23 is refused with ``CERR_TABLE``.
 
 Op codes: 1 read, 2 write, 3 commit, 4 clear, 5 read-and-clear, 6 change,
 7 cancel, 8 lookup, 9 reset.
@@ -1457,9 +1753,9 @@ a pipeline op.
        a cycle time below 16,000 ns, a list length of 0 or above
        ``GATE_LIST_LEN``, a filter-index or filter row that names a filter,
        gate or meter beyond the configured sizes, a recovery map row that
-       has ``valid`` set and names a function beyond ``SEQ_FUNCS``, or a recovery
-       configuration
-       outside the ranges of ``seq_cfg_t``
+       has ``valid`` set and names a function beyond ``SEQ_FUNCS``, a recovery
+       configuration outside the ranges of ``seq_cfg_t``, or an ATS
+       configuration outside the ranges under Asynchronous traffic shaping
    * - 5
      - ``CERR_PENDING``
      - A gate admin write while its change is pending or being copied
@@ -1480,19 +1776,21 @@ and raises ``IRQ_ECC_UNCORR``. A frame that read such a row is dropped with
 ``REASON_ECC``. Every row found in error is counted, also when one op reads
 several bad rows (the four SID ways) or several tables report in the same
 cycle. ``ECC_LAST`` then logs one of the rows of that cycle, and which one is
-free. A counter row that cannot be corrected is cleared, and meter, gate and
-recovery rows are handled as described below and under Sequence recovery. Other rows keep their contents until the
+free. A counter row that cannot be corrected is cleared, and meter, gate,
+recovery and ATS rows are handled as described below and under Sequence
+recovery and Asynchronous traffic shaping. Other rows keep their contents until the
 host rewrites them. ``ECC_INJECT`` flips the given low code bits on every table
 write while it is set, so one bit gives a correctable and two bits an
-uncorrectable error. Among the recovery tables it applies to the row that a
-command writes: the map and configuration rows on a write, the state row on
-a reset or clear, and the counter row on a read-and-clear. The state row that
+uncorrectable error. Among the recovery and ATS tables it applies to the row
+that a command writes: the map and configuration rows on a write, the state
+row on a reset or clear, and the counter row on a read-and-clear. The state row that
 a configuration write updates is written with a good code.
 
 A row is counted each time an op reads it from its RAM. An op that takes the
 row from an older op in flight on the same row (the meter state, the
-recovery state, the counters, a gate's octet count) does not read the RAM and
-counts nothing. The meter and recovery state rows are the exception: where
+recovery state, the ATS state rows, the counters, a gate's octet count) does
+not read the RAM and counts nothing. The meter, recovery and ATS state rows
+are the exception: where
 the older op wrote its row with ``ECC_INJECT`` bits, the op that takes the
 row counts and handles it exactly as a read of that row from the RAM would,
 so an injected error is found whatever the spacing of the ops. A meter
@@ -1616,7 +1914,7 @@ through its calendar slot, walking the row index from 0 to the depth of the
 largest pipeline table and wrapping. A scrub op reads that row in every
 pipeline table that has it (the SID ways, the filter-index and filter tables,
 the meter configuration and state, the recovery map, configuration and state,
-and the counters). Every error it finds is counted, logged and raises its interrupt cause like an error found by a frame.
+the ATS scheduler and group configuration and state, and the counters). Every error it finds is counted, logged and raises its interrupt cause like an error found by a frame.
 Every row of every pipeline table is read once in every pass of the row
 index, which takes ``SCRUB_PERIOD`` cycles per row of the deepest pipeline
 table (10.9 ms by default), whatever the other rows hold.
@@ -1634,12 +1932,13 @@ A row with a bit that fails for good is therefore reported and rewritten on
 every pass, and it keeps no other row from being read, nor any row read
 after it from being corrected.
 
-The recovery map and configuration tables hold and replace a corrected row
+The recovery map and configuration tables and the two ATS configuration
+tables hold and replace a corrected row
 in the same way, and write it back in the first cycle in which no op reads or
 writes that table. A sweep visit reads the configuration table, so for that
 table only idle cycles and ops that use no recovery function serve, and no
 bound is given when every cycle carries an op that uses it. The recovery
-state row is written back corrected by the scrub op itself.
+and ATS state rows are written back corrected by the scrub op itself.
 
 The scrubber never changes a row's contents otherwise: a host write to the row
 between the scrub read and its write-back cancels the write-back, and a row
@@ -1692,6 +1991,7 @@ every table row to its empty value with a valid code: invalid SID, CAM and
 filter-index entries, zero filter, meter and gate rows, empty buckets with
 ``t_last`` zero, zero recovery map and configuration rows, recovery state
 rows in the reset state with the timer and latent error detection off, zero
+ATS configuration rows, ATS state rows at their floors for ``A = 0``, zero
 counters and clear latches. The recovery tick count starts at zero in the
 first cycle after reset. ``STATUS`` bit 0 is set when
 this ends, after at most 8,192 cycles for the default sizes. The ports hold
@@ -1710,6 +2010,14 @@ Where requests meet
   dispatched before the command is judged on the old state or row, one
   dispatched after it on the new one, and a read-and-clear returns every
   increment of the frames dispatched before it and none of those after it.
+- Two frames on one ATS scheduler, or on two schedulers of one group, in
+  consecutive cycles: the later one sees the state the earlier one left.
+- A frame and an ATS configuration write, reset or counter read-and-clear on
+  its scheduler or group: ordered by dispatch. A frame dispatched before the
+  command uses the old row, one dispatched after it the new one.
+- A frame and a sweep visit or scrub on one ATS row: ordered by dispatch, with
+  the same outcome either way, because a raise to the floor changes no later
+  outcome.
 - A frame and a sweep visit on one recovery function: ordered by dispatch.
   Pending tests, reset points and timeouts are served by whichever comes
   first, with the same outcome.

@@ -15,6 +15,8 @@ package hm_pkg;
   localparam int unsigned NUM_GATES = 128;
   localparam int unsigned LIST_LEN = 64;
   localparam int unsigned NUM_SEQ_FUNCS = 1024;
+  localparam int unsigned NUM_ATS_SCHEDS = 1024;
+  localparam int unsigned NUM_ATS_GROUPS = 256;
 
   localparam int unsigned HANDLE_W = 12;
   localparam int unsigned FILTER_W = 10;
@@ -22,6 +24,8 @@ package hm_pkg;
   localparam int unsigned GATE_W = 7;
   localparam int unsigned LIST_IDX_W = 6;
   localparam int unsigned SEQ_FN_W = 10;
+  localparam int unsigned ATS_W = 10;
+  localparam int unsigned ATS_GROUP_W = 8;
   localparam int unsigned INDEX_W = 16;
 
   // PIPELINE STAGES
@@ -32,8 +36,9 @@ package hm_pkg;
   localparam int unsigned ST_GATE_OUT = 23;
   localparam int unsigned ST_MTR_OUT = 26;
   localparam int unsigned ST_ACT_OUT = 27;
-  localparam int unsigned ST_SEQ_OUT = 29;
-  localparam int unsigned LATENCY = 30;
+  localparam int unsigned ST_ATS_OUT = 29;
+  localparam int unsigned ST_SEQ_OUT = 31;
+  localparam int unsigned LATENCY = 32;
 
   // TIME
   localparam int unsigned TIME_W = 64;
@@ -47,6 +52,7 @@ package hm_pkg;
   localparam int unsigned ELAPSED_W = 27;
   localparam int unsigned REBASE_LOG2 = 20;
   localparam int unsigned GATE_REF_ALLOW_LOG2 = 18;
+  localparam int unsigned ATS_NS_W = 52;  // eligibility and ATS times in whole ns
 
   // FRAME FIELDS
   localparam int unsigned LEN_W = 14;
@@ -135,7 +141,8 @@ package hm_pkg;
     REASON_YELLOW      = 4'd9,
     REASON_DUPLICATE   = 4'd10,
     REASON_ROGUE       = 4'd11,
-    REASON_TAGLESS     = 4'd12
+    REASON_TAGLESS     = 4'd12,
+    REASON_RESIDENCE   = 4'd13   // ranks after REASON_YELLOW
   } reason_e;
 
   typedef enum logic [1:0] {
@@ -159,6 +166,8 @@ package hm_pkg;
     logic [GATE_W-1:0]   gate_id;
     logic                meter_valid;
     logic [METER_W-1:0]  meter_id;
+    logic                ats_valid;
+    logic [ATS_W-1:0]    ats_id;
     logic                sdu_fail;
     logic                blocked;
     logic                ecc_err;
@@ -189,6 +198,8 @@ package hm_pkg;
     logic                handle_valid;
     logic [HANDLE_W-1:0] handle;
     logic                recovered;
+    logic                elig_valid;
+    logic [ATS_NS_W-1:0] elig_time;
   } result_t;
 
   // Counter updates handed from the result to the statistics.
@@ -226,6 +237,19 @@ package hm_pkg;
     logic [SEQ_LOST_W-1:0]  lost;
   } seq_upd_t;
 
+  // ATS counters of a scheduler, by index within its row
+  typedef enum logic {
+    ACNT_PASSED    = 1'b0,
+    ACNT_RESIDENCE = 1'b1
+  } ats_cnt_e;
+  localparam int unsigned NUM_ATS_CNT = 2;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [ATS_W-1:0]       sched;
+    logic [NUM_ATS_CNT-1:0] inc;
+  } ats_upd_t;
+
   // valid marks a descriptor; seq may also be set by a sweep op
   typedef struct packed {
     logic                      valid;
@@ -236,6 +260,7 @@ package hm_pkg;
     logic [METER_W-1:0]        meter_id;
     color_e                    color;
     seq_upd_t                  seq;
+    ats_upd_t                  ats;
   } stats_upd_t;
 
   // HOST COMMANDS
@@ -274,7 +299,12 @@ package hm_pkg;
     TBL_SEQ_MAP    = 5'd15,
     TBL_SEQ_CFG    = 5'd16,
     TBL_SEQ_ST     = 5'd17,
-    TBL_SEQ_CNT    = 5'd18
+    TBL_SEQ_CNT    = 5'd18,
+    TBL_ATS_CFG    = 5'd19,
+    TBL_ATS_ST     = 5'd20,
+    TBL_ATS_GRP_CFG = 5'd21,
+    TBL_ATS_GRP_ST = 5'd22,
+    TBL_ATS_CNT    = 5'd23
   } table_e;
 
   typedef enum logic [2:0] {
@@ -379,7 +409,11 @@ package hm_pkg;
     logic [FILTER_W-1:0] filter_id;
   } filter_idx_t;
 
+  // The ATS fields lead, so that the older fields keep their places in the
+  // low bits
   typedef struct packed {
+    logic                ats_valid;
+    logic [ATS_W-1:0]    ats_id;
     logic [LEN_W-1:0]    max_sdu;
     logic                block_en;
     logic                gate_valid;
@@ -511,6 +545,53 @@ package hm_pkg;
     seq_upd_t upd;
   } seq_res_t;
 
+  // ASYNCHRONOUS TRAFFIC SHAPING
+  // Times are counts of 2^-ATS_FRAC ns modulo 2^ATS_TIME_W
+  localparam int unsigned ATS_FRAC = 20;
+  localparam int unsigned ATS_TIME_W = 72;
+  localparam int unsigned ATS_BYTE_TIME_W = 43;
+  localparam int unsigned ATS_DUR_W = 57;  // n x P, n below 2^14
+  localparam int unsigned ATS_FULL_W = 67;  // CBS x P
+  localparam int unsigned ATS_RES_W = 32;  // MaxResidenceTime in ns
+  localparam int unsigned ATS_INC_W = 32;
+  localparam logic [ATS_BYTE_TIME_W-1:0] ATS_BYTE_TIME_MIN = 43'd209_716;  // 40 Gb/s
+  localparam logic [ATS_BYTE_TIME_W-1:0] ATS_BYTE_TIME_MAX = 43'd8_388_608_000_000;  // 1 kb/s
+  localparam logic [ATS_INC_W-1:0] ATS_INC_RESET = 32'd10_922_667;  // 96 MHz period
+  localparam logic [ATS_INC_W-1:0] ATS_INC_MIN = 32'd1_048_576;  // 1 ns
+  localparam logic [ATS_INC_W-1:0] ATS_INC_MAX = 32'd33_554_431;  // just under 32 ns
+  localparam int unsigned ATS_D_LOG2 = 67;  // D, at least every f and n x P
+  localparam int unsigned ATS_LAG_LOG2 = 33;  // 2^13 ns, the oldest arrival behind dispatch
+  localparam int unsigned ATS_LEAD_LOG2 = 53;  // 2^33 ns, arrival lead plus MaxResidenceTime
+  localparam int unsigned ATS_STEP_WIN_LOG2 = 33;  // 2^13 ns of dispatch arrivals after a step
+
+  typedef struct packed {
+    logic                       enable;
+    logic [ATS_GROUP_W-1:0]     group_id;
+    logic [ATS_BYTE_TIME_W-1:0] byte_time;
+    logic [BURST_W-1:0]         cbs;
+  } ats_cfg_t;
+
+  typedef struct packed {
+    logic [ATS_TIME_W-1:0] bucket_empty;
+  } ats_state_t;
+
+  typedef struct packed {
+    logic [ATS_RES_W-1:0] max_residence;
+  } ats_group_cfg_t;
+
+  typedef struct packed {
+    logic [ATS_TIME_W-1:0] group_elig;
+  } ats_group_state_t;
+
+  // Outcome of an op at the ATS step, for the merge and the counters
+  typedef struct packed {
+    logic                drop;
+    reason_e             reason;
+    logic                elig_valid;
+    logic [ATS_NS_W-1:0] elig_time;
+    ats_upd_t            upd;
+  } ats_res_t;
+
   // INTERRUPT CAUSES
   localparam int unsigned IRQ_MALFORMED = 0;
   localparam int unsigned IRQ_RANGE = 1;
@@ -525,7 +606,8 @@ package hm_pkg;
   localparam int unsigned IRQ_GATE_CHANGE = 10;
   localparam int unsigned IRQ_PTP_STEP = 11;
   localparam int unsigned IRQ_LATENT = 12;
-  localparam int unsigned NUM_IRQ = 13;
+  localparam int unsigned IRQ_ATS_DISCARD = 13;
+  localparam int unsigned NUM_IRQ = 14;
 
   // ECC
   // Check bits of an extended Hamming code over WIDTH data bits
