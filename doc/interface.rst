@@ -885,7 +885,7 @@ The rate is programmed as the octet time ``P = 8 x 10^9 x 2^20 / CIR``
 The accepted range is 1 kb/s to 40 Gb/s, that is ``P`` from 209,716 to
 8,388,608,000,000. At 40 Gb/s the exact octet time is 209,715.2 units, so the
 programmed rate is below ``CIR`` by at most 3.9 x 10^-6 of it, and less at
-lower rates. ``cbs`` is at most 2^24 octets. A frame of ``n`` octets (the
+lower rates. ``cbs`` is 0 to 2^24 octets. A frame of ``n`` octets (the
 descriptor's ``length``) lasts ``d = n x P`` and a full bucket ``f = cbs x P``,
 so ``d`` is below 2^57 and ``f`` below 2^67 units.
 
@@ -913,7 +913,7 @@ descriptor dispatched while the step window is open. A strobe on
 ``i_ptp_step`` in cycle ``n`` opens the window in cycle ``s = n + 1``, and a
 load of the ATS time that holds in cycle ``s`` opens it there too. The window
 stays open in every cycle ``k >= s`` with ``A(k) - A(s) < 2^33`` (2^13 ns),
-and a new strobe or load opens it again. A frame stamped before a small step
+and a new strobe or load opens it again. The window is closed after reset. A frame stamped before a small step
 still looks in range, but its age is wrong by the step, and the dispatch time
 can only make its arrival later.
 
@@ -1021,6 +1021,8 @@ group's configuration and state rows. Only these rows are counted for it.
   that finds a lost state row is dropped with ``REASON_ECC`` and changes no
   other state or counter. Every op that uses the row rewrites it: a frame, a
   sweep visit, a scrub, a host read and a reset, which then writes its floor.
+  The error is counted in each case, and a host read returns the rewritten
+  value, normalized, without a command error.
 - A frame dropped with ``REASON_ECC`` by ATS adds to no ATS counter.
 - The two counters of a scheduler are one row. An uncorrectable counter row
   clears both, and ``ECC_LAST`` names it by index ``s x 2``.
