@@ -1360,9 +1360,10 @@ resets, for every sweep visit.
 A meter's green, yellow and red counters (index ``m x 4 + color``) count the
 frames colored so. An ATS scheduler's passed counter (index ``s x 2``) counts
 the frames given an eligibility time and its residence counter (``s x 2 +
-1``) the frames dropped with ``REASON_RESIDENCE``. A frame dropped with ``REASON_ECC`` counts only as
-matching when its filter is known. A frame dropped by ATS or sequence recovery is
-counted in the filter and meter counters as a passed frame. Counters wrap at
+1``) the frames dropped with ``REASON_RESIDENCE``. A frame dropped with ``REASON_ECC`` by an earlier stage counts only as
+matching when its filter is known. A frame dropped by ATS or sequence
+recovery, also with ``REASON_ECC`` for one of their own rows, is counted in
+the filter and meter counters as a passed frame. Counters wrap at
 2^48. ``CMD_READ_CLEAR``
 returns a counter and clears it in one step: every increment lands either in
 the value read or after the clear.
