@@ -5,7 +5,8 @@ module hm_filter
     parameter int unsigned HANDLES = NUM_HANDLES,
     parameter int unsigned FILTERS = NUM_FILTERS,
     parameter int unsigned GATES   = NUM_GATES,
-    parameter int unsigned METERS  = NUM_METERS
+    parameter int unsigned METERS  = NUM_METERS,
+    parameter int unsigned ATS_SCHEDS = NUM_ATS_SCHEDS
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
@@ -105,7 +106,8 @@ module hm_filter
       end else if (32'(i_cmd.index) >= FILTERS) begin
         cmd_err = CERR_INDEX;
       end else if (cmd_write && ((cmd_cfg_row.gate_valid && (32'(cmd_cfg_row.gate_id) >= GATES))
-          || (cmd_cfg_row.meter_valid && (32'(cmd_cfg_row.meter_id) >= METERS)))) begin
+          || (cmd_cfg_row.meter_valid && (32'(cmd_cfg_row.meter_id) >= METERS))
+          || (cmd_cfg_row.ats_valid && (32'(cmd_cfg_row.ats_id) >= ATS_SCHEDS)))) begin
         cmd_err = CERR_RANGE;
       end
     end
@@ -311,7 +313,8 @@ module hm_filter
     (i_rst_n && i_op.valid) |-> ##DEPTH o_op.valid);
   a_blocked_needs_filter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_flt.blocked || o_flt.sdu_fail || o_flt.gate_valid || o_flt.meter_valid)
+    (o_flt.blocked || o_flt.sdu_fail || o_flt.gate_valid || o_flt.meter_valid
+        || o_flt.ats_valid)
         |-> o_flt.filter_valid);
   a_block_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -250,6 +250,8 @@ module hm_filter_cfg
         flt_nxt.gate_id = cfg_r[S_SDU].gate_valid ? cfg_r[S_SDU].gate_id : '0;
         flt_nxt.meter_valid = cfg_r[S_SDU].meter_valid;
         flt_nxt.meter_id = cfg_r[S_SDU].meter_valid ? cfg_r[S_SDU].meter_id : '0;
+        flt_nxt.ats_valid = cfg_r[S_SDU].ats_valid;
+        flt_nxt.ats_id = cfg_r[S_SDU].ats_valid ? cfg_r[S_SDU].ats_id : '0;
         flt_nxt.sdu_fail = sdu_fail_r;
         flt_nxt.blocked = blocked_now;
       end
