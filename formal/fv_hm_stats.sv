@@ -20,9 +20,13 @@ module fv_hm_stats
     input logic [      ROW_IN_W-1:0] i_upd_seq_row,
     input logic [   NUM_SEQ_CNT-1:0] i_upd_seq_inc,
     input logic [    SEQ_LOST_W-1:0] i_upd_seq_lost,
+    input logic                      i_upd_ats_valid,
+    input logic [      ROW_IN_W-1:0] i_upd_ats_row,
+    input logic [   NUM_ATS_CNT-1:0] i_upd_ats_inc,
     input logic                      i_cmd_req,
     input logic                      i_cmd_meter,
     input logic                      i_cmd_seq,
+    input logic                      i_cmd_ats,
     input logic [               1:0] i_cmd_kind,
     input logic [        ROW_IN_W:0] i_cmd_row,
     input logic [               2:0] i_cmd_sel,
@@ -32,10 +36,12 @@ module fv_hm_stats
   localparam int unsigned F_STRIDE_LOG2 = 3;
   localparam int unsigned M_STRIDE_LOG2 = 2;
   localparam int unsigned S_STRIDE_LOG2 = 3;
+  localparam int unsigned A_STRIDE_LOG2 = 1;
   // Tables of the tracked counter
   localparam logic [1:0] TRACK_FILTER = 2'd0;
   localparam logic [1:0] TRACK_METER = 2'd1;
   localparam logic [1:0] TRACK_SEQ = 2'd2;
+  localparam logic [1:0] TRACK_ATS = 2'd3;
   // A command is answered within this many cycles
   localparam int unsigned RSP_LIMIT = 8;
   localparam int unsigned RSP_CNT_W = $clog2(RSP_LIMIT + 1);
@@ -73,6 +79,7 @@ module fv_hm_stats
   logic                        cmd_sel_ok;
   cmd_err_e                    cmd_err_exp;
   logic                        cmd_on_track;
+  logic       [           2:0] cmd_sel_used;
   logic                        cleared_r;
   logic                        exp_after_clear_r;
   logic                        exp_track_r;
@@ -120,9 +127,14 @@ module fv_hm_stats
     upd.seq.func = SEQ_FN_W'(i_upd_seq_row);
     upd.seq.inc = i_upd_seq_inc;
     upd.seq.lost = i_upd_seq_lost;
+    upd.ats.valid = upd.valid && i_upd_ats_valid;
+    upd.ats.sched = ATS_W'(i_upd_ats_row);
+    upd.ats.inc = i_upd_ats_inc;
 
     cmd = '0;
-    if (i_cmd_seq) begin
+    if (i_cmd_ats) begin
+      cmd.tbl = TBL_ATS_CNT;
+    end else if (i_cmd_seq) begin
       cmd.tbl = TBL_SEQ_CNT;
     end else begin
       cmd.tbl = i_cmd_meter ? TBL_METER_CNT : TBL_FILTER_CNT;
@@ -133,7 +145,9 @@ module fv_hm_stats
       2'd2: cmd.op = CMD_READ_CLEAR;
       default: cmd.op = CMD_WRITE;
     endcase
-    if (i_cmd_seq) begin
+    if (i_cmd_ats) begin
+      cmd.index = (INDEX_W'(i_cmd_row) << A_STRIDE_LOG2) | INDEX_W'(i_cmd_sel[0]);
+    end else if (i_cmd_seq) begin
       cmd.index = (INDEX_W'(i_cmd_row) << S_STRIDE_LOG2) | INDEX_W'(i_cmd_sel);
     end else if (i_cmd_meter) begin
       cmd.index = (INDEX_W'(i_cmd_row) << M_STRIDE_LOG2) | INDEX_W'(i_cmd_sel[1:0]);
@@ -145,7 +159,8 @@ module fv_hm_stats
   hm_stats #(
       .FILTERS  (ROWS),
       .METERS   (ROWS),
-      .SEQ_FUNCS(ROWS)
+      .SEQ_FUNCS(ROWS),
+      .ATS_SCHEDS(ROWS)
   ) u_dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -184,6 +199,7 @@ module fv_hm_stats
       TRACK_FILTER: track_legal &= (32'(track_sel) < NUM_FILTER_CNT);
       TRACK_METER: track_legal &= (32'(track_sel) < NUM_METER_CNT);
       TRACK_SEQ: track_legal &= (32'(track_sel) < NUM_SEQ_CNT);
+      TRACK_ATS: track_legal &= (32'(track_sel) < NUM_ATS_CNT);
       default: track_legal = 1'b0;
     endcase
   end
@@ -205,6 +221,10 @@ module fv_hm_stats
           end
         end
       end
+      TRACK_ATS: begin
+        track_add[0] = upd.ats.valid && (upd.ats.sched == ATS_W'(track_row))
+                    && upd.ats.inc[track_sel[0]];
+      end
       default: begin
         track_add[0] = upd.valid && upd.filter_valid && (upd.filter_id == FILTER_W'(track_row))
                     && upd.filter_inc[track_sel];
@@ -216,13 +236,24 @@ module fv_hm_stats
   assign cmd_is_read = (cmd.op == CMD_READ) || (cmd.op == CMD_READ_CLEAR);
   assign cmd_is_clear = (cmd.op == CMD_READ_CLEAR);
   assign cmd_row_ok = 32'(i_cmd_row) < ROWS;
-  assign cmd_table = i_cmd_seq ? TRACK_SEQ : (i_cmd_meter ? TRACK_METER : TRACK_FILTER);
+  assign cmd_table = i_cmd_ats ? TRACK_ATS
+      : (i_cmd_seq ? TRACK_SEQ : (i_cmd_meter ? TRACK_METER : TRACK_FILTER));
 
   always_comb begin
     unique case (cmd_table)
       TRACK_SEQ: cmd_sel_ok = (32'(i_cmd_sel) < NUM_SEQ_CNT);
+      TRACK_ATS: cmd_sel_ok = 1'b1;
       TRACK_METER: cmd_sel_ok = (32'(i_cmd_sel[1:0]) < NUM_METER_CNT);
       default: cmd_sel_ok = (32'(i_cmd_sel) < NUM_FILTER_CNT);
+    endcase
+  end
+
+  // Counter that the command index names
+  always_comb begin
+    unique case (cmd_table)
+      TRACK_ATS: cmd_sel_used = {2'b00, i_cmd_sel[0]};
+      TRACK_METER: cmd_sel_used = {1'b0, i_cmd_sel[1:0]};
+      default: cmd_sel_used = i_cmd_sel;
     endcase
   end
 
@@ -237,8 +268,7 @@ module fv_hm_stats
 
   assign cmd_on_track = (cmd_err_exp == CERR_NONE) && (cmd_table == track_table)
                      && (32'(i_cmd_row) == 32'(track_row))
-                     && ((cmd_table == TRACK_METER ? {1'b0, i_cmd_sel[1:0]} : i_cmd_sel)
-                         == track_sel);
+                     && (cmd_sel_used == track_sel);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -272,6 +302,7 @@ module fv_hm_stats
   localparam int unsigned F_SEL_W = $clog2(NUM_FILTER_CNT);
   localparam int unsigned M_SEL_W = $clog2(NUM_METER_CNT);
   localparam int unsigned S_SEL_W = $clog2(NUM_SEQ_CNT);
+  localparam int unsigned A_SEL_W = $clog2(NUM_ATS_CNT);
 
   logic [CNT_W-1:0] shadow_hist_r[1:HIST];
   logic [CNT_W-1:0] shadow_at    [0:HIST];
@@ -295,12 +326,19 @@ module fv_hm_stats
   logic             m_shadow_ok;
   logic             m_cmd_ok;
   logic             s_fwd_ok;
+  logic             a_fwd_ok;
   logic             s_write_ok;
+  logic             a_write_ok;
   logic             s_coded_ok;
+  logic             a_coded_ok;
   logic             s_clean_ok;
+  logic             a_clean_ok;
   logic             s_read_ok;
+  logic             a_read_ok;
   logic             s_shadow_ok;
+  logic             a_shadow_ok;
   logic             s_cmd_ok;
+  logic             a_cmd_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -386,6 +424,8 @@ module fv_hm_stats
                  track_table == TRACK_METER, m)
   `FV_STATS_PIPE(u_dut.u_seq_cnt, S_SEL_W, NUM_SEQ_CNT, 32'(SCNT_LOST), SEQ_LOST_W,
                  track_table == TRACK_SEQ, s)
+  `FV_STATS_PIPE(u_dut.u_ats_cnt, A_SEL_W, NUM_ATS_CNT, NUM_ATS_CNT, 1,
+                 track_table == TRACK_ATS, a)
   `undef FV_STATS_PIPE
 
   always_comb begin
@@ -401,7 +441,8 @@ module fv_hm_stats
         cmd_state_ok &= (u_dut.rsp_err_r[a+1] == exp_err_r);
         cmd_state_ok &= !exp_track_r
             || ((u_dut.rsp_meter_r[a+1] == (track_table == TRACK_METER))
-                && (u_dut.rsp_seq_r[a+1] == (track_table == TRACK_SEQ)));
+                && (u_dut.rsp_seq_r[a+1] == (track_table == TRACK_SEQ))
+                && (u_dut.rsp_ats_r[a+1] == (track_table == TRACK_ATS)));
       end
     end
     init_ok = (init_busy != init_done) && (!init_busy || 32'(init_idx) < ROWS);
@@ -410,18 +451,19 @@ module fv_hm_stats
     end
     join_ok = (u_dut.u_ecc_join.out_r.corr == '0) && (u_dut.u_ecc_join.out_r.uncorr == '0)
            && (u_dut.u_ecc_join_fm.out_r.corr == '0) && (u_dut.u_ecc_join_fm.out_r.uncorr == '0)
-           && (u_dut.s_rep_r.corr == '0) && (u_dut.s_rep_r.uncorr == '0);
+           && (u_dut.u_ecc_join_sa.out_r.corr == '0) && (u_dut.u_ecc_join_sa.out_r.uncorr == '0);
   end
 
 `ifdef FORMAL
   // DECODER CUT
-  // The unbounded tasks cut the SECDED decoders of all three pipelines free and
+  // The unbounded tasks cut the SECDED decoders of all four pipelines free and
   // let them pass the word of an op unchanged and without error flags. The
   // solvers cannot follow a code word through the RAM mux, see README.
 `ifdef FV_CUT_DECODER
   localparam int unsigned F_DATA_W = NUM_FILTER_CNT * CNT_W;
   localparam int unsigned M_DATA_W = NUM_METER_CNT * CNT_W;
   localparam int unsigned S_DATA_W = NUM_SEQ_CNT * CNT_W;
+  localparam int unsigned A_DATA_W = NUM_ATS_CNT * CNT_W;
 
   always_comb begin
     if (u_dut.u_filter_cnt.valid_r[2]) begin
@@ -435,6 +477,10 @@ module fv_hm_stats
     if (u_dut.u_seq_cnt.valid_r[2]) begin
       assume (u_dut.u_seq_cnt.dec_data == u_dut.u_seq_cnt.ram_rdata[S_DATA_W-1:0]);
       assume (!u_dut.u_seq_cnt.dec_corr && !u_dut.u_seq_cnt.dec_uncorr);
+    end
+    if (u_dut.u_ats_cnt.valid_r[2]) begin
+      assume (u_dut.u_ats_cnt.dec_data == u_dut.u_ats_cnt.ram_rdata[A_DATA_W-1:0]);
+      assume (!u_dut.u_ats_cnt.dec_corr && !u_dut.u_ats_cnt.dec_uncorr);
     end
   end
 `endif
@@ -469,15 +515,15 @@ module fv_hm_stats
       f_init_state : assert (init_ok);
       f_cmd_state : assert (cmd_state_ok);
       f_join_idle : assert (join_ok);
-      f_fwd_state : assert (f_fwd_ok && m_fwd_ok && s_fwd_ok);
-      f_write_coded : assert (f_write_ok && m_write_ok && s_write_ok);
-      f_clean_state : assert (f_clean_ok && m_clean_ok && s_clean_ok);
+      f_fwd_state : assert (f_fwd_ok && m_fwd_ok && s_fwd_ok && a_fwd_ok);
+      f_write_coded : assert (f_write_ok && m_write_ok && s_write_ok && a_write_ok);
+      f_clean_state : assert (f_clean_ok && m_clean_ok && s_clean_ok && a_clean_ok);
 `ifndef FV_CUT_DECODER
-      f_rows_coded : assert (f_coded_ok && m_coded_ok && s_coded_ok);
+      f_rows_coded : assert (f_coded_ok && m_coded_ok && s_coded_ok && a_coded_ok);
 `endif
-      f_read_state : assert (f_read_ok && m_read_ok && s_read_ok);
-      f_shadow_state : assert (f_shadow_ok && m_shadow_ok && s_shadow_ok);
-      f_cmd_track : assert (f_cmd_ok && m_cmd_ok && s_cmd_ok);
+      f_read_state : assert (f_read_ok && m_read_ok && s_read_ok && a_read_ok);
+      f_shadow_state : assert (f_shadow_ok && m_shadow_ok && s_shadow_ok && a_shadow_ok);
+      f_cmd_track : assert (f_cmd_ok && m_cmd_ok && s_cmd_ok && a_cmd_ok);
 `endif
     end
   end
@@ -525,19 +571,19 @@ module fv_hm_stats
   a_join_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) join_ok);
   a_fwd_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_fwd_ok && m_fwd_ok && s_fwd_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_fwd_ok && m_fwd_ok && s_fwd_ok && a_fwd_ok);
   a_write_coded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_write_ok && m_write_ok && s_write_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_write_ok && m_write_ok && s_write_ok && a_write_ok);
   a_clean_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_clean_ok && m_clean_ok && s_clean_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_clean_ok && m_clean_ok && s_clean_ok && a_clean_ok);
   a_rows_coded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_coded_ok && m_coded_ok && s_coded_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_coded_ok && m_coded_ok && s_coded_ok && a_coded_ok);
   a_read_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_read_ok && m_read_ok && s_read_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_read_ok && m_read_ok && s_read_ok && a_read_ok);
   a_shadow_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_shadow_ok && m_shadow_ok && s_shadow_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_shadow_ok && m_shadow_ok && s_shadow_ok && a_shadow_ok);
   a_cmd_track :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_cmd_ok && m_cmd_ok && s_cmd_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_cmd_ok && m_cmd_ok && s_cmd_ok && a_cmd_ok);
 `endif
 
 endmodule

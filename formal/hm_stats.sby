@@ -40,9 +40,11 @@ flatten
 rows2_prove: cutpoint -noscopeinfo w:u_dut.u_filter_cnt.dec_data w:u_dut.u_filter_cnt.dec_corr w:u_dut.u_filter_cnt.dec_uncorr
 rows2_prove: cutpoint -noscopeinfo w:u_dut.u_meter_cnt.dec_data w:u_dut.u_meter_cnt.dec_corr w:u_dut.u_meter_cnt.dec_uncorr
 rows2_prove: cutpoint -noscopeinfo w:u_dut.u_seq_cnt.dec_data w:u_dut.u_seq_cnt.dec_corr w:u_dut.u_seq_cnt.dec_uncorr
+rows2_prove: cutpoint -noscopeinfo w:u_dut.u_ats_cnt.dec_data w:u_dut.u_ats_cnt.dec_corr w:u_dut.u_ats_cnt.dec_uncorr
 rows4_prove: cutpoint -noscopeinfo w:u_dut.u_filter_cnt.dec_data w:u_dut.u_filter_cnt.dec_corr w:u_dut.u_filter_cnt.dec_uncorr
 rows4_prove: cutpoint -noscopeinfo w:u_dut.u_meter_cnt.dec_data w:u_dut.u_meter_cnt.dec_corr w:u_dut.u_meter_cnt.dec_uncorr
 rows4_prove: cutpoint -noscopeinfo w:u_dut.u_seq_cnt.dec_data w:u_dut.u_seq_cnt.dec_corr w:u_dut.u_seq_cnt.dec_uncorr
+rows4_prove: cutpoint -noscopeinfo w:u_dut.u_ats_cnt.dec_data w:u_dut.u_ats_cnt.dec_corr w:u_dut.u_ats_cnt.dec_uncorr
 opt_clean
 
 [files]

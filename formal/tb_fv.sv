@@ -42,9 +42,13 @@ module tb_fv;
   logic      [   STATS_ROW_W-1:0] upd_seq_row;
   logic      [   NUM_SEQ_CNT-1:0] upd_seq_inc;
   logic      [    SEQ_LOST_W-1:0] upd_seq_lost;
+  logic                           upd_ats_valid;
+  logic      [   STATS_ROW_W-1:0] upd_ats_row;
+  logic      [   NUM_ATS_CNT-1:0] upd_ats_inc;
   logic                           cmd_req;
   logic                           cmd_meter;
   logic                           cmd_seq;
+  logic                           cmd_ats;
   logic      [               1:0] cmd_kind;
   logic      [     STATS_ROW_W:0] cmd_row;
   logic      [               2:0] cmd_sel;
@@ -109,9 +113,13 @@ module tb_fv;
       .i_upd_seq_row     (upd_seq_row),
       .i_upd_seq_inc     (upd_seq_inc),
       .i_upd_seq_lost    (upd_seq_lost),
+      .i_upd_ats_valid   (upd_ats_valid),
+      .i_upd_ats_row     (upd_ats_row),
+      .i_upd_ats_inc     (upd_ats_inc),
       .i_cmd_req         (cmd_req),
       .i_cmd_meter       (cmd_meter),
       .i_cmd_seq         (cmd_seq),
+      .i_cmd_ats         (cmd_ats),
       .i_cmd_kind        (cmd_kind),
       .i_cmd_row         (cmd_row),
       .i_cmd_sel         (cmd_sel),
@@ -192,17 +200,18 @@ module tb_fv;
     forever #5 clk = ~clk;
   end
 
-  // Tracked counter: a legal filter, meter or recovery counter, fixed for the run
+  // Tracked counter: a legal filter, meter, recovery or ATS counter, fixed for the run
   function automatic logic [STATS_TRACK_W-1:0] pick_track();
     logic [            1:0] table_code;
     logic [STATS_ROW_W-1:0] row;
     logic [            2:0] sel;
-    table_code = 2'($urandom_range(2));
+    table_code = 2'($urandom_range(3));
     row = STATS_ROW_W'($urandom_range(STATS_ROWS - 1));
     case (table_code)
       2'd0: sel = 3'($urandom_range(NUM_FILTER_CNT - 1));
       2'd1: sel = 3'($urandom_range(NUM_METER_CNT - 1));
-      default: sel = 3'($urandom_range(NUM_SEQ_CNT - 1));
+      2'd2: sel = 3'($urandom_range(NUM_SEQ_CNT - 1));
+      default: sel = 3'($urandom_range(NUM_ATS_CNT - 1));
     endcase
     return {table_code, row, sel};
   endfunction
@@ -279,15 +288,20 @@ module tb_fv;
       upd_seq_row = STATS_ROW_W'($urandom);
       upd_seq_inc = NUM_SEQ_CNT'($urandom);
       upd_seq_lost = SEQ_LOST_W'($urandom);
+      upd_ats_valid = 1'($urandom);
+      upd_ats_row = STATS_ROW_W'($urandom);
+      upd_ats_inc = NUM_ATS_CNT'($urandom);
       cmd_req = ($urandom_range(99) < 10);
       cmd_meter = 1'($urandom);
       cmd_seq = ($urandom_range(2) == 0);
+      cmd_ats = ($urandom_range(3) == 0);
       cmd_kind = 2'($urandom);
       cmd_row = (STATS_ROW_W + 1)'($urandom);
       cmd_sel = 3'($urandom);
       // Aim half of the commands at the tracked counter
       if (1'($urandom)) begin
         cmd_seq   = (track[STATS_TRACK_W-1-:2] == 2'd2);
+        cmd_ats   = (track[STATS_TRACK_W-1-:2] == 2'd3);
         cmd_meter = (track[STATS_TRACK_W-1-:2] == 2'd1);
         cmd_row   = (STATS_ROW_W + 1)'(track[3+:STATS_ROW_W]);
         cmd_sel   = track[2:0];

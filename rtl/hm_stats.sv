@@ -1,10 +1,11 @@
-// Per-filter, per-meter and recovery 48-bit counters with read and atomic read-and-clear.
+// Per-filter, per-meter, recovery and ATS 48-bit counters with read and atomic read-and-clear.
 module hm_stats
   import hm_pkg::*;
 #(
     parameter int unsigned FILTERS   = NUM_FILTERS,
     parameter int unsigned METERS    = NUM_METERS,
-    parameter int unsigned SEQ_FUNCS = NUM_SEQ_FUNCS
+    parameter int unsigned SEQ_FUNCS = NUM_SEQ_FUNCS,
+    parameter int unsigned ATS_SCHEDS = NUM_ATS_SCHEDS
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -20,10 +21,13 @@ module hm_stats
   localparam int unsigned F_ROW_W = (FILTERS > 1) ? $clog2(FILTERS) : 1;
   localparam int unsigned M_ROW_W = (METERS > 1) ? $clog2(METERS) : 1;
   localparam int unsigned S_ROW_W = (SEQ_FUNCS > 1) ? $clog2(SEQ_FUNCS) : 1;
-  // Counter index strides of the host index: filter x 8, meter x 4, function x 8
+  localparam int unsigned A_ROW_W = (ATS_SCHEDS > 1) ? $clog2(ATS_SCHEDS) : 1;
+  // Counter index strides of the host index: filter x 8, meter x 4, function x 8,
+  // scheduler x 2
   localparam int unsigned F_STRIDE_LOG2 = 3;
   localparam int unsigned M_STRIDE_LOG2 = 2;
   localparam int unsigned S_STRIDE_LOG2 = 3;
+  localparam int unsigned A_STRIDE_LOG2 = 1;
   // Command to response: read in the pipelines' stage 0, count in stage 4
   localparam int unsigned RSP_STAGE = 4;
 
@@ -33,15 +37,19 @@ module hm_stats
   logic                          cmd_filter;
   logic                          cmd_meter;
   logic                          cmd_seq;
+  logic                          cmd_ats;
   logic                          cmd_clear;
   cmd_err_e                      cmd_err;
   logic                          cmd_ok;
+  logic                          cmd_any;
   logic     [       INDEX_W-1:0] f_index_row;
   logic     [       INDEX_W-1:0] m_index_row;
   logic     [ F_STRIDE_LOG2-1:0] f_index_sel;
   logic     [ M_STRIDE_LOG2-1:0] m_index_sel;
   logic     [       INDEX_W-1:0] s_index_row;
   logic     [ S_STRIDE_LOG2-1:0] s_index_sel;
+  logic     [       INDEX_W-1:0] a_index_row;
+  logic     [ A_STRIDE_LOG2-1:0] a_index_sel;
 
   // PIPELINE INPUTS
   logic                          f_valid;
@@ -63,6 +71,12 @@ module hm_stats
   logic     [   NUM_SEQ_CNT-1:0] s_clear;
   logic     [ S_STRIDE_LOG2-1:0] s_sel;
   logic     [               1:0] s_inject;
+  logic                          a_valid;
+  logic     [       A_ROW_W-1:0] a_row;
+  logic     [   NUM_ATS_CNT-1:0] a_inc;
+  logic     [   NUM_ATS_CNT-1:0] a_clear;
+  logic     [ A_STRIDE_LOG2-1:0] a_sel;
+  logic     [               1:0] a_inject;
 
   // PIPELINE OUTPUTS
   logic     [         CNT_W-1:0] f_count;
@@ -77,16 +91,22 @@ module hm_stats
   logic                          s_corr;
   logic                          s_uncorr;
   logic     [       S_ROW_W-1:0] s_err_row;
+  logic     [         CNT_W-1:0] a_count;
+  logic                          a_corr;
+  logic                          a_uncorr;
+  logic     [       A_ROW_W-1:0] a_err_row;
   ecc_evt_t                      f_evt;
   ecc_evt_t                      m_evt;
   ecc_evt_t                      s_evt;
+  ecc_evt_t                      a_evt;
   ecc_rep_t                      fm_rep;
-  ecc_rep_t                      s_rep_r;
+  ecc_rep_t                      sa_rep;
 
   // RESPONSE
   logic                          rsp_valid_r   [1:RSP_STAGE];
   logic                          rsp_meter_r   [1:RSP_STAGE];
   logic                          rsp_seq_r     [1:RSP_STAGE];
+  logic                          rsp_ats_r     [1:RSP_STAGE];
   cmd_err_e                      rsp_err_r     [1:RSP_STAGE];
   cmd_rsp_t                      rsp_nxt;
   cmd_rsp_t                      rsp_r;
@@ -101,6 +121,7 @@ module hm_stats
   assign cmd_filter = op_host && (i_cmd.tbl == TBL_FILTER_CNT);
   assign cmd_meter = op_host && (i_cmd.tbl == TBL_METER_CNT);
   assign cmd_seq = op_host && (i_cmd.tbl == TBL_SEQ_CNT);
+  assign cmd_ats = op_host && (i_cmd.tbl == TBL_ATS_CNT);
   assign cmd_clear = (i_cmd.op == CMD_READ_CLEAR);
   assign f_index_row = i_cmd.index >> F_STRIDE_LOG2;
   assign m_index_row = i_cmd.index >> M_STRIDE_LOG2;
@@ -108,6 +129,8 @@ module hm_stats
   assign m_index_sel = i_cmd.index[M_STRIDE_LOG2-1:0];
   assign s_index_row = i_cmd.index >> S_STRIDE_LOG2;
   assign s_index_sel = i_cmd.index[S_STRIDE_LOG2-1:0];
+  assign a_index_row = i_cmd.index >> A_STRIDE_LOG2;
+  assign a_index_sel = i_cmd.index[A_STRIDE_LOG2-1:0];
 
   always_comb begin
     cmd_err = CERR_NONE;
@@ -121,10 +144,13 @@ module hm_stats
       cmd_err = CERR_INDEX;
     end else if (cmd_seq && (32'(s_index_row) >= SEQ_FUNCS)) begin
       cmd_err = CERR_INDEX;
+    end else if (cmd_ats && (32'(a_index_row) >= ATS_SCHEDS)) begin
+      cmd_err = CERR_INDEX;
     end
   end
 
-  assign cmd_ok = (cmd_filter || cmd_meter || cmd_seq) && (cmd_err == CERR_NONE);
+  assign cmd_any = cmd_filter || cmd_meter || cmd_seq || cmd_ats;
+  assign cmd_ok = cmd_any && (cmd_err == CERR_NONE);
 
   // FILTER COUNTERS
   // A command or scrub op never carries an update, so each pipeline takes
@@ -274,6 +300,54 @@ module hm_stats
       .o_err_row  (s_err_row)
   );
 
+  // ATS COUNTERS
+  // Passed and residence counts of a scheduler share one row, so an
+  // uncorrectable row clears both.
+  always_comb begin
+    a_valid = i_upd.ats.valid;
+    a_row = A_ROW_W'(i_upd.ats.sched);
+    a_inc = i_upd.ats.inc;
+    a_clear = '0;
+    a_sel = '0;
+    a_inject = '0;
+    if (op_scrub) begin
+      a_valid = 32'(i_op.index) < ATS_SCHEDS;
+      a_row   = A_ROW_W'(i_op.index);
+      a_inc   = '0;
+    end
+    if (cmd_ats) begin
+      a_valid = cmd_ok;
+      a_sel   = a_index_sel;
+      a_row   = A_ROW_W'(a_index_row);
+      a_inc   = '0;
+      if (cmd_clear) begin
+        a_clear[a_index_sel] = 1'b1;
+        a_inject = i_cmd.inject;
+      end
+    end
+  end
+
+  hm_stats_rmw #(
+      .ROWS    (ATS_SCHEDS),
+      .COUNTERS(NUM_ATS_CNT)
+  ) u_ats_cnt (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_init_busy(i_init_busy),
+      .i_init_idx (i_init_idx),
+      .i_valid    (a_valid),
+      .i_row      (a_row),
+      .i_inc      (a_inc),
+      .i_add      (1'b0),
+      .i_clear    (a_clear),
+      .i_sel      (a_sel),
+      .i_inject   (a_inject),
+      .o_count    (a_count),
+      .o_corr     (a_corr),
+      .o_uncorr   (a_uncorr),
+      .o_err_row  (a_err_row)
+  );
+
   // RESPONSE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,7 +355,7 @@ module hm_stats
         rsp_valid_r[s] <= 1'b0;
       end
     end else begin
-      rsp_valid_r[1] <= cmd_filter || cmd_meter || cmd_seq;
+      rsp_valid_r[1] <= cmd_any;
       for (int s = 2; s <= RSP_STAGE; s++) begin
         rsp_valid_r[s] <= rsp_valid_r[s-1];
       end
@@ -291,10 +365,12 @@ module hm_stats
   always_ff @(posedge i_clk) begin
     rsp_meter_r[1] <= cmd_meter;
     rsp_seq_r[1]   <= cmd_seq;
+    rsp_ats_r[1]   <= cmd_ats;
     rsp_err_r[1]   <= cmd_err;
     for (int s = 2; s <= RSP_STAGE; s++) begin
       rsp_meter_r[s] <= rsp_meter_r[s-1];
       rsp_seq_r[s]   <= rsp_seq_r[s-1];
+      rsp_ats_r[s]   <= rsp_ats_r[s-1];
       rsp_err_r[s]   <= rsp_err_r[s-1];
     end
   end
@@ -309,6 +385,8 @@ module hm_stats
           rsp_nxt.rdata = DATA_W'(m_count);
         end else if (rsp_seq_r[RSP_STAGE]) begin
           rsp_nxt.rdata = DATA_W'(s_count);
+        end else if (rsp_ats_r[RSP_STAGE]) begin
+          rsp_nxt.rdata = DATA_W'(a_count);
         end else begin
           rsp_nxt.rdata = DATA_W'(f_count);
         end
@@ -343,10 +421,13 @@ module hm_stats
     s_evt.uncorr = s_uncorr;
     s_evt.tbl = TBL_SEQ_CNT;
     s_evt.index = INDEX_W'(s_err_row) << S_STRIDE_LOG2;
+    a_evt = '0;
+    a_evt.corr = a_corr;
+    a_evt.uncorr = a_uncorr;
+    a_evt.tbl = TBL_ATS_CNT;
+    a_evt.index = INDEX_W'(a_err_row) << A_STRIDE_LOG2;
   end
 
-  // The recovery report waits one cycle so that all three reach the log
-  // together.
   hm_ecc_join u_ecc_join_fm (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -355,19 +436,19 @@ module hm_stats
       .o_evt  (fm_rep)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s_rep_r <= '0;
-    end else begin
-      s_rep_r <= ecc_rep_of(s_evt);
-    end
-  end
+  hm_ecc_join u_ecc_join_sa (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_evt_a(ecc_rep_of(s_evt)),
+      .i_evt_b(ecc_rep_of(a_evt)),
+      .o_evt  (sa_rep)
+  );
 
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_evt_a(fm_rep),
-      .i_evt_b(s_rep_r),
+      .i_evt_b(sa_rep),
       .o_evt  (o_ecc)
   );
 
@@ -385,7 +466,7 @@ module hm_stats
 
   a_no_op_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_init_busy |-> !i_op.valid && !i_upd.valid && !i_upd.seq.valid);
+    i_init_busy |-> !i_op.valid && !i_upd.valid && !i_upd.seq.valid && !i_upd.ats.valid);
   a_update_is_descriptor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_upd.valid |-> (i_op.valid && (i_op.kind == OP_DESC)));
@@ -395,6 +476,9 @@ module hm_stats
   a_seq_update_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_upd.seq.valid |-> (32'(i_upd.seq.func) < SEQ_FUNCS));
+  a_ats_update_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_upd.ats.valid |-> (i_upd.valid && (32'(i_upd.ats.sched) < ATS_SCHEDS)));
   a_update_ids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_upd.valid |-> (!i_upd.filter_valid || (32'(i_upd.filter_id) < FILTERS))
@@ -402,13 +486,13 @@ module hm_stats
         && (32'(i_upd.color) < NUM_METER_CNT))));
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cmd_filter || cmd_meter || cmd_seq) |-> !cmd_in_flight);
+    cmd_any |-> !cmd_in_flight);
   a_rsp_per_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && (cmd_filter || cmd_meter || cmd_seq)) |-> ##(RSP_STAGE + 1) o_rsp.valid);
+    (i_rst_n && cmd_any) |-> ##(RSP_STAGE + 1) o_rsp.valid);
   a_rsp_only_for_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> $past(
-      cmd_filter || cmd_meter || cmd_seq, RSP_STAGE + 1
+      cmd_any, RSP_STAGE + 1
   ));
   a_rsp_idle_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
