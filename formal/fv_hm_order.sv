@@ -8,7 +8,9 @@ module fv_hm_order
     parameter int unsigned METERS   = 2,
     parameter int unsigned GATES    = 2,
     parameter int unsigned GATE_LIST_LEN = 4,
-    parameter int unsigned SEQ_FUNCS = 2
+    parameter int unsigned SEQ_FUNCS = 2,
+    parameter int unsigned ATS_SCHEDS = 2,
+    parameter int unsigned ATS_GROUPS = 2
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -66,6 +68,9 @@ module fv_hm_order
   logic                     res_handle_valid;
   logic     [ HANDLE_W-1:0] res_handle;
   logic                     res_recovered;
+  logic                     res_elig_valid;
+  logic     [ ATS_NS_W-1:0] res_elig_time;
+  logic     [ ATS_NS_W-1:0] ats_time;
   logic                     disp_valid;
   logic     [   PORT_W-1:0] disp_port;
   logic                     disp_op_valid;
@@ -102,7 +107,9 @@ module fv_hm_order
       .METERS       (METERS),
       .GATES        (GATES),
       .GATE_LIST_LEN(GATE_LIST_LEN),
-      .SEQ_FUNCS    (SEQ_FUNCS)
+      .SEQ_FUNCS    (SEQ_FUNCS),
+      .ATS_SCHEDS   (ATS_SCHEDS),
+      .ATS_GROUPS   (ATS_GROUPS)
   ) u_dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -140,6 +147,9 @@ module fv_hm_order
       .o_res_handle_valid(res_handle_valid),
       .o_res_handle      (res_handle),
       .o_res_recovered   (res_recovered),
+      .o_res_elig_valid  (res_elig_valid),
+      .o_res_elig_time   (res_elig_time),
+      .o_ats_time        (ats_time),
       .o_disp_valid      (disp_valid),
       .o_disp_port       (disp_port),
       .o_disp_op_valid   (disp_op_valid),

@@ -22,10 +22,10 @@ module fv_hm_seqrec
 );
 
   localparam int unsigned INIT_ROWS = (HANDLES > FUNCS) ? HANDLES : FUNCS;
-  localparam int unsigned AT_ACT = ST_ACT_OUT - ST_SID_OUT;  // age of an op at stage 27
+  localparam int unsigned AT_ACT = ST_ATS_OUT - ST_SID_OUT;  // age of an op at stage 29
   localparam int unsigned AT_STEP = AT_ACT + 1;  // age at which the unit's step holds the op
-  localparam int unsigned AT_OUT = ST_SEQ_OUT - ST_SID_OUT;  // age of an op at stage 29
-  localparam int unsigned LAG = ST_ACT_OUT;  // cycles by which the late tick runs behind
+  localparam int unsigned AT_OUT = ST_SEQ_OUT - ST_SID_OUT;  // age of an op at stage 31
+  localparam int unsigned LAG = ST_ATS_OUT;  // cycles by which the late tick runs behind
   localparam int unsigned HIST = 32;
   localparam int unsigned TICK_JUMP_MAX = 1 << 20;
   localparam int unsigned NO_RSP_WAIT = AT_OUT + 4;
@@ -441,8 +441,8 @@ module fv_hm_seqrec
       .i_init_idx  (init_idx),
       .i_op_sid    (op_sid),
       .i_sid       (sid_in),
-      .i_op_act    (op_act),
-      .i_act_pass  (act_pass),
+      .i_op_ats    (op_act),
+      .i_ats_pass  (act_pass),
       .i_cmd       (cmd_r),
       .i_tick_div  (i_tick_div),
       .o_tick      (tick),

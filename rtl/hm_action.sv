@@ -11,6 +11,9 @@ module hm_action
     input  mtr_res_t   i_mtr,
     output op_t        o_op_act,
     output logic       o_act_pass,
+    input  ats_res_t   i_ats,
+    output op_t        o_op_ats,
+    output logic       o_ats_pass,
     input  seq_res_t   i_seq,
     output result_t    o_result,
     output stats_upd_t o_stats,
@@ -33,7 +36,9 @@ module hm_action
   result_t    result_nxt;
   stats_upd_t stats_nxt;
 
-  // RECOVERY MERGE
+  // ATS AND RECOVERY MERGE
+  result_t    ats_nxt;
+  stats_upd_t ats_stats_nxt;
   result_t    final_nxt;
   stats_upd_t final_stats_nxt;
 
@@ -43,9 +48,10 @@ module hm_action
   result_t    result_r        [ST_ACT_OUT:LATENCY];
   stats_upd_t stats_r         [ST_ACT_OUT:LATENCY];
 
-  // Multi-hit is reported by identification and the gate is known to its unit
+  // Multi-hit is reported by identification, and the gate and scheduler are
+  // known to their units
   logic       unused_inputs;
-  assign unused_inputs = ^{i_sid.multi_hit, i_flt.gate_id};
+  assign unused_inputs = ^{i_sid.multi_hit, i_flt.gate_id, i_flt.ats_valid, i_flt.ats_id};
 
   assign desc = i_op.valid && (i_op.kind == OP_DESC);
   assign any_ecc = i_sid.ecc_err || i_flt.ecc_err || i_gate.ecc_err || i_mtr.ecc_err;
@@ -126,15 +132,34 @@ module hm_action
     end
   end
 
+  // ATS MERGE
+  // ATS and recovery only judge frames that pass every earlier stage, so
+  // their drops can only replace a pass, and the filter and meter counts stay
+  // those of a passed frame.
+  always_comb begin
+    ats_nxt = result_r[ST_ATS_OUT];
+    if (ats_nxt.pass && i_ats.drop) begin
+      ats_nxt.pass   = 1'b0;
+      ats_nxt.reason = i_ats.reason;
+    end
+    if (ats_nxt.pass && i_ats.elig_valid) begin
+      ats_nxt.elig_valid = 1'b1;
+      ats_nxt.elig_time  = i_ats.elig_time;
+    end
+    ats_stats_nxt = stats_r[ST_ATS_OUT];
+    ats_stats_nxt.ats = i_ats.upd;
+  end
+
   // RECOVERY MERGE
-  // Recovery only judges frames that pass every earlier stage, so its drop
-  // can only replace a pass. The filter and meter counts stay those of a
-  // passed frame.
+  // A frame that recovery drops keeps its ATS counts but loses its
+  // eligibility time.
   always_comb begin
     final_nxt = result_r[ST_SEQ_OUT];
     if (final_nxt.pass && i_seq.drop) begin
-      final_nxt.pass   = 1'b0;
-      final_nxt.reason = i_seq.reason;
+      final_nxt.pass       = 1'b0;
+      final_nxt.reason     = i_seq.reason;
+      final_nxt.elig_valid = 1'b0;
+      final_nxt.elig_time  = '0;
     end
     final_nxt.recovered = final_nxt.valid && i_seq.recovered;
     final_stats_nxt = stats_r[ST_SEQ_OUT];
@@ -158,6 +183,8 @@ module hm_action
         result_r[s] <= result_r[s-1];
         stats_r[s]  <= stats_r[s-1];
       end
+      result_r[ST_ATS_OUT+1] <= ats_nxt;
+      stats_r[ST_ATS_OUT+1]  <= ats_stats_nxt;
       valid_r[LATENCY]  <= valid_r[ST_SEQ_OUT];
       result_r[LATENCY] <= final_nxt;
       stats_r[LATENCY]  <= final_stats_nxt;
@@ -179,6 +206,14 @@ module hm_action
 
   assign o_act_pass = result_r[ST_ACT_OUT].pass;
 
+  // Op and verdict after ATS for recovery
+  always_comb begin
+    o_op_ats = op_r[ST_ATS_OUT];
+    o_op_ats.valid = valid_r[ST_ATS_OUT];
+  end
+
+  assign o_ats_pass = result_r[ST_ATS_OUT].pass && !i_ats.drop;
+
   always_comb begin
     o_op = op_r[LATENCY];
     o_op.valid = valid_r[LATENCY];
@@ -190,7 +225,8 @@ module hm_action
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (ST_ACT_OUT == ST_MTR_OUT + 1 && ST_SEQ_OUT > ST_ACT_OUT && LATENCY == ST_SEQ_OUT + 1)
+    assert (ST_ACT_OUT == ST_MTR_OUT + 1 && ST_ATS_OUT > ST_ACT_OUT
+        && ST_SEQ_OUT > ST_ATS_OUT + 1 && LATENCY == ST_SEQ_OUT + 1)
     else $error("hm_action: stage numbers do not fit the merge registers");
   end
 
@@ -217,6 +253,21 @@ module hm_action
   a_act_pass_is_descriptor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_act_pass |-> (o_op_act.valid && (o_op_act.kind == OP_DESC)));
+  a_ats_drops_a_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_ats.drop || i_ats.elig_valid) |-> (valid_r[ST_ATS_OUT] && result_r[ST_ATS_OUT].pass));
+  a_ats_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ats.drop |-> (i_ats.reason inside {REASON_ECC, REASON_RESIDENCE}));
+  a_ats_update_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ats.upd.valid |-> (valid_r[ST_ATS_OUT] && (op_r[ST_ATS_OUT].kind == OP_DESC)));
+  a_elig_only_on_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_result.valid && o_result.pass) |-> (!o_result.elig_valid && o_result.elig_time == '0));
+  a_ats_pass_is_descriptor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ats_pass |-> (o_op_ats.valid && (o_op_ats.kind == OP_DESC)));
   a_recovery_drops_a_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_seq.drop |-> (valid_r[ST_SEQ_OUT] && result_r[ST_SEQ_OUT].pass));

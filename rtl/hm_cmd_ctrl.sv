@@ -9,7 +9,9 @@ module hm_cmd_ctrl
     parameter int unsigned GATES = NUM_GATES,
     parameter int unsigned GATE_LIST_LEN = LIST_LEN,
     parameter int unsigned SEQ_FUNCS = NUM_SEQ_FUNCS,
-    parameter int unsigned NUM_RSP = 7
+    parameter int unsigned ATS_SCHEDS = NUM_ATS_SCHEDS,
+    parameter int unsigned ATS_GROUPS = NUM_ATS_GROUPS,
+    parameter int unsigned NUM_RSP = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -54,6 +56,7 @@ module hm_cmd_ctrl
   localparam int unsigned FILTER_SLOT_W = 3;
   localparam int unsigned METER_SLOT_W = 2;
   localparam int unsigned SEQ_SLOT_W = 3;
+  localparam int unsigned ATS_SLOT_W = 1;
 
   // Recovery configuration ranges
   localparam int unsigned SEQ_PATHS_MIN = 2;
@@ -89,9 +92,11 @@ module hm_cmd_ctrl
   gate_cfg_t                 data_gate;
   seq_map_t                  data_seq_map;
   seq_cfg_t                  data_seq_cfg;
+  ats_cfg_t                  data_ats_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      seq_cfg_bad;
   logic                      seq_lat_bad;
+  logic                      ats_cfg_bad;
 
   assign data_filter_idx = filter_idx_t'(i_wdata[$bits(filter_idx_t)-1:0]);
   assign data_filter = filter_cfg_t'(i_wdata[$bits(filter_cfg_t)-1:0]);
@@ -100,10 +105,11 @@ module hm_cmd_ctrl
   assign data_gate = gate_cfg_t'(i_wdata[$bits(gate_cfg_t)-1:0]);
   assign data_seq_map = seq_map_t'(i_wdata[$bits(seq_map_t)-1:0]);
   assign data_seq_cfg = seq_cfg_t'(i_wdata[$bits(seq_cfg_t)-1:0]);
+  assign data_ats_cfg = ats_cfg_t'(i_wdata[$bits(ats_cfg_t)-1:0]);
 
   // Tables 12 to 14 exist only in the error log
   assign tbl_known = (i_tbl <= TABLE_W'(TBL_METER_CNT))
-      || ((i_tbl >= TABLE_W'(TBL_SEQ_MAP)) && (i_tbl <= TABLE_W'(TBL_SEQ_CNT)));
+      || ((i_tbl >= TABLE_W'(TBL_SEQ_MAP)) && (i_tbl <= TABLE_W'(TBL_ATS_CNT)));
 
   always_comb begin
     op_allowed = 1'b0;
@@ -115,9 +121,11 @@ module hm_cmd_ctrl
       TBL_METER_ST, TBL_GATE_ST: op_allowed = i_op inside {CMD_READ, CMD_CLEAR};
       TBL_GATE_OPER: op_allowed = i_op == CMD_READ;
       TBL_GATE_CFG: op_allowed = i_op inside {CMD_READ, CMD_WRITE, CMD_CHANGE, CMD_CANCEL};
-      TBL_FILTER_CNT, TBL_METER_CNT, TBL_SEQ_CNT:
+      TBL_FILTER_CNT, TBL_METER_CNT, TBL_SEQ_CNT, TBL_ATS_CNT:
       op_allowed = i_op inside {CMD_READ, CMD_READ_CLEAR};
-      TBL_SEQ_MAP, TBL_SEQ_CFG: op_allowed = i_op inside {CMD_READ, CMD_WRITE};
+      TBL_SEQ_MAP, TBL_SEQ_CFG, TBL_ATS_CFG, TBL_ATS_GRP_CFG:
+      op_allowed = i_op inside {CMD_READ, CMD_WRITE};
+      TBL_ATS_ST, TBL_ATS_GRP_ST: op_allowed = i_op inside {CMD_READ, CMD_RESET};
       TBL_SEQ_ST: op_allowed = i_op inside {CMD_READ, CMD_CLEAR, CMD_RESET};
       default: op_allowed = 1'b0;
     endcase
@@ -144,6 +152,9 @@ module hm_cmd_ctrl
       TBL_SEQ_MAP: index_ok = 32'(i_index) < HANDLES;
       TBL_SEQ_CFG, TBL_SEQ_ST: index_ok = 32'(i_index) < SEQ_FUNCS;
       TBL_SEQ_CNT: index_ok = 32'(i_index) < (SEQ_FUNCS << SEQ_SLOT_W);
+      TBL_ATS_CFG, TBL_ATS_ST: index_ok = 32'(i_index) < ATS_SCHEDS;
+      TBL_ATS_GRP_CFG, TBL_ATS_GRP_ST: index_ok = 32'(i_index) < ATS_GROUPS;
+      TBL_ATS_CNT: index_ok = 32'(i_index) < (ATS_SCHEDS << ATS_SLOT_W);
       default: index_ok = 1'b0;
     endcase
   end
@@ -155,6 +166,10 @@ module hm_cmd_ctrl
       || (32'(data_seq_cfg.lat_test_ticks) < SEQ_PERIOD_MIN)
       || (32'(data_seq_cfg.lat_reset_ticks) < SEQ_PERIOD_MIN));
 
+  assign ats_cfg_bad = (32'(data_ats_cfg.group_id) >= ATS_GROUPS)
+      || (data_ats_cfg.enable && ((data_ats_cfg.byte_time < ATS_BYTE_TIME_MIN)
+      || (data_ats_cfg.byte_time > ATS_BYTE_TIME_MAX) || (data_ats_cfg.cbs > BURST_MAX)));
+
   always_comb begin
     range_bad = 1'b0;
     if (i_tbl == TBL_FILTER_IDX && i_op == CMD_WRITE) begin
@@ -162,7 +177,8 @@ module hm_cmd_ctrl
     end
     if (i_tbl == TBL_FILTER && i_op == CMD_WRITE) begin
       range_bad = (data_filter.gate_valid && (32'(data_filter.gate_id) >= GATES))
-          || (data_filter.meter_valid && (32'(data_filter.meter_id) >= METERS));
+          || (data_filter.meter_valid && (32'(data_filter.meter_id) >= METERS))
+          || (data_filter.ats_valid && (32'(data_filter.ats_id) >= ATS_SCHEDS));
     end
     if (i_tbl == TBL_METER_CFG && i_op == CMD_COMMIT) begin
       range_bad = (data_meter.cir > RATE_MAX) || (data_meter.eir > RATE_MAX)
@@ -180,6 +196,9 @@ module hm_cmd_ctrl
     end
     if (i_tbl == TBL_SEQ_CFG && i_op == CMD_WRITE) begin
       range_bad = seq_cfg_bad || seq_lat_bad;
+    end
+    if (i_tbl == TBL_ATS_CFG && i_op == CMD_WRITE) begin
+      range_bad = ats_cfg_bad;
     end
   end
 

@@ -8,11 +8,13 @@ module hm_csr
     parameter int unsigned METERS = NUM_METERS,
     parameter int unsigned GATES = NUM_GATES,
     parameter int unsigned SEQ_FUNCS = NUM_SEQ_FUNCS,
+    parameter int unsigned ATS_SCHEDS = NUM_ATS_SCHEDS,
+    parameter int unsigned ATS_GROUPS = NUM_ATS_GROUPS,
     // The top level names this parameter after the package constant
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned LIST_LEN = hm_pkg::LIST_LEN,
     /* verilator lint_on VARHIDDEN */
-    localparam int unsigned NUM_RSP = 7
+    localparam int unsigned NUM_RSP = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -60,6 +62,10 @@ module hm_csr
     input  ecc_evt_t                   i_ecc_last,
     output logic      [TICK_DIV_W-1:0] o_seq_tick,
     input  logic      [    TICK_W-1:0] i_seq_tick_count,
+    output logic      [ ATS_INC_W-1:0] o_ats_inc,
+    output logic                       o_ats_load,
+    output logic      [ATS_TIME_W-1:0] o_ats_load_value,
+    input  logic      [ATS_TIME_W-1:0] i_ats_time,
     output logic                       o_irq
 );
 
@@ -86,6 +92,10 @@ module hm_csr
   localparam logic [ADDR_W-1:0] ADDR_SEQ_TICK = 16'h0038;
   localparam logic [ADDR_W-1:0] ADDR_SEQ_TICK_COUNT = 16'h003C;
   localparam logic [ADDR_W-1:0] ADDR_DATA = 16'h0040;
+  localparam logic [ADDR_W-1:0] ADDR_ATS_INC = 16'h0080;
+  localparam logic [ADDR_W-1:0] ADDR_ATS_TIME_LO = 16'h0084;
+  localparam logic [ADDR_W-1:0] ADDR_ATS_TIME_MID = 16'h0088;
+  localparam logic [ADDR_W-1:0] ADDR_ATS_TIME_HI = 16'h008C;
   localparam logic [ADDR_W-1:0] ADDR_PORT_CFG = 16'h0100;
 
   // DATA and PORT_CFG each sit in one 64-byte block
@@ -115,7 +125,13 @@ module hm_csr
   localparam int unsigned SEL_PORT_CFG = 15;
   localparam int unsigned SEL_SEQ_TICK = 16;
   localparam int unsigned SEL_SEQ_TICK_COUNT = 17;
-  localparam int unsigned NUM_SEL = 18;
+  localparam int unsigned SEL_ATS_INC = 18;
+  localparam int unsigned SEL_ATS_TIME_LO = 19;
+  localparam int unsigned SEL_ATS_TIME_MID = 20;
+  localparam int unsigned SEL_ATS_TIME_HI = 21;
+  localparam int unsigned NUM_SEL = 22;
+
+  localparam int unsigned ATS_HI_W = ATS_TIME_W - 2 * WORD_W;
 
   // REGISTER SLICES
   logic                       aw_valid;
@@ -143,10 +159,7 @@ module hm_csr
   logic      [    STRB_W-1:0] wr_strb;
   logic                       wr_ready;
   logic                       wr_error;
-  // Reads have no side effects, so the read strobe is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                       rd_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      [    ADDR_W-1:0] rd_addr;
   logic                       rd_ready;
   logic      [    WORD_W-1:0] rd_data;
@@ -185,6 +198,15 @@ module hm_csr
   logic      [    DATA_W-1:0] data_flat;
   port_cfg_t                  port_cfg_read;
   port_cfg_t                  port_cfg_r        [ NUM_PORTS];
+
+  // ATS TIME
+  logic      [ ATS_INC_W-1:0] ats_inc_r;
+  logic      [ ATS_INC_W-1:0] ats_inc_word;
+  logic      [    WORD_W-1:0] ats_lo_r;  // written words, loaded by the HI write
+  logic      [    WORD_W-1:0] ats_mid_r;
+  logic      [  ATS_HI_W-1:0] ats_hi_word;
+  logic      [ATS_TIME_W-1:WORD_W] ats_upper_r;  // upper bits kept by a LO read
+  logic                       ats_sample;
 
   // COMMAND SEQUENCER
   logic                       cmd_start;
@@ -328,6 +350,10 @@ module hm_csr
     decode[SEL_ECC_LAST] = word_addr == ADDR_ECC_LAST;
     decode[SEL_SEQ_TICK] = word_addr == ADDR_SEQ_TICK;
     decode[SEL_SEQ_TICK_COUNT] = word_addr == ADDR_SEQ_TICK_COUNT;
+    decode[SEL_ATS_INC] = word_addr == ADDR_ATS_INC;
+    decode[SEL_ATS_TIME_LO] = word_addr == ADDR_ATS_TIME_LO;
+    decode[SEL_ATS_TIME_MID] = word_addr == ADDR_ATS_TIME_MID;
+    decode[SEL_ATS_TIME_HI] = word_addr == ADDR_ATS_TIME_HI;
     decode[SEL_DATA] = block_addr == ADDR_DATA;
     decode[SEL_PORT_CFG] = (block_addr == ADDR_PORT_CFG)
         && (32'(addr[BLOCK_LSB-1:WORD_LSB]) < NUM_PORTS);
@@ -482,6 +508,45 @@ module hm_csr
   assign o_port_cfg = port_cfg_r;
   assign o_seq_tick = seq_tick_r;
 
+  // ATS TIME REGISTERS
+  // An increment outside the range is taken as the nearest bound, so that the
+  // sweep still visits every stored time within its comparison window.
+  assign ats_inc_word = ATS_INC_W'(merge(WORD_W'(ats_inc_r), wr_data, wr_mask));
+  assign ats_hi_word = ATS_HI_W'(merge('0, wr_data, wr_mask));
+  assign ats_sample = rd_valid && rd_ready && rd_sel[SEL_ATS_TIME_LO];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ats_inc_r <= ATS_INC_RESET;
+      ats_lo_r <= '0;
+      ats_mid_r <= '0;
+      ats_upper_r <= '0;
+    end else begin
+      if (wr_fire && wr_sel[SEL_ATS_INC]) begin
+        if (ats_inc_word < ATS_INC_MIN) begin
+          ats_inc_r <= ATS_INC_MIN;
+        end else if (ats_inc_word > ATS_INC_MAX) begin
+          ats_inc_r <= ATS_INC_MAX;
+        end else begin
+          ats_inc_r <= ats_inc_word;
+        end
+      end
+      if (wr_fire && wr_sel[SEL_ATS_TIME_LO]) begin
+        ats_lo_r <= merge(ats_lo_r, wr_data, wr_mask);
+      end
+      if (wr_fire && wr_sel[SEL_ATS_TIME_MID]) begin
+        ats_mid_r <= merge(ats_mid_r, wr_data, wr_mask);
+      end
+      if (ats_sample) begin
+        ats_upper_r <= i_ats_time[ATS_TIME_W-1:WORD_W];
+      end
+    end
+  end
+
+  assign o_ats_inc = ats_inc_r;
+  assign o_ats_load = wr_fire && wr_sel[SEL_ATS_TIME_HI];
+  assign o_ats_load_value = {ats_hi_word, ats_mid_r, ats_lo_r};
+
   // READ MUX
   // PORT_CFG has 12 of the 16 words in its block, so it is read by compare
   // to keep the select inside the array.
@@ -514,6 +579,10 @@ module hm_csr
       rd_data = {i_ecc_last.uncorr, i_ecc_last.corr, 9'd0, i_ecc_last.tbl, i_ecc_last.index};
       rd_sel[SEL_SEQ_TICK]: rd_data = WORD_W'(seq_tick_r);
       rd_sel[SEL_SEQ_TICK_COUNT]: rd_data = i_seq_tick_count;
+      rd_sel[SEL_ATS_INC]: rd_data = WORD_W'(ats_inc_r);
+      rd_sel[SEL_ATS_TIME_LO]: rd_data = i_ats_time[WORD_W-1:0];
+      rd_sel[SEL_ATS_TIME_MID]: rd_data = ats_upper_r[2*WORD_W-1:WORD_W];
+      rd_sel[SEL_ATS_TIME_HI]: rd_data = WORD_W'(ats_upper_r[ATS_TIME_W-1:2*WORD_W]);
       rd_sel[SEL_DATA]: rd_data = data_r[rd_word];
       rd_sel[SEL_PORT_CFG]: rd_data = WORD_W'(port_cfg_read);
       default: rd_data = '0;
@@ -528,6 +597,8 @@ module hm_csr
       .GATES   (GATES),
       .GATE_LIST_LEN(LIST_LEN),
       .SEQ_FUNCS(SEQ_FUNCS),
+      .ATS_SCHEDS(ATS_SCHEDS),
+      .ATS_GROUPS(ATS_GROUPS),
       .NUM_RSP (NUM_RSP)
   ) u_cmd_ctrl (
       .i_clk       (i_clk),

@@ -9,6 +9,8 @@ module hm_psfp
   parameter int unsigned GATES = NUM_GATES,
   parameter int unsigned GATE_LIST_LEN = LIST_LEN,
   parameter int unsigned SEQ_FUNCS = NUM_SEQ_FUNCS,
+  parameter int unsigned ATS_SCHEDS = NUM_ATS_SCHEDS,
+  parameter int unsigned ATS_GROUPS = NUM_ATS_GROUPS,
   parameter int unsigned FIFO_DEPTH = 4,
   parameter int unsigned SWEEP_PERIOD = 64,
   parameter int unsigned SCRUB_PERIOD = 256
@@ -57,6 +59,11 @@ module hm_psfp
   output logic                 o_res_handle_valid,
   output logic [HANDLE_W-1:0]  o_res_handle,
   output logic                 o_res_recovered,
+  output logic                 o_res_elig_valid,
+  output logic [ATS_NS_W-1:0]  o_res_elig_time,
+
+  // ATS time
+  output logic [ATS_NS_W-1:0]  o_ats_time,
 
   // Dispatch
   output logic                 o_disp_valid,
@@ -68,10 +75,12 @@ module hm_psfp
   output logic                 o_irq
 );
 
-  localparam int unsigned NUM_RSP = 7;
-  localparam int unsigned NUM_ECC_SRC = 7;
-  // A sweep row refreshes a meter and visits a recovery function
-  localparam int unsigned SWEEP_ROWS = (METERS > SEQ_FUNCS) ? METERS : SEQ_FUNCS;
+  localparam int unsigned NUM_RSP = 8;
+  localparam int unsigned NUM_ECC_SRC = 8;
+  // A sweep row refreshes a meter and visits a recovery function, an ATS
+  // scheduler and an ATS group
+  localparam int unsigned SWEEP_ROWS_MS = (METERS > SEQ_FUNCS) ? METERS : SEQ_FUNCS;
+  localparam int unsigned SWEEP_ROWS = (SWEEP_ROWS_MS > ATS_SCHEDS) ? SWEEP_ROWS_MS : ATS_SCHEDS;
   // Deepest pipeline table, which the scrubber walks
   localparam int unsigned SCRUB_ROWS_SF = (SID_ROWS > FILTERS) ? SID_ROWS : FILTERS;
   localparam int unsigned SCRUB_ROWS_HM = (NUM_STREAMS > SWEEP_ROWS) ? NUM_STREAMS : SWEEP_ROWS;
@@ -80,14 +89,21 @@ module hm_psfp
   // Deepest table that initialization writes
   localparam int unsigned INIT_ROWS_G = GATES * GATE_LIST_LEN;
   localparam int unsigned INIT_ROWS_S = (NUM_STREAMS > SEQ_FUNCS) ? NUM_STREAMS : SEQ_FUNCS;
-  localparam int unsigned INIT_ROWS = (INIT_ROWS_G > INIT_ROWS_S) ? INIT_ROWS_G : INIT_ROWS_S;
+  localparam int unsigned INIT_ROWS_A = (ATS_SCHEDS > ATS_GROUPS) ? ATS_SCHEDS : ATS_GROUPS;
+  localparam int unsigned INIT_ROWS_SA = (INIT_ROWS_S > INIT_ROWS_A) ? INIT_ROWS_S : INIT_ROWS_A;
+  localparam int unsigned INIT_ROWS = (INIT_ROWS_G > INIT_ROWS_SA) ? INIT_ROWS_G : INIT_ROWS_SA;
   // Cycles of the shortest recovery timeout or period: 1,024 ticks of 96
   localparam int unsigned SEQ_MIN_PERIOD_CYCLES = SEQ_PERIOD_MIN * (32'(TICK_DIV_MIN) + 1);
 
   // A recovery function must be visited before its shortest timeout or period
   // can fall due twice, or the sweep could miss a reset or a latent test.
   if (SWEEP_ROWS * SWEEP_PERIOD + CAL_SLOTS >= SEQ_MIN_PERIOD_CYCLES) begin : g_sweep_bound
-    $error("hm_psfp: max(METERS, SEQ_FUNCS) x SWEEP_PERIOD + 32 must stay below 98,304 cycles");
+    $error("hm_psfp: max(METERS, SEQ_FUNCS, ATS_SCHEDS) x SWEEP_PERIOD + 32 must stay below 98,304 cycles");
+  end
+
+  // A group beyond the sweep rows would never be raised to its floor
+  if (ATS_GROUPS > SWEEP_ROWS) begin : g_group_bound
+    $error("hm_psfp: ATS_GROUPS must not exceed max(METERS, SEQ_FUNCS, ATS_SCHEDS)");
   end
 
   // RESET
@@ -100,12 +116,13 @@ module hm_psfp
   localparam int unsigned RST_METER = 5;
   localparam int unsigned RST_SWEEP = 6;
   localparam int unsigned RST_ACTION = 7;
-  localparam int unsigned RST_SEQREC = 8;
-  localparam int unsigned RST_STATS = 9;
-  localparam int unsigned RST_SCRUB = 10;
-  localparam int unsigned RST_ECC_LOG = 11;
-  localparam int unsigned RST_CSR = 12;
-  localparam int unsigned NUM_RST = 13;
+  localparam int unsigned RST_ATS = 8;
+  localparam int unsigned RST_SEQREC = 9;
+  localparam int unsigned RST_STATS = 10;
+  localparam int unsigned RST_SCRUB = 11;
+  localparam int unsigned RST_ECC_LOG = 12;
+  localparam int unsigned RST_CSR = 13;
+  localparam int unsigned NUM_RST = 14;
 
   logic               rst_next_n;
   logic [NUM_RST-1:0] unit_rst_n;
@@ -145,6 +162,9 @@ module hm_psfp
   mtr_res_t           mtr_mtr;
   op_t                op_act;
   logic               act_pass;
+  ats_res_t           ats_res;
+  op_t                op_ats;
+  logic               ats_pass;
   seq_res_t           seq_res;
 
   result_t            result;
@@ -166,6 +186,11 @@ module hm_psfp
   logic               evt_latent;
   logic [TICK_DIV_W-1:0] seq_tick;
   logic [TICK_W-1:0]  seq_tick_count;
+  logic [ATS_INC_W-1:0] ats_inc;
+  logic               ats_load;
+  logic [ATS_TIME_W-1:0] ats_load_value;
+  logic [ATS_TIME_W-1:0] ats_time;
+  logic               evt_ats_discard;
 
   logic [31:0]        ecc_corr_count;
   logic [31:0]        ecc_uncorr_count;
@@ -249,7 +274,8 @@ module hm_psfp
     .HANDLES(NUM_STREAMS),
     .FILTERS(FILTERS),
     .GATES  (GATES),
-    .METERS (METERS)
+    .METERS (METERS),
+    .ATS_SCHEDS(ATS_SCHEDS)
   ) u_filter (
     .i_clk        (i_clk),
     .i_rst_n      (unit_rst_n[RST_FILTER]),
@@ -332,10 +358,39 @@ module hm_psfp
     .i_mtr    (mtr_mtr),
     .o_op_act (op_act),
     .o_act_pass(act_pass),
+    .i_ats    (ats_res),
+    .o_op_ats (op_ats),
+    .o_ats_pass(ats_pass),
     .i_seq    (seq_res),
     .o_result (result),
     .o_stats  (stats_upd),
     .o_op     (op_done)
+  );
+
+  hm_ats #(
+    .SCHEDS(ATS_SCHEDS),
+    .GROUPS(ATS_GROUPS)
+  ) u_ats (
+    .i_clk           (i_clk),
+    .i_rst_n         (unit_rst_n[RST_ATS]),
+    .i_init_busy     (init_busy),
+    .i_init_idx      (init_idx),
+    .i_op_lin        (op_lin),
+    .i_op_flt        (op_flt),
+    .i_flt           (flt_flt),
+    .i_op_act        (op_act),
+    .i_act_pass      (act_pass),
+    .i_cmd           (cmd),
+    .i_ptp_step      (ptp_step),
+    .i_ats_inc       (ats_inc),
+    .i_ats_load      (ats_load),
+    .i_ats_load_value(ats_load_value),
+    .o_ats_time      (ats_time),
+    .o_ats_ns        (o_ats_time),
+    .o_ats           (ats_res),
+    .o_rsp           (rsp[7]),
+    .o_ecc           (ecc_evt[7]),
+    .o_evt_discard   (evt_ats_discard)
   );
 
   hm_seqrec #(
@@ -348,8 +403,8 @@ module hm_psfp
     .i_init_idx  (init_idx),
     .i_op_sid    (op_sid),
     .i_sid       (sid_sid),
-    .i_op_act    (op_act),
-    .i_act_pass  (act_pass),
+    .i_op_ats    (op_ats),
+    .i_ats_pass  (ats_pass),
     .i_cmd       (cmd),
     .i_tick_div  (seq_tick),
     .o_tick      (seq_tick_count),
@@ -362,7 +417,8 @@ module hm_psfp
   hm_stats #(
     .FILTERS  (FILTERS),
     .METERS   (METERS),
-    .SEQ_FUNCS(SEQ_FUNCS)
+    .SEQ_FUNCS(SEQ_FUNCS),
+    .ATS_SCHEDS(ATS_SCHEDS)
   ) u_stats (
     .i_clk      (i_clk),
     .i_rst_n    (unit_rst_n[RST_STATS]),
@@ -415,6 +471,7 @@ module hm_psfp
     irq_evt[IRQ_GATE_CHANGE] = evt_gate_change;
     irq_evt[IRQ_PTP_STEP] = ptp_step;
     irq_evt[IRQ_LATENT] = evt_latent;
+    irq_evt[IRQ_ATS_DISCARD] = evt_ats_discard;
     for (int i = 0; i < NUM_ECC_SRC; i++) begin
       irq_evt[IRQ_ECC_CORR] |= (ecc_evt[i].corr != '0);
       irq_evt[IRQ_ECC_UNCORR] |= (ecc_evt[i].uncorr != '0);
@@ -428,6 +485,8 @@ module hm_psfp
     .METERS       (METERS),
     .GATES        (GATES),
     .SEQ_FUNCS    (SEQ_FUNCS),
+    .ATS_SCHEDS   (ATS_SCHEDS),
+    .ATS_GROUPS   (ATS_GROUPS),
     .LIST_LEN     (GATE_LIST_LEN)
   ) u_csr (
     .i_clk           (i_clk),
@@ -465,6 +524,10 @@ module hm_psfp
     .i_ecc_last      (ecc_last),
     .o_seq_tick      (seq_tick),
     .i_seq_tick_count(seq_tick_count),
+    .o_ats_inc       (ats_inc),
+    .o_ats_load      (ats_load),
+    .o_ats_load_value(ats_load_value),
+    .i_ats_time      (ats_time),
     .o_irq           (o_irq)
   );
 
@@ -478,6 +541,8 @@ module hm_psfp
   assign o_res_handle_valid = result.handle_valid;
   assign o_res_handle = result.handle;
   assign o_res_recovered = result.recovered;
+  assign o_res_elig_valid = result.elig_valid;
+  assign o_res_elig_time = result.elig_time;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

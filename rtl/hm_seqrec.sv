@@ -12,8 +12,8 @@ module hm_seqrec
     input  logic     [   INDEX_W-1:0] i_init_idx,
     input  op_t                       i_op_sid,
     input  sid_res_t                  i_sid,
-    input  op_t                       i_op_act,
-    input  logic                      i_act_pass,
+    input  op_t                       i_op_ats,
+    input  logic                      i_ats_pass,
     input  cmd_t                      i_cmd,
     input  logic     [TICK_DIV_W-1:0] i_tick_div,
     output logic     [    TICK_W-1:0] o_tick,
@@ -25,14 +25,14 @@ module hm_seqrec
 
   localparam int unsigned ADDR_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
 
-  if (S_MAP != ST_SID_OUT || S_DEC != ST_ACT_OUT || S_WB != ST_SEQ_OUT) begin : g_stage_check
+  if (S_MAP != ST_SID_OUT || S_DEC != ST_ATS_OUT || S_WB != ST_SEQ_OUT) begin : g_stage_check
     $error("recovery stages do not line up with the pipeline stages of hm_pkg");
   end
 
   // Fields of the ops that the unit leaves to other units
   logic unused_inputs;
-  assign unused_inputs = ^{i_op_act.port, i_op_act.time_ns, i_op_act.local_ns, i_op_act.in_range,
-      i_op_act.malformed, i_op_act.length, i_op_act.pcp, i_op_act.dei, i_op_act.index,
+  assign unused_inputs = ^{i_op_ats.port, i_op_ats.time_ns, i_op_ats.local_ns, i_op_ats.in_range,
+      i_op_ats.malformed, i_op_ats.length, i_op_ats.pcp, i_op_ats.dei, i_op_ats.index,
       i_op_sid.port, i_op_sid.time_ns, i_op_sid.local_ns, i_op_sid.in_range, i_op_sid.length,
       i_op_sid.pcp, i_op_sid.dei, i_op_sid.seq_valid, i_op_sid.seq_num, i_sid.multi_hit,
       i_sid.ecc_err};
@@ -337,7 +337,7 @@ module hm_seqrec
 
   // A configuration write goes on with the row it writes
   assign dec_cfg   = (dec_kind == SEQ_KIND_CFG_WRITE) ? cmd_cfg : cfg_row;
-  assign dec_steps = (dec_kind == SEQ_KIND_FRAME) ? i_act_pass : (dec_kind != SEQ_KIND_NONE);
+  assign dec_steps = (dec_kind == SEQ_KIND_FRAME) ? i_ats_pass : (dec_kind != SEQ_KIND_NONE);
 
   hm_seqrec_tick #(
       .LAG(S_DEC)
@@ -388,7 +388,7 @@ module hm_seqrec
       step_cfg_bad_r <= 1'b0;
     end else begin
       step_steps_r <= dec_steps;
-      step_map_drop_r <= map_bad_r[S_DEC] && i_act_pass;
+      step_map_drop_r <= map_bad_r[S_DEC] && i_ats_pass;
       step_cfg_corr_r <= cfg_corr;
       step_cfg_bad_r <= cfg_uncorr;
     end
@@ -399,8 +399,8 @@ module hm_seqrec
     step_tick_r <= dec_tick;
     step_arm_test_r <= dec_arm_test;
     step_arm_reset_r <= dec_arm_reset;
-    step_seq_valid_r <= i_op_act.seq_valid;
-    step_seq_num_r <= i_op_act.seq_num;
+    step_seq_valid_r <= i_op_ats.seq_valid;
+    step_seq_num_r <= i_op_ats.seq_num;
   end
 
   // STEP
@@ -662,7 +662,7 @@ module hm_seqrec
 
   a_no_op_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_init_busy |-> !(i_op_sid.valid || i_op_act.valid || wb_we_r));
+    i_init_busy |-> !(i_op_sid.valid || i_op_ats.valid || wb_we_r));
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_mine |-> !host_in_flight);
   a_rsp_per_command :
@@ -689,17 +689,17 @@ module hm_seqrec
   // The late op is the same op, and a frame reaches recovery only with a pass
   a_late_op_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (dec_kind != SEQ_KIND_NONE) |-> (i_op_act.valid && (i_op_act.kind == (
+    (dec_kind != SEQ_KIND_NONE) |-> (i_op_ats.valid && (i_op_ats.kind == (
         ((dec_kind == SEQ_KIND_FRAME) ? OP_DESC
         : (dec_kind == SEQ_KIND_VISIT) ? OP_SWEEP
         : (dec_kind == SEQ_KIND_SCRUB) ? OP_SCRUB : OP_HOST)))));
   a_pass_is_descriptor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_act_pass |-> (i_op_act.valid && (i_op_act.kind == OP_DESC)));
+    i_ats_pass |-> (i_op_ats.valid && (i_op_ats.kind == OP_DESC)));
   a_late_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((dec_kind == SEQ_KIND_VISIT) || (dec_kind == SEQ_KIND_SCRUB))
-        |-> (SEQ_FN_W'(i_op_act.index) == func_r[S_DEC]));
+        |-> (SEQ_FN_W'(i_op_ats.index) == func_r[S_DEC]));
 
   // Reference copy of what each function last had written, kept beside the
   // pipeline to check that the step sees exactly its older ops.

@@ -6,7 +6,7 @@ package hm_seqrec_pkg;
   localparam int unsigned S_MAP = ST_SID_OUT;  // map read or host map access
   localparam int unsigned S_MAP_DEC = S_MAP + 2;  // map row out of the RAM, decode
   localparam int unsigned S_MAP_OUT = S_MAP + 3;  // map result registered
-  localparam int unsigned S_RD = ST_ACT_OUT - 2;  // state read issued
+  localparam int unsigned S_RD = ST_ATS_OUT - 2;  // state read issued
   localparam int unsigned S_CFG = S_RD - 2;  // configuration read or write
   localparam int unsigned S_CFG_OUT = S_CFG + 4;  // configuration registered
   localparam int unsigned S_DEC = S_RD + 2;  // state row out of the RAM, decode and merge

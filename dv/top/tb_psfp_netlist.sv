@@ -9,6 +9,8 @@ module tb_psfp_netlist
     parameter int unsigned GATES         = NUM_GATES,
     parameter int unsigned GATE_LIST_LEN = LIST_LEN,
     parameter int unsigned SEQ_FUNCS     = NUM_SEQ_FUNCS,
+    parameter int unsigned ATS_SCHEDS    = NUM_ATS_SCHEDS,
+    parameter int unsigned ATS_GROUPS    = NUM_ATS_GROUPS,
     parameter int unsigned FIFO_DEPTH    = 4,
     parameter int unsigned SWEEP_PERIOD  = 64,
     parameter int unsigned SCRUB_PERIOD  = 256
@@ -49,6 +51,9 @@ module tb_psfp_netlist
     output logic                    o_res_handle_valid,
     output logic    [ HANDLE_W-1:0] o_res_handle,
     output logic                    o_res_recovered,
+    output logic                    o_res_elig_valid,
+    output logic    [ ATS_NS_W-1:0] o_res_elig_time,
+    output logic    [ ATS_NS_W-1:0] o_ats_time,
     output logic                    o_disp_valid,
     output logic    [   PORT_W-1:0] o_disp_port,
     output logic                    o_disp_op_valid,
@@ -63,7 +68,8 @@ module tb_psfp_netlist
   initial begin
     if (NUM_STREAMS != NUM_HANDLES || SID_ROWS != SID_DEPTH || FILTERS != NUM_FILTERS ||
         METERS != NUM_METERS || GATES != NUM_GATES || GATE_LIST_LEN != LIST_LEN ||
-        SEQ_FUNCS != NUM_SEQ_FUNCS || FIFO_DEPTH != 4 || SWEEP_PERIOD != 64 ||
+        SEQ_FUNCS != NUM_SEQ_FUNCS || ATS_SCHEDS != NUM_ATS_SCHEDS ||
+        ATS_GROUPS != NUM_ATS_GROUPS || FIFO_DEPTH != 4 || SWEEP_PERIOD != 64 ||
         SCRUB_PERIOD != 256) begin
       $fatal(1, "the netlist exists at the default parameters only");
     end
@@ -119,6 +125,9 @@ module tb_psfp_netlist
       .o_res_handle_valid(o_res_handle_valid),
       .o_res_handle      (o_res_handle),
       .o_res_recovered   (o_res_recovered),
+      .o_res_elig_valid  (o_res_elig_valid),
+      .o_res_elig_time   (o_res_elig_time),
+      .o_ats_time        (o_ats_time),
       .o_disp_valid      (o_disp_valid),
       .o_disp_port       (o_disp_port),
       .o_disp_op_valid   (o_disp_op_valid),

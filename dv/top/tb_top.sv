@@ -13,6 +13,8 @@ module tb_top;
   localparam int unsigned GATES = NUM_GATES;
   localparam int unsigned GATE_LIST = LIST_LEN;
   localparam int unsigned SEQ_FUNCS = NUM_SEQ_FUNCS;
+  localparam int unsigned ATS_SCHEDS = NUM_ATS_SCHEDS;
+  localparam int unsigned ATS_GROUPS = NUM_ATS_GROUPS;
   localparam int unsigned ERROR_PRINT_LIMIT = 30;
   localparam int unsigned FAST_SCRUB_PERIOD = 4;
   localparam int unsigned FAST_SWEEP_PERIOD = 8;
@@ -54,6 +56,9 @@ module tb_top;
   logic                    res_handle_valid;
   logic    [ HANDLE_W-1:0] res_handle;
   logic                    res_recovered;
+  logic                    res_elig_valid;
+  logic    [ ATS_NS_W-1:0] res_elig_time;
+  logic    [ ATS_NS_W-1:0] ats_time;
   logic                    disp_valid;
   logic    [   PORT_W-1:0] disp_port;
   logic                    disp_op_valid;
@@ -128,6 +133,15 @@ module tb_top;
   logic                    res_recovered_main;
   logic                    res_recovered_scrub;
   logic                    res_recovered_sweep;
+  logic                    res_elig_valid_main;
+  logic                    res_elig_valid_scrub;
+  logic                    res_elig_valid_sweep;
+  logic    [ ATS_NS_W-1:0] res_elig_time_main;
+  logic    [ ATS_NS_W-1:0] res_elig_time_scrub;
+  logic    [ ATS_NS_W-1:0] res_elig_time_sweep;
+  logic    [ ATS_NS_W-1:0] ats_time_main;
+  logic    [ ATS_NS_W-1:0] ats_time_scrub;
+  logic    [ ATS_NS_W-1:0] ats_time_sweep;
   logic                    disp_valid_main;
   logic                    disp_valid_scrub;
   logic                    disp_valid_sweep;
@@ -175,6 +189,11 @@ module tb_top;
       fast_sweep ? res_handle_sweep : res_handle_main;
   assign res_recovered = fast_scrub ? res_recovered_scrub :
       fast_sweep ? res_recovered_sweep : res_recovered_main;
+  assign res_elig_valid = fast_scrub ? res_elig_valid_scrub :
+      fast_sweep ? res_elig_valid_sweep : res_elig_valid_main;
+  assign res_elig_time = fast_scrub ? res_elig_time_scrub :
+      fast_sweep ? res_elig_time_sweep : res_elig_time_main;
+  assign ats_time = fast_scrub ? ats_time_scrub : fast_sweep ? ats_time_sweep : ats_time_main;
   assign disp_valid = fast_scrub ? disp_valid_scrub :
       fast_sweep ? disp_valid_sweep : disp_valid_main;
   assign disp_port = fast_scrub ? disp_port_scrub : fast_sweep ? disp_port_sweep : disp_port_main;
@@ -200,7 +219,9 @@ module tb_top;
       .METERS       (METERS),
       .GATES        (GATES),
       .GATE_LIST_LEN(GATE_LIST),
-      .SEQ_FUNCS    (SEQ_FUNCS)
+      .SEQ_FUNCS    (SEQ_FUNCS),
+      .ATS_SCHEDS   (ATS_SCHEDS),
+      .ATS_GROUPS   (ATS_GROUPS)
   ) u_dut (
       .i_clk             (clk_main),
       .i_rst_n           (rst_n),
@@ -238,6 +259,9 @@ module tb_top;
       .o_res_handle_valid(res_handle_valid_main),
       .o_res_handle      (res_handle_main),
       .o_res_recovered   (res_recovered_main),
+      .o_res_elig_valid  (res_elig_valid_main),
+      .o_res_elig_time   (res_elig_time_main),
+      .o_ats_time        (ats_time_main),
       .o_disp_valid      (disp_valid_main),
       .o_disp_port       (disp_port_main),
       .o_disp_op_valid   (disp_op_valid_main),
@@ -256,6 +280,8 @@ module tb_top;
       .GATES        (GATES),
       .GATE_LIST_LEN(GATE_LIST),
       .SEQ_FUNCS    (SEQ_FUNCS),
+      .ATS_SCHEDS   (ATS_SCHEDS),
+      .ATS_GROUPS   (ATS_GROUPS),
       .SCRUB_PERIOD (FAST_SCRUB_PERIOD)
   ) u_dut_scrub (
       .i_clk             (clk_scrub),
@@ -294,6 +320,9 @@ module tb_top;
       .o_res_handle_valid(res_handle_valid_scrub),
       .o_res_handle      (res_handle_scrub),
       .o_res_recovered   (res_recovered_scrub),
+      .o_res_elig_valid  (res_elig_valid_scrub),
+      .o_res_elig_time   (res_elig_time_scrub),
+      .o_ats_time        (ats_time_scrub),
       .o_disp_valid      (disp_valid_scrub),
       .o_disp_port       (disp_port_scrub),
       .o_disp_op_valid   (disp_op_valid_scrub),
@@ -320,6 +349,9 @@ module tb_top;
   assign res_handle_valid_scrub = 0;
   assign res_handle_scrub = '0;
   assign res_recovered_scrub = 0;
+  assign res_elig_valid_scrub = 0;
+  assign res_elig_time_scrub = '0;
+  assign ats_time_scrub = '0;
   assign disp_valid_scrub = 0;
   assign disp_port_scrub = '0;
   assign irq_scrub = 0;
@@ -334,6 +366,8 @@ module tb_top;
       .GATES        (GATES),
       .GATE_LIST_LEN(GATE_LIST),
       .SEQ_FUNCS    (SEQ_FUNCS),
+      .ATS_SCHEDS   (ATS_SCHEDS),
+      .ATS_GROUPS   (ATS_GROUPS),
       .SWEEP_PERIOD (FAST_SWEEP_PERIOD)
   ) u_dut_sweep (
       .i_clk             (clk_sweep),
@@ -372,6 +406,9 @@ module tb_top;
       .o_res_handle_valid(res_handle_valid_sweep),
       .o_res_handle      (res_handle_sweep),
       .o_res_recovered   (res_recovered_sweep),
+      .o_res_elig_valid  (res_elig_valid_sweep),
+      .o_res_elig_time   (res_elig_time_sweep),
+      .o_ats_time        (ats_time_sweep),
       .o_disp_valid      (disp_valid_sweep),
       .o_disp_port       (disp_port_sweep),
       .o_disp_op_valid   (disp_op_valid_sweep),
@@ -487,7 +524,7 @@ module tb_top;
   covergroup cg_result with function sample (
       reason_e reason, bit de, bit fast, bit identified, bit recovered
   );
-    cp_reason: coverpoint reason {bins reason[] = {[REASON_NONE : REASON_TAGLESS]};}
+    cp_reason: coverpoint reason {bins reason[] = {[REASON_NONE : REASON_RESIDENCE]};}
     cp_de: coverpoint de;
     cp_fast: coverpoint fast;
     cp_identified: coverpoint identified;
@@ -498,14 +535,14 @@ module tb_top;
   covergroup cg_command with function sample (cmd_op_e op, table_e tbl, cmd_err_e err);
     cp_op: coverpoint op {bins op[] = {[CMD_READ : CMD_RESET]};}
     cp_table: coverpoint tbl {
-      bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT], [TBL_SEQ_MAP : TBL_SEQ_CNT]};
-      bins refused[] = {[TBL_GATE_WIN : TBL_GATE_ENG], [5'd19 : 5'd31]};
+      bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT], [TBL_SEQ_MAP : TBL_ATS_CNT]};
+      bins refused[] = {[TBL_GATE_WIN : TBL_GATE_ENG], [5'd24 : 5'd31]};
     }
     cp_err: coverpoint err {bins err[] = {[CERR_NONE : CERR_TOO_LATE]};}
   endgroup
 
   covergroup cg_ecc with function sample (table_e tbl, bit uncorr);
-    cp_table: coverpoint tbl {bins tbl[] = {[TBL_SID_WAY : TBL_GATE_ENG], [TBL_SEQ_MAP : TBL_SEQ_CNT]};}
+    cp_table: coverpoint tbl {bins tbl[] = {[TBL_SID_WAY : TBL_GATE_ENG], [TBL_SEQ_MAP : TBL_ATS_CNT]};}
     cp_uncorr: coverpoint uncorr;
     x_table_kind: cross cp_table, cp_uncorr;
   endgroup
@@ -824,7 +861,8 @@ module tb_top;
     exp = entry.res;
     ok = res_port == exp.port && res_pass == exp.pass && res_reason == exp.reason &&
       res_ipv == exp.ipv && res_de == exp.de && res_handle_valid == exp.handle_valid &&
-      res_recovered == exp.recovered;
+      res_recovered == exp.recovered && res_elig_valid == exp.elig_valid &&
+      res_elig_time == exp.elig_time;
     if (exp.handle_valid) ok = ok && res_handle == exp.handle;
     checks++;
     result_cover.sample(res_reason, res_de, res_port < FAST_PORTS, res_handle_valid, res_recovered);
@@ -840,8 +878,8 @@ module tb_top;
       fail($sformatf(
            {
              "result of cycle %0d: port %0d pass %0d reason %s ipv %0d de %0d ",
-             "handle %0d/%0d recovered %0d, expected port %0d pass %0d reason %s ipv %0d de %0d ",
-             "handle %0d/%0d recovered %0d"
+             "handle %0d/%0d recovered %0d elig %0d/%0d, expected port %0d pass %0d reason %s ",
+             "ipv %0d de %0d handle %0d/%0d recovered %0d elig %0d/%0d"
            },
            entry.disp_cycle,
            res_port,
@@ -852,6 +890,8 @@ module tb_top;
            res_handle_valid,
            res_handle,
            res_recovered,
+           res_elig_valid,
+           res_elig_time,
            exp.port,
            exp.pass,
            exp.reason.name(),
@@ -859,7 +899,9 @@ module tb_top;
            exp.de,
            exp.handle_valid,
            exp.handle,
-           exp.recovered
+           exp.recovered,
+           exp.elig_valid,
+           exp.elig_time
            ));
       if (errors <= ERROR_PRINT_LIMIT) describe(entry);
     end

@@ -9,7 +9,7 @@ module tb_hm_seqrec;
   parameter longint unsigned MAX_CYCLES = 2_500_000;
 
   localparam int unsigned SID_DELAY = ST_SID_OUT;
-  localparam int unsigned ACT_DELAY = ST_ACT_OUT;
+  localparam int unsigned ACT_DELAY = ST_ATS_OUT;
   localparam int unsigned OUT_DELAY = ST_SEQ_OUT;
   localparam int unsigned RING = 64;
   localparam int unsigned RSP_TIMEOUT = OUT_DELAY + 64;
@@ -119,8 +119,8 @@ module tb_hm_seqrec;
       .i_init_idx  (init_idx),
       .i_op_sid    (op_sid),
       .i_sid       (sid_in),
-      .i_op_act    (op_act),
-      .i_act_pass  (act_pass),
+      .i_op_ats    (op_act),
+      .i_ats_pass  (act_pass),
       .i_cmd       (cmd),
       .i_tick_div  (tick_div),
       .o_tick      (tick_small),
@@ -140,8 +140,8 @@ module tb_hm_seqrec;
       .i_init_idx  (init_idx),
       .i_op_sid    (op_sid),
       .i_sid       (sid_in),
-      .i_op_act    (op_act),
-      .i_act_pass  (act_pass),
+      .i_op_ats    (op_act),
+      .i_ats_pass  (act_pass),
       .i_cmd       (cmd),
       .i_tick_div  (tick_div),
       .o_tick      (tick_full),
@@ -1153,8 +1153,8 @@ module tb_hm_seqrec;
 
   // DRIVER
   // Inputs change on the falling edge only. An op dispatched in cycle d is
-  // shown at stage 8 in cycle d + 8 and at stage 27 in cycle d + 27, and
-  // its outcome is read in cycle d + 29.
+  // shown at stage 8 in cycle d + 8 and at stage 29 in cycle d + 29, and
+  // its outcome is read in cycle d + 31.
   always @(negedge clk) begin
     slot_t s;
     slot_t at_sid;
