@@ -21,6 +21,10 @@
 #define HM_REG_SEQ_TICK                          0x0038u
 #define HM_REG_SEQ_TICK_COUNT                    0x003Cu
 #define HM_REG_DATA(k)                           (0x0040u + 4u * (k))
+#define HM_REG_ATS_INC                           0x0080u
+#define HM_REG_ATS_TIME_LO                       0x0084u
+#define HM_REG_ATS_TIME_MID                      0x0088u
+#define HM_REG_ATS_TIME_HI                       0x008Cu
 #define HM_REG_PORT_CFG(p)                       (0x0100u + 4u * (p))
 
 #define HM_ID_VALUE                              0x484D5046u
@@ -62,6 +66,19 @@
 #define HM_SEQ_TICK_WIDTH                        16u
 #define HM_SEQ_TICK_MIN                          95u
 #define HM_SEQ_TICK_RESET                        95u
+
+/* ATS_INC, ATS time per cycle in units of 2^-20 ns; a write outside the range
+ * is taken as the nearest bound */
+#define HM_ATS_INC_MIN                           1048576u
+#define HM_ATS_INC_MAX                           33554431u
+#define HM_ATS_INC_RESET                         10922667u
+
+/* ATS_TIME_LO/MID/HI, the 72-bit ATS time in units of 2^-20 ns. A read of LO
+ * keeps bits 71..32 for the next reads of MID and HI. A write of HI loads the
+ * time from the LO and MID words written before it. */
+#define HM_ATS_TIME_BITS                         72u
+#define HM_ATS_TIME_FRAC_BITS                    20u
+#define HM_ATS_TIME_HI_WIDTH                     8u
 
 /* PORT_CFG, port_cfg_t */
 #define HM_PORT_CFG_BITS                         27u
@@ -108,7 +125,8 @@
 #define HM_IRQ_GATE_CHANGE                       (1u << 10)
 #define HM_IRQ_PTP_STEP                          (1u << 11)
 #define HM_IRQ_LATENT                            (1u << 12)
-#define HM_IRQ_ALL                               0x1FFFu
+#define HM_IRQ_ATS_DISCARD                       (1u << 13)
+#define HM_IRQ_ALL                               0x3FFFu
 
 /* TABLE COMMANDS */
 #define HM_CMD_NOP                               0u
@@ -144,6 +162,11 @@
 #define HM_TBL_SEQ_CFG                           16u
 #define HM_TBL_SEQ_ST                            17u
 #define HM_TBL_SEQ_CNT                           18u
+#define HM_TBL_ATS_CFG                           19u
+#define HM_TBL_ATS_ST                            20u
+#define HM_TBL_ATS_GRP_CFG                       21u
+#define HM_TBL_ATS_GRP_ST                        22u
+#define HM_TBL_ATS_CNT                           23u
 
 /* Row indices */
 #define HM_SID_WAY_INDEX(way, row, rows)         ((way) * (rows) + (row))
@@ -152,6 +175,7 @@
 #define HM_FILTER_CNT_INDEX(filter, counter)     ((filter) * 8u + (counter))
 #define HM_METER_CNT_INDEX(meter, color)         ((meter) * 4u + (color))
 #define HM_SEQ_CNT_INDEX(func, counter)          ((func) * 8u + (counter))
+#define HM_ATS_CNT_INDEX(sched, counter)         ((sched) * 2u + (counter))
 
 #define HM_FCNT_MATCH                            0u
 #define HM_FCNT_PASS                             1u
@@ -170,6 +194,8 @@
 #define HM_SCNT_TAGLESS                          5u
 #define HM_SCNT_RESETS                           6u
 #define HM_SCNT_LATENT_RESETS                    7u
+#define HM_ACNT_PASSED                           0u
+#define HM_ACNT_RESIDENCE                        1u
 
 /* Drop reasons of a result */
 #define HM_REASON_NONE                           0u
@@ -185,6 +211,7 @@
 #define HM_REASON_DUPLICATE                      10u
 #define HM_REASON_ROGUE                          11u
 #define HM_REASON_TAGLESS                        12u
+#define HM_REASON_RESIDENCE                      13u
 
 /* Command errors, CMD_STATUS[6:4] */
 #define HM_CERR_NONE                             0u
@@ -205,6 +232,11 @@
 #define HM_SEQ_PERIOD_MIN                        1024u
 #define HM_SEQ_PATHS_MIN                         2u
 #define HM_SEQ_PATHS_MAX                         15u
+#define HM_ATS_BYTE_TIME_MIN                     209716ull
+#define HM_ATS_BYTE_TIME_MAX                     8388608000000ull
+#define HM_ATS_CBS_MAX                           16777216u
+#define HM_ATS_RATE_MIN                          1000ull
+#define HM_ATS_RATE_MAX                          40000000000ull
 
 /* ROW FIELDS
  * Bit positions in the 512-bit command data, DATA[k] holding bits
@@ -304,7 +336,11 @@
 #define HM_FILTER_IDX_FILTER_ID_WIDTH            10u
 
 /* filter_cfg_t (TBL_FILTER) */
-#define HM_FILTER_CFG_BITS                       34u
+#define HM_FILTER_CFG_BITS                       45u
+#define HM_FILTER_CFG_ATS_VALID_LSB              44u
+#define HM_FILTER_CFG_ATS_VALID_WIDTH            1u
+#define HM_FILTER_CFG_ATS_ID_LSB                 34u
+#define HM_FILTER_CFG_ATS_ID_WIDTH               10u
 #define HM_FILTER_CFG_MAX_SDU_LSB                20u
 #define HM_FILTER_CFG_MAX_SDU_WIDTH              14u
 #define HM_FILTER_CFG_BLOCK_EN_LSB               19u
@@ -456,15 +492,55 @@
 #define HM_SEQ_STATE_LAT_RESET_TICK_LSB          0u
 #define HM_SEQ_STATE_LAT_RESET_TICK_WIDTH        32u
 
-/* Counters (TBL_FILTER_CNT, TBL_METER_CNT, TBL_SEQ_CNT) */
+/* ats_cfg_t (TBL_ATS_CFG) */
+#define HM_ATS_CFG_BITS                          77u
+#define HM_ATS_CFG_ENABLE_LSB                    76u
+#define HM_ATS_CFG_ENABLE_WIDTH                  1u
+#define HM_ATS_CFG_GROUP_ID_LSB                  68u
+#define HM_ATS_CFG_GROUP_ID_WIDTH                8u
+#define HM_ATS_CFG_BYTE_TIME_LSB                 25u
+#define HM_ATS_CFG_BYTE_TIME_WIDTH               43u
+#define HM_ATS_CFG_CBS_LSB                       0u
+#define HM_ATS_CFG_CBS_WIDTH                     25u
+
+/* ats_state_t (TBL_ATS_ST), BucketEmptyTime in units of 2^-20 ns */
+#define HM_ATS_STATE_BITS                        72u
+#define HM_ATS_STATE_BUCKET_EMPTY_LSB            0u
+#define HM_ATS_STATE_BUCKET_EMPTY_WIDTH          72u
+
+/* ats_group_cfg_t (TBL_ATS_GRP_CFG), MaxResidenceTime in ns */
+#define HM_ATS_GROUP_CFG_BITS                    32u
+#define HM_ATS_GROUP_CFG_MAX_RESIDENCE_LSB       0u
+#define HM_ATS_GROUP_CFG_MAX_RESIDENCE_WIDTH     32u
+
+/* ats_group_state_t (TBL_ATS_GRP_ST), GroupEligibilityTime in units of 2^-20 ns */
+#define HM_ATS_GROUP_STATE_BITS                  72u
+#define HM_ATS_GROUP_STATE_GROUP_ELIG_LSB        0u
+#define HM_ATS_GROUP_STATE_GROUP_ELIG_WIDTH      72u
+
+/* Counters (TBL_FILTER_CNT, TBL_METER_CNT, TBL_SEQ_CNT, TBL_ATS_CNT) */
 #define HM_COUNTER_BITS                          48u
 #define HM_COUNTER_COUNT_LSB                     0u
 #define HM_COUNTER_COUNT_WIDTH                   48u
 
 /* Bits beside the rows */
-#define HM_FILTER_CFG_BLOCKED_BIT                34u
+#define HM_FILTER_CFG_BLOCKED_BIT                45u
 #define HM_METER_STATE_MARK_RED_BIT              178u
 #define HM_METER_CFG_COMMIT_REFILL_BIT           511u
+
+/* ATS RATE
+ * Octet time P = ceil(8 x 10^9 x 2^20 / rate) for ats_cfg_t.byte_time, with the
+ * rate in bit/s. The numerator is below 2^53, so 64-bit arithmetic is exact.
+ * A rate outside HM_ATS_RATE_MIN..HM_ATS_RATE_MAX gives 0, which the block
+ * refuses for an enabled scheduler. */
+static inline uint64_t hm_ats_byte_time(uint64_t rate_bps)
+{
+    const uint64_t numerator = 8000000000ull << 20;
+    if (rate_bps < HM_ATS_RATE_MIN || rate_bps > HM_ATS_RATE_MAX) {
+        return 0;
+    }
+    return numerator / rate_bps + (numerator % rate_bps != 0u ? 1u : 0u);
+}
 
 /* FIELD ACCESS
  * Fields of up to 64 bits in a copy of the 16 DATA words. */
