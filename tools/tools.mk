@@ -13,6 +13,7 @@ SIM_TEMPLATE = $(SIM) sim --timescale 1ns/1ps -f {rtl_f} -f {tb_f} {libs} --top 
 SRAM_MACROS = \
   RM_IHPSG13_1P_1024x16_c2_bm_bist \
   RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
   RM_IHPSG13_1P_2048x64_c2_bm_bist \
   RM_IHPSG13_1P_4096x16_c3_bm_bist \
   RM_IHPSG13_2P_256x32_c2_bm_bist \
