@@ -1191,8 +1191,25 @@ task automatic test_scrub_seq_ecc();
   ecc_expect(0, 0, "state and counters rewritten");
   table_read(TBL_SEQ_CFG, kept, $bits(seq_cfg_t), rdata);
   ecc_expect(0, 1, "lost configuration row read by the host");
+
+  // A sweep visit or scrub of the function before its rows are rewritten
+  // still finds them lost, and only those are counted.
+  scrubs = seq_scrubs_of(kept);
+  visits = seq_visits_of(kept);
   seq_map_write(kept, kept);
   seq_cfg_write(kept, ecc_cfg());
+  run_cycles(LATENCY + 8);
+  ecc_counts(corr, uncorr);
+  check(corr == corr_seen && uncorr - uncorr_seen <= 2 * (seq_scrubs_of(kept) - scrubs)
+        + seq_visits_of(kept) - visits, $sformatf(
+        "rows being rewritten: counts rose by %0d and %0d with %0d scrubs and %0d visits",
+        corr - corr_seen,
+        uncorr - uncorr_seen,
+        seq_scrubs_of(kept) - scrubs,
+        seq_visits_of(kept) - visits
+        ));
+  corr_seen   = corr;
+  uncorr_seen = uncorr;
   run_cycles(SCRUB_PASS);
   ecc_expect(0, 0, "rows rewritten");
   seq_report();
