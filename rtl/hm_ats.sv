@@ -1,6 +1,8 @@
 // Asynchronous traffic shaping: scheduler and group tables, ATS time and the eligibility step.
 module hm_ats
   import hm_pkg::*;
+  import hm_ats_pkg::*;
+// verilog_format: off
 #(
     parameter int unsigned SCHEDS = NUM_ATS_SCHEDS,
     parameter int unsigned GROUPS = NUM_ATS_GROUPS
@@ -9,49 +11,846 @@ module hm_ats
     input  logic                   i_rst_n,
     input  logic                   i_init_busy,
     input  logic [    INDEX_W-1:0] i_init_idx,
-    input  op_t                    i_op_lin,
-    input  op_t                    i_op_flt,
-    input  flt_res_t               i_flt,
-    input  op_t                    i_op_act,
-    input  logic                   i_act_pass,
+    input  op_t                    i_op_lin,          // op at ST_OP (linearized time, local time, in_range)
+    input  op_t                    i_op_flt,          // op at ST_FLT_OUT
+    input  flt_res_t               i_flt,             // filter result at ST_FLT_OUT (ats_valid, ats_id)
+    input  op_t                    i_op_act,          // op at ST_ACT_OUT
+    input  logic                   i_act_pass,        // merged verdict of filter, gate and meter at ST_ACT_OUT
     input  cmd_t                   i_cmd,
-    input  logic                   i_ptp_step,
-    input  logic [  ATS_INC_W-1:0] i_ats_inc,
-    input  logic                   i_ats_load,
+    input  logic                   i_ptp_step,        // the ingress step strobe (hm_ingress o_ptp_step)
+    input  logic [  ATS_INC_W-1:0] i_ats_inc,         // ATS_INC register
+    input  logic                   i_ats_load,        // ATS_TIME_HI write takes effect this cycle
     input  logic [ ATS_TIME_W-1:0] i_ats_load_value,
-    output logic [ ATS_TIME_W-1:0] o_ats_time,
-    output logic [   ATS_NS_W-1:0] o_ats_ns,
-    output ats_res_t               o_ats,
+    output logic [ ATS_TIME_W-1:0] o_ats_time,        // A(k), for ATS_TIME reads
+    output logic [   ATS_NS_W-1:0] o_ats_ns,          // registered, floor(A(k) / 2^20) in cycle k: the o_ats_time chip port
+    output ats_res_t               o_ats,             // outcome at ST_ATS_OUT
     output cmd_rsp_t               o_rsp,
     output ecc_rep_t               o_ecc,
-    output logic                   o_evt_discard
+    output logic                   o_evt_discard      // IRQ_ATS_DISCARD cause
 );
+// verilog_format: on
 
+  localparam int unsigned ROWS = (SCHEDS > GROUPS) ? SCHEDS : GROUPS;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned SCHED_AW = (SCHEDS > 1) ? $clog2(SCHEDS) : 1;
+  localparam int unsigned GROUP_AW = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned W = ATS_TIME_W;
+
+  if (S_DEC != ST_ACT_OUT || S_WB != ST_ATS_OUT || S_GCFG_OUT > S_RD || S_CFG != ST_FLT_OUT
+      || S_MUL < S_CFG_OUT + 4 || S_MUL >= S_DEC)
+  begin : g_stage_check
+    $error("ATS stages do not line up with the pipeline stages of hm_pkg");
+  end
+
+  // Fields of the ops that the unit leaves to other units
   logic unused_inputs;
-  assign unused_inputs = ^{i_init_busy, i_init_idx, i_op_lin, i_op_flt, i_flt, i_op_act,
-      i_act_pass, i_cmd, i_ptp_step, SCHEDS, GROUPS};
+  assign unused_inputs = ^{i_op_lin.port, i_op_lin.length, i_op_lin.pcp, i_op_lin.dei,
+      i_op_lin.seq_valid, i_op_lin.seq_num, i_op_lin.index, i_op_flt.port, i_op_flt.time_ns,
+      i_op_flt.local_ns, i_op_flt.in_range, i_op_flt.malformed, i_op_flt.pcp, i_op_flt.dei,
+      i_op_flt.seq_valid, i_op_flt.seq_num, i_flt.filter_valid, i_flt.filter_id, i_flt.gate_valid,
+      i_flt.gate_id, i_flt.meter_valid, i_flt.meter_id, i_flt.sdu_fail, i_flt.blocked,
+      i_flt.ecc_err, i_op_act.port, i_op_act.time_ns, i_op_act.local_ns, i_op_act.in_range,
+      i_op_act.malformed, i_op_act.length, i_op_act.pcp, i_op_act.dei, i_op_act.seq_valid,
+      i_op_act.seq_num, i_op_act.index};
 
-  logic [ATS_TIME_W-1:0] time_r;
-  logic [ATS_TIME_W-1:0] time_nxt;
-  logic [  ATS_NS_W-1:0] ns_r;
+  // ATS TIME
+  logic [W-1:0] disp_time;
+  logic         disp_window;
 
-  assign time_nxt = i_ats_load ? i_ats_load_value : time_r + ATS_TIME_W'(i_ats_inc);
+  hm_ats_time u_time (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_inc        (i_ats_inc),
+      .i_load       (i_ats_load),
+      .i_load_value (i_ats_load_value),
+      .i_ptp_step   (i_ptp_step),
+      .o_time       (o_ats_time),
+      .o_ns         (o_ats_ns),
+      .o_disp_time  (disp_time),
+      .o_disp_window(disp_window)
+  );
+
+  // ARRIVAL
+  // The op's ATS time and the age of an in-range descriptor dispatched with
+  // the window closed travel to the step, where a = tau - age x 2^20.
+  logic [TIME_W-1:0] age_ns;
+  logic              use_age;
+  logic [     W-1:0] tau_r   [  S_TIME+1:S_DEC];
+  logic [ AGE_W-1:0] age_r   [S_TIME+1:S_DEC-1];
+
+  assign age_ns = i_op_lin.local_ns - i_op_lin.time_ns;
+  assign use_age = i_op_lin.valid && (i_op_lin.kind == OP_DESC) && i_op_lin.in_range
+      && !i_op_lin.malformed && !disp_window;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      time_r <= '0;
-      ns_r   <= '0;
-    end else begin
-      time_r <= time_nxt;
-      ns_r   <= time_nxt[ATS_TIME_W-1:ATS_FRAC];
+    tau_r[S_TIME+1] <= disp_time;
+    age_r[S_TIME+1] <= use_age ? age_ns[AGE_W-1:0] : '0;
+    for (int s = S_TIME + 2; s <= S_DEC; s++) begin
+      tau_r[s] <= tau_r[s-1];
+    end
+    for (int s = S_TIME + 2; s < S_DEC; s++) begin
+      age_r[s] <= age_r[s-1];
     end
   end
 
-  assign o_ats_time = time_r;
-  assign o_ats_ns = ns_r;
-  assign o_ats = '0;
-  assign o_rsp = '0;
-  assign o_ecc = '0;
-  assign o_evt_discard = 1'b0;
+  logic unused_age;
+  assign unused_age = ^age_ns[TIME_W-1:AGE_W];
+
+  // COMMAND DECODE
+  // The command bus is held from issue to response, so later stages read it
+  // directly and only the decode travels with the op.
+  ats_cfg_t                   cmd_cfg;
+  ats_group_cfg_t             cmd_gcfg;
+  logic                       op_desc;
+  logic                       op_host;
+  logic                       op_sweep;
+  logic                       op_scrub;
+  logic                       frame_in;
+  logic                       cmd_on_cfg;
+  logic                       cmd_on_st;
+  logic                       cmd_on_gcfg;
+  logic                       cmd_on_gst;
+  logic                       host_mine;
+  logic                       cmd_read;
+  logic                       cmd_write;
+  logic                       cmd_reset;
+  logic                       cfg_in_range;
+  cmd_err_e                   cmd_err;
+  logic                       host_ok;
+  ats_kind_e                  kind_in;
+  logic           [ROW_W-1:0] row_in;
+
+  assign cmd_cfg = ats_cfg_t'(i_cmd.wdata[CFG_W-1:0]);
+  assign cmd_gcfg = ats_group_cfg_t'(i_cmd.wdata[GCFG_W-1:0]);
+  assign op_desc = i_op_flt.valid && (i_op_flt.kind == OP_DESC);
+  assign op_host = i_op_flt.valid && (i_op_flt.kind == OP_HOST);
+  assign op_sweep = i_op_flt.valid && (i_op_flt.kind == OP_SWEEP);
+  assign op_scrub = i_op_flt.valid && (i_op_flt.kind == OP_SCRUB);
+  assign frame_in = op_desc && i_flt.ats_valid && (32'(i_flt.ats_id) < SCHEDS);
+  assign cmd_on_cfg = (i_cmd.tbl == TBL_ATS_CFG);
+  assign cmd_on_st = (i_cmd.tbl == TBL_ATS_ST);
+  assign cmd_on_gcfg = (i_cmd.tbl == TBL_ATS_GRP_CFG);
+  assign cmd_on_gst = (i_cmd.tbl == TBL_ATS_GRP_ST);
+  assign host_mine = op_host && (cmd_on_cfg || cmd_on_st || cmd_on_gcfg || cmd_on_gst);
+  assign cmd_read = (i_cmd.op == CMD_READ);
+  assign cmd_write = (i_cmd.op == CMD_WRITE);
+  assign cmd_reset = (i_cmd.op == CMD_RESET);
+
+  assign cfg_in_range = (32'(cmd_cfg.group_id) < GROUPS) && (!cmd_cfg.enable
+      || ((cmd_cfg.byte_time >= ATS_BYTE_TIME_MIN) && (cmd_cfg.byte_time <= ATS_BYTE_TIME_MAX)
+      && (cmd_cfg.cbs <= BURST_MAX)));
+
+  // The host interface checks these too; a refused command changes nothing
+  always_comb begin
+    cmd_err = CERR_NONE;
+    if (cmd_on_cfg || cmd_on_gcfg) begin
+      if (!cmd_read && !cmd_write) begin
+        cmd_err = CERR_OP;
+      end else if (32'(i_cmd.index) >= (cmd_on_cfg ? SCHEDS : GROUPS)) begin
+        cmd_err = CERR_INDEX;
+      end else if (cmd_on_cfg && cmd_write && !cfg_in_range) begin
+        cmd_err = CERR_RANGE;
+      end
+    end else if (cmd_on_st || cmd_on_gst) begin
+      if (!cmd_read && !cmd_reset) begin
+        cmd_err = CERR_OP;
+      end else if (32'(i_cmd.index) >= (cmd_on_st ? SCHEDS : GROUPS)) begin
+        cmd_err = CERR_INDEX;
+      end
+    end
+  end
+
+  assign host_ok = host_mine && (cmd_err == CERR_NONE);
+
+  always_comb begin
+    kind_in = ATS_KIND_NONE;
+    if (frame_in) begin
+      kind_in = ATS_KIND_FRAME;
+    end else if (op_sweep && (32'(i_op_flt.index) < ROWS)) begin
+      kind_in = ATS_KIND_VISIT;
+    end else if (op_scrub && (32'(i_op_flt.index) < ROWS)) begin
+      kind_in = ATS_KIND_SCRUB;
+    end else if (host_ok) begin
+      if (cmd_on_cfg) begin
+        kind_in = cmd_write ? ATS_KIND_CFG_WRITE : ATS_KIND_CFG_READ;
+      end else if (cmd_on_gcfg) begin
+        kind_in = cmd_write ? ATS_KIND_GCFG_WRITE : ATS_KIND_GCFG_READ;
+      end else if (cmd_on_st) begin
+        kind_in = cmd_reset ? ATS_KIND_ST_RESET : ATS_KIND_ST_READ;
+      end else begin
+        kind_in = cmd_reset ? ATS_KIND_GST_RESET : ATS_KIND_GST_READ;
+      end
+    end
+  end
+
+  always_comb begin
+    if (frame_in) begin
+      row_in = ROW_W'(i_flt.ats_id);
+    end else if (op_host) begin
+      row_in = ROW_W'(i_cmd.index);
+    end else begin
+      row_in = ROW_W'(i_op_flt.index);
+    end
+  end
+
+  // OP PIPELINE
+  ats_kind_e             kind_r     [   S_CFG+1:S_STEP];
+  logic      [ROW_W-1:0] row_r      [   S_CFG+1:S_STEP];
+  logic                  host_r     [   S_CFG+1:S_STEP];
+  logic      [LEN_W-1:0] len_r      [S_CFG+1:S_CFG_OUT];
+  cmd_err_e              host_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = S_CFG + 1; s <= S_STEP; s++) begin
+        kind_r[s] <= ATS_KIND_NONE;
+        host_r[s] <= 1'b0;
+      end
+    end else begin
+      kind_r[S_CFG+1] <= kind_in;
+      host_r[S_CFG+1] <= host_mine;
+      for (int s = S_CFG + 2; s <= S_STEP; s++) begin
+        kind_r[s] <= kind_r[s-1];
+        host_r[s] <= host_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    row_r[S_CFG+1] <= row_in;
+    len_r[S_CFG+1] <= i_op_flt.length;
+    for (int s = S_CFG + 2; s <= S_STEP; s++) begin
+      row_r[s] <= row_r[s-1];
+    end
+    for (int s = S_CFG + 2; s <= S_CFG_OUT; s++) begin
+      len_r[s] <= len_r[s-1];
+    end
+  end
+
+  // One command runs at a time, so its error waits here for the response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_err_r <= CERR_NONE;
+    end else if (host_mine) begin
+      host_err_r <= cmd_err;
+    end
+  end
+
+  // SCHEDULER CONFIGURATION
+  logic     [CFG_W-1:0] cfg_data;
+  ats_cfg_t             cfg_row;
+  logic                 cfg_corr;
+  logic                 cfg_uncorr;
+
+  hm_ats_cfg #(
+      .DEPTH(SCHEDS),
+      .WIDTH(CFG_W)
+  ) u_cfg (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_init_busy(i_init_busy),
+      .i_init_idx(i_init_idx),
+      .i_read     ((kind_in == ATS_KIND_FRAME) || (kind_in == ATS_KIND_CFG_READ)
+          || ((kind_in == ATS_KIND_SCRUB) && (32'(row_in) < SCHEDS))),
+      .i_write(kind_in == ATS_KIND_CFG_WRITE),
+      .i_addr(SCHED_AW'(row_in)),
+      .i_wdata(CFG_W'(cmd_cfg)),
+      .i_inject(i_cmd.inject),
+      .i_out_scrub(kind_r[S_CFG_OUT] == ATS_KIND_SCRUB),
+      .o_data(cfg_data),
+      .o_corr(cfg_corr),
+      .o_uncorr(cfg_uncorr)
+  );
+
+  assign cfg_row = ats_cfg_t'(cfg_data);
+
+  // ROWS OF THE OP
+  // Once the scheduler row is known, every op names the state and group
+  // rows it uses.
+  ats_kind_e                out_kind;
+  logic      [   ROW_W-1:0] out_row;
+  logic                     out_enabled;
+  logic      [GROUP_AW-1:0] group_in;
+  logic                     rd_s_in;
+  logic                     rd_g_in;
+
+  assign out_kind = kind_r[S_CFG_OUT];
+  assign out_row = row_r[S_CFG_OUT];
+  assign out_enabled = !cfg_uncorr && cfg_row.enable && (32'(cfg_row.group_id) < GROUPS);
+
+  always_comb begin
+    group_in = GROUP_AW'(out_row);
+    rd_s_in  = 1'b0;
+    rd_g_in  = 1'b0;
+    case (out_kind)
+      ATS_KIND_FRAME: begin
+        group_in = GROUP_AW'(cfg_row.group_id);
+        rd_s_in  = out_enabled;
+        rd_g_in  = out_enabled;
+      end
+      ATS_KIND_VISIT, ATS_KIND_SCRUB: begin
+        rd_s_in = (32'(out_row) < SCHEDS);
+        rd_g_in = (32'(out_row) < GROUPS);
+      end
+      ATS_KIND_ST_READ, ATS_KIND_ST_RESET: rd_s_in = 1'b1;
+      ATS_KIND_GST_READ, ATS_KIND_GST_RESET: rd_g_in = 1'b1;
+      default: ;
+    endcase
+  end
+
+  logic [GROUP_AW-1:0] group_r     [S_CFG_OUT+1:S_STEP];
+  logic                rd_s_r      [S_CFG_OUT+1:S_STEP];
+  logic                rd_g_r      [S_CFG_OUT+1:S_STEP];
+  logic                enabled_r   [S_CFG_OUT+1:S_STEP];
+  logic                cfg_corr_r  [S_CFG_OUT+1:S_STEP];
+  logic                cfg_uncorr_r[S_CFG_OUT+1:S_STEP];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = S_CFG_OUT + 1; s <= S_STEP; s++) begin
+        rd_s_r[s] <= 1'b0;
+        rd_g_r[s] <= 1'b0;
+        enabled_r[s] <= 1'b0;
+        cfg_corr_r[s] <= 1'b0;
+        cfg_uncorr_r[s] <= 1'b0;
+      end
+    end else begin
+      rd_s_r[S_CFG_OUT+1] <= rd_s_in;
+      rd_g_r[S_CFG_OUT+1] <= rd_g_in;
+      enabled_r[S_CFG_OUT+1] <= out_enabled;
+      cfg_corr_r[S_CFG_OUT+1] <= cfg_corr;
+      cfg_uncorr_r[S_CFG_OUT+1] <= cfg_uncorr;
+      for (int s = S_CFG_OUT + 2; s <= S_STEP; s++) begin
+        rd_s_r[s] <= rd_s_r[s-1];
+        rd_g_r[s] <= rd_g_r[s-1];
+        enabled_r[s] <= enabled_r[s-1];
+        cfg_corr_r[s] <= cfg_corr_r[s-1];
+        cfg_uncorr_r[s] <= cfg_uncorr_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    group_r[S_CFG_OUT+1] <= group_in;
+    for (int s = S_CFG_OUT + 2; s <= S_STEP; s++) begin
+      group_r[s] <= group_r[s-1];
+    end
+  end
+
+  // GROUP CONFIGURATION
+  ats_kind_e                      gkind;
+  logic           [   GCFG_W-1:0] gcfg_data;
+  ats_group_cfg_t                 gcfg_row;
+  logic                           gcfg_corr;
+  logic                           gcfg_uncorr;
+  logic           [   GCFG_W-1:0] gcfg_keep_r [S_GCFG_OUT+1:S_STEP];
+  logic                           gcfg_err_r  [S_GCFG_OUT+1:S_STEP] [2];
+  logic           [ATS_RES_W-1:0] residence_r [ S_GCFG_OUT+1:S_DEC];
+
+  assign gkind = kind_r[S_GCFG];
+
+  hm_ats_cfg #(
+      .DEPTH   (GROUPS),
+      .WIDTH   (GCFG_W),
+      .RAM_W   (GCFG_RAM_W),
+      .TWO_PORT(1'b1)
+  ) u_gcfg (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_init_busy(i_init_busy),
+      .i_init_idx(i_init_idx),
+      .i_read     (((gkind == ATS_KIND_FRAME) && rd_g_r[S_GCFG]) || (gkind == ATS_KIND_GCFG_READ)
+          || ((gkind == ATS_KIND_SCRUB) && rd_g_r[S_GCFG])),
+      .i_write(gkind == ATS_KIND_GCFG_WRITE),
+      .i_addr(group_r[S_GCFG]),
+      .i_wdata(GCFG_W'(cmd_gcfg)),
+      .i_inject(i_cmd.inject),
+      .i_out_scrub(kind_r[S_GCFG_OUT] == ATS_KIND_SCRUB),
+      .o_data(gcfg_data),
+      .o_corr(gcfg_corr),
+      .o_uncorr(gcfg_uncorr)
+  );
+
+  assign gcfg_row = ats_group_cfg_t'(gcfg_data);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = S_GCFG_OUT + 1; s <= S_STEP; s++) begin
+        gcfg_err_r[s][0] <= 1'b0;
+        gcfg_err_r[s][1] <= 1'b0;
+      end
+    end else begin
+      gcfg_err_r[S_GCFG_OUT+1][0] <= gcfg_corr;
+      gcfg_err_r[S_GCFG_OUT+1][1] <= gcfg_uncorr;
+      for (int s = S_GCFG_OUT + 2; s <= S_STEP; s++) begin
+        gcfg_err_r[s] <= gcfg_err_r[s-1];
+      end
+    end
+  end
+
+  // The row of a read waits here for its response
+  always_ff @(posedge i_clk) begin
+    residence_r[S_GCFG_OUT+1] <= gcfg_row.max_residence;
+    for (int s = S_GCFG_OUT + 2; s <= S_DEC; s++) begin
+      residence_r[s] <= residence_r[s-1];
+    end
+    gcfg_keep_r[S_GCFG_OUT+1] <= gcfg_data;
+    for (int s = S_GCFG_OUT + 2; s <= S_STEP; s++) begin
+      gcfg_keep_r[s] <= gcfg_keep_r[s-1];
+    end
+  end
+
+  // PRODUCTS
+  // d = n x P and f = cbs x P, each from two partial products.
+  localparam int unsigned N_LO_W = LEN_W / 2;
+  localparam int unsigned CBS_LO_W = BURST_W / 2;
+  localparam int unsigned S_PP = S_MUL - 1;
+
+  logic [ATS_BYTE_TIME_W-1:0] p_r    [S_CFG_OUT+1:S_PP-1];
+  logic [        BURST_W-1:0] cbs_r  [S_CFG_OUT+1:S_PP-1];
+  logic [          LEN_W-1:0] n_r    [S_CFG_OUT+1:S_PP-1];
+  logic [      ATS_DUR_W-1:0] d_lo_r;
+  logic [      ATS_DUR_W-1:0] d_hi_r;
+  logic [       ATS_FULL_W:0] f_lo_r;
+  logic [       ATS_FULL_W:0] f_hi_r;
+  logic [              W-1:0] d_r    [       S_MUL:S_DEC];
+  logic [              W-1:0] f_r    [       S_MUL:S_DEC];
+
+  always_ff @(posedge i_clk) begin
+    p_r[S_CFG_OUT+1]   <= cfg_row.byte_time;
+    cbs_r[S_CFG_OUT+1] <= cfg_row.cbs;
+    n_r[S_CFG_OUT+1]   <= len_r[S_CFG_OUT];
+    for (int s = S_CFG_OUT + 2; s < S_PP; s++) begin
+      p_r[s]   <= p_r[s-1];
+      cbs_r[s] <= cbs_r[s-1];
+      n_r[s]   <= n_r[s-1];
+    end
+    d_lo_r <= ATS_DUR_W'(n_r[S_PP-1][N_LO_W-1:0]) * ATS_DUR_W'(p_r[S_PP-1]);
+    d_hi_r <= ATS_DUR_W'(n_r[S_PP-1][LEN_W-1:N_LO_W]) * ATS_DUR_W'(p_r[S_PP-1]);
+    f_lo_r <= (ATS_FULL_W + 1)'(cbs_r[S_PP-1][CBS_LO_W-1:0]) * (ATS_FULL_W + 1)'(p_r[S_PP-1]);
+    f_hi_r <= (ATS_FULL_W + 1)'(cbs_r[S_PP-1][BURST_W-1:CBS_LO_W]) * (ATS_FULL_W + 1)'(p_r[S_PP-1]);
+    d_r[S_MUL] <= W'(d_lo_r) + (W'(d_hi_r) << N_LO_W);
+    f_r[S_MUL] <= W'(f_lo_r) + (W'(f_hi_r) << CBS_LO_W);
+    for (int s = S_MUL + 1; s <= S_DEC; s++) begin
+      d_r[s] <= d_r[s-1];
+      f_r[s] <= f_r[s-1];
+    end
+  end
+
+  // Arrival time, one stage ahead of the terms formed from it
+  logic [W-1:0] a_r;
+
+  always_ff @(posedge i_clk) begin
+    a_r <= tau_r[S_DEC-1] - (W'($signed(age_r[S_DEC-1])) << ATS_FRAC);
+  end
+
+  // DECODE STAGE
+  // The terms of the step are formed here, one add each, and registered.
+  ats_kind_e         dec_kind;
+  logic              dec_reach;
+  logic      [W-1:0] dec_tau;
+  logic      [W-1:0] dec_d;
+  logic      [W-1:0] dec_f;
+  logic      [W-1:0] dec_res;
+
+  assign dec_kind = kind_r[S_DEC];
+  assign dec_reach = (dec_kind != ATS_KIND_FRAME) || i_act_pass;
+  assign dec_tau = tau_r[S_DEC];
+  assign dec_d = d_r[S_DEC];
+  assign dec_f = f_r[S_DEC];
+  assign dec_res = W'(residence_r[S_DEC]) << ATS_FRAC;
+
+  logic         step_reach_r;
+  logic [W-1:0] step_d_r;
+  logic [W-1:0] step_d_neg_r;
+  logic [W-1:0] step_f_r;
+  logic [W-1:0] step_d_ceil_r;
+  logic [W-1:0] step_a_r;
+  logic [W-1:0] step_a_ceil_r;
+  logic [W-1:0] step_a_d_r;
+  logic [W-1:0] step_a_f_r;
+  logic [W-1:0] step_a_fd_r;
+  logic [W-1:0] step_fd_r;
+  logic [W-1:0] step_f2d_r;
+  logic         step_f_ge_d_r;
+  logic [W-1:0] step_ar_r;
+  logic [W-1:0] step_ar_d_r;
+  logic [W-1:0] step_floor_s_r;
+  logic [W-1:0] step_floor_g_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_reach_r <= 1'b0;
+    end else begin
+      step_reach_r <= dec_reach;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_d_r <= dec_d;
+    step_d_neg_r <= -dec_d;
+    step_f_r <= dec_f;
+    step_d_ceil_r <= dec_d + CEIL_OFS;
+    step_a_r <= a_r;
+    step_a_ceil_r <= a_r + CEIL_OFS;
+    step_a_d_r <= a_r - dec_d;
+    step_a_f_r <= a_r - dec_f;
+    step_a_fd_r <= a_r - dec_f + dec_d;
+    step_fd_r <= dec_f - dec_d;
+    step_f2d_r <= dec_f - (dec_d << 1);
+    step_f_ge_d_r <= (dec_f >= dec_d);
+    step_ar_r <= a_r + dec_res;
+    step_ar_d_r <= a_r - dec_d + dec_res;
+    step_floor_s_r <= dec_tau + BET_FLOOR_OFS;
+    step_floor_g_r <= dec_tau + GET_FLOOR_OFS;
+  end
+
+  // STATE TABLES
+  logic                     step_frame;
+  logic                     step_uses_s;
+  logic                     step_uses_g;
+  logic      [         1:0] step_inject_s;
+  logic      [         1:0] step_inject_g;
+  logic      [       W-1:0] step_bet;
+  logic      [       W-1:0] step_get;
+  logic                     st_s_corr;
+  logic                     st_s_uncorr;
+  logic                     st_g_corr;
+  logic                     st_g_uncorr;
+  logic      [       W-1:0] next_bet;
+  logic      [       W-1:0] next_get;
+  logic      [SCHED_AW-1:0] step_sched;
+  logic      [GROUP_AW-1:0] step_group;
+
+  ats_kind_e                step_kind;
+
+  assign step_kind = kind_r[S_STEP];
+  assign step_uses_s = rd_s_r[S_STEP] && step_reach_r;
+  assign step_uses_g = rd_g_r[S_STEP] && step_reach_r;
+  assign step_inject_s = (step_kind == ATS_KIND_ST_RESET) ? i_cmd.inject : '0;
+  assign step_inject_g = (step_kind == ATS_KIND_GST_RESET) ? i_cmd.inject : '0;
+
+  hm_ats_state #(
+      .DEPTH(SCHEDS),
+      .INIT (BET_FLOOR_OFS)
+  ) u_st_s (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init_busy  (i_init_busy),
+      .i_init_idx   (i_init_idx),
+      .i_read       (rd_s_r[S_RD]),
+      .i_addr       (SCHED_AW'(row_r[S_RD])),
+      .i_lost       (dec_tau + BET_LOST_OFS),
+      .i_step_write (step_uses_s),
+      .i_step_inject(step_inject_s),
+      .i_next       (next_bet),
+      .o_time       (step_bet),
+      .o_corr       (st_s_corr),
+      .o_uncorr     (st_s_uncorr),
+      .o_step_addr  (step_sched)
+  );
+
+  hm_ats_state #(
+      .DEPTH(GROUPS),
+      .INIT (GET_FLOOR_OFS)
+  ) u_st_g (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init_busy  (i_init_busy),
+      .i_init_idx   (i_init_idx),
+      .i_read       (rd_g_r[S_RD]),
+      .i_addr       (group_r[S_RD]),
+      .i_lost       (dec_tau + GET_LOST_OFS),
+      .i_step_write (step_uses_g),
+      .i_step_inject(step_inject_g),
+      .i_next       (next_get),
+      .o_time       (step_get),
+      .o_corr       (st_g_corr),
+      .o_uncorr     (st_g_uncorr),
+      .o_step_addr  (step_group)
+  );
+
+  // STEP
+  logic                step_gcfg_bad;
+  logic                residence;
+  logic [ATS_NS_W-1:0] elig;
+
+  assign step_gcfg_bad = gcfg_err_r[S_STEP][1];
+  assign step_frame = (step_kind == ATS_KIND_FRAME) && step_reach_r && enabled_r[S_STEP]
+      && !step_gcfg_bad && !st_s_uncorr && !st_g_uncorr;
+
+  hm_ats_step u_step (
+      .i_bet(step_bet),
+      .i_get(step_get),
+      .i_frame(step_frame),
+      .i_raise_s  (((step_kind == ATS_KIND_VISIT) && rd_s_r[S_STEP])
+          || (step_kind == ATS_KIND_ST_READ)),
+      .i_raise_g  (((step_kind == ATS_KIND_VISIT) && rd_g_r[S_STEP])
+          || (step_kind == ATS_KIND_GST_READ)),
+      .i_reset_s(step_kind == ATS_KIND_ST_RESET),
+      .i_reset_g(step_kind == ATS_KIND_GST_RESET),
+      .i_d(step_d_r),
+      .i_d_neg(step_d_neg_r),
+      .i_f(step_f_r),
+      .i_d_ceil(step_d_ceil_r),
+      .i_a(step_a_r),
+      .i_a_ceil(step_a_ceil_r),
+      .i_a_d(step_a_d_r),
+      .i_a_f(step_a_f_r),
+      .i_a_fd(step_a_fd_r),
+      .i_fd(step_fd_r),
+      .i_f2d(step_f2d_r),
+      .i_f_ge_d(step_f_ge_d_r),
+      .i_ar(step_ar_r),
+      .i_ar_d(step_ar_d_r),
+      .i_floor_s(step_floor_s_r),
+      .i_floor_g(step_floor_g_r),
+      .o_bet(next_bet),
+      .o_get(next_get),
+      .o_residence(residence),
+      .o_elig(elig)
+  );
+
+  // OUTCOME
+  ats_res_t ats_nxt;
+  ats_res_t ats_r;
+  logic     discard_r;
+
+  always_comb begin
+    ats_nxt = '0;
+    if ((step_kind == ATS_KIND_FRAME) && step_reach_r) begin
+      if (cfg_uncorr_r[S_STEP]) begin
+        ats_nxt.drop   = 1'b1;
+        ats_nxt.reason = REASON_ECC;
+      end else if (enabled_r[S_STEP] && !step_frame) begin
+        ats_nxt.drop   = 1'b1;
+        ats_nxt.reason = REASON_ECC;
+      end else if (step_frame) begin
+        ats_nxt.upd.valid = 1'b1;
+        ats_nxt.upd.sched = ATS_W'(row_r[S_STEP]);
+        if (residence) begin
+          ats_nxt.drop = 1'b1;
+          ats_nxt.reason = REASON_RESIDENCE;
+          ats_nxt.upd.inc[ACNT_RESIDENCE] = 1'b1;
+        end else begin
+          ats_nxt.elig_valid = 1'b1;
+          ats_nxt.elig_time = elig;
+          ats_nxt.upd.inc[ACNT_PASSED] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ats_r <= '0;
+      discard_r <= 1'b0;
+    end else begin
+      ats_r <= ats_nxt;
+      discard_r <= residence;
+    end
+  end
+
+  assign o_ats = ats_r;
+  assign o_evt_discard = discard_r;
+
+  // ECC EVENTS
+  // A frame counts the rows it used only when it reaches ATS. The flags of
+  // a row are set only for the ops that read it.
+  ecc_evt_t evt_nxt[4];
+  ecc_evt_t evt_r[4];
+  ecc_rep_t cfg_rep;
+  ecc_rep_t st_rep;
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      evt_nxt[k] = '0;
+    end
+    if (step_reach_r) begin
+      evt_nxt[0].corr = cfg_corr_r[S_STEP];
+      evt_nxt[0].uncorr = cfg_uncorr_r[S_STEP];
+      evt_nxt[0].tbl = TBL_ATS_CFG;
+      evt_nxt[0].index = INDEX_W'(row_r[S_STEP]);
+      evt_nxt[1].corr = gcfg_err_r[S_STEP][0];
+      evt_nxt[1].uncorr = gcfg_err_r[S_STEP][1];
+      evt_nxt[1].tbl = TBL_ATS_GRP_CFG;
+      evt_nxt[1].index = INDEX_W'(group_r[S_STEP]);
+    end
+    if (step_uses_s) begin
+      evt_nxt[2].corr = st_s_corr;
+      evt_nxt[2].uncorr = st_s_uncorr;
+      evt_nxt[2].tbl = TBL_ATS_ST;
+      evt_nxt[2].index = INDEX_W'(step_sched);
+    end
+    if (step_uses_g) begin
+      evt_nxt[3].corr = st_g_corr;
+      evt_nxt[3].uncorr = st_g_uncorr;
+      evt_nxt[3].tbl = TBL_ATS_GRP_ST;
+      evt_nxt[3].index = INDEX_W'(step_group);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < 4; k++) begin
+        evt_r[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < 4; k++) begin
+        evt_r[k] <= (evt_nxt[k].corr || evt_nxt[k].uncorr) ? evt_nxt[k] : '0;
+      end
+    end
+  end
+
+  hm_ecc_join u_cfg_join (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_evt_a(ecc_rep_of(evt_r[0])),
+      .i_evt_b(ecc_rep_of(evt_r[1])),
+      .o_evt  (cfg_rep)
+  );
+
+  hm_ecc_join u_st_join (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_evt_a(ecc_rep_of(evt_r[2])),
+      .i_evt_b(ecc_rep_of(evt_r[3])),
+      .o_evt  (st_rep)
+  );
+
+  hm_ecc_join u_join (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_evt_a(st_rep),
+      .i_evt_b(cfg_rep),
+      .o_evt  (o_ecc)
+  );
+
+  // RESPONSE
+  // The configuration row of a read is kept from its decode to the response.
+  ats_cfg_t rsp_cfg_r;
+  cmd_rsp_t rsp_nxt;
+  cmd_rsp_t rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (host_r[S_CFG_OUT]) begin
+      rsp_cfg_r <= cfg_row;
+    end
+  end
+
+  always_comb begin
+    rsp_nxt = '0;
+    if (host_r[S_STEP]) begin
+      rsp_nxt.valid = 1'b1;
+      rsp_nxt.err   = host_err_r;
+      case (step_kind)
+        ATS_KIND_CFG_READ: rsp_nxt.rdata = DATA_W'(rsp_cfg_r);
+        ATS_KIND_GCFG_READ: rsp_nxt.rdata = DATA_W'(gcfg_keep_r[S_STEP]);
+        ATS_KIND_ST_READ: rsp_nxt.rdata = DATA_W'(next_bet);
+        ATS_KIND_GST_READ: rsp_nxt.rdata = DATA_W'(next_get);
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r <= '0;
+    end else begin
+      rsp_r <= rsp_nxt;
+    end
+  end
+
+  assign o_rsp = rsp_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int unsigned DEPTH = S_WB - S_CFG;
+
+  logic host_in_flight;
+  logic host_q[1:DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 1; s <= DEPTH; s++) begin
+        host_q[s] <= 1'b0;
+      end
+    end else begin
+      host_q[1] <= host_mine;
+      for (int s = 2; s <= DEPTH; s++) begin
+        host_q[s] <= host_q[s-1];
+      end
+    end
+  end
+
+  always_comb begin
+    host_in_flight = 1'b0;
+    for (int s = S_CFG + 1; s <= S_STEP; s++) begin
+      host_in_flight |= host_r[s];
+    end
+    host_in_flight |= o_rsp.valid;
+  end
+
+  a_no_op_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init_busy |-> !(i_op_lin.valid || i_op_flt.valid || i_op_act.valid));
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) host_mine |-> !host_in_flight);
+  a_rsp_per_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid == host_q[DEPTH]);
+  a_rsp_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  a_ats_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_ats.drop || o_ats.elig_valid || o_ats.upd.valid) |-> (o_ats == '0));
+  a_ats_drop_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ats.drop == (o_ats.reason != REASON_NONE));
+  a_ats_pass_or_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ats.drop && o_ats.elig_valid));
+  a_ats_update_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ats.upd.valid == $onehot(
+      o_ats.upd.inc
+  ));
+  a_discard_is_residence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_evt_discard == (o_ats.reason == REASON_RESIDENCE));
+
+  // The late op is the same op, and a frame reaches ATS only with a pass
+  a_late_op_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dec_kind != ATS_KIND_NONE) |-> (i_op_act.valid && (i_op_act.kind == (
+        ((dec_kind == ATS_KIND_FRAME) ? OP_DESC
+        : (dec_kind == ATS_KIND_VISIT) ? OP_SWEEP
+        : (dec_kind == ATS_KIND_SCRUB) ? OP_SCRUB : OP_HOST)))));
+  a_pass_is_descriptor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_act_pass |-> (i_op_act.valid && (i_op_act.kind == OP_DESC)));
+  a_late_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((dec_kind == ATS_KIND_VISIT) || (dec_kind == ATS_KIND_SCRUB))
+        |-> (ROW_W'(i_op_act.index) == row_r[S_DEC]));
+  a_state_rows_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rd_s_r[S_STEP] |-> (32'(step_sched) == 32'(row_r[S_STEP])))
+    and (rd_g_r[S_STEP] |-> (step_group == group_r[S_STEP])));
+
+  c_frame_on_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_frame && $past(
+      step_frame
+  ) && ($past(
+      step_sched
+  ) == step_sched));
+  c_group_on_group :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_frame && $past(
+      step_frame
+  ) && ($past(
+      step_group
+  ) == step_group) && ($past(
+      step_sched
+  ) != step_sched));
+  c_residence :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_frame && residence);
+`endif
 
 endmodule

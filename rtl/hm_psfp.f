@@ -58,6 +58,11 @@ rtl/hm_seqrec_cfg.sv
 rtl/hm_seqrec_step.sv
 rtl/hm_seqrec_fwd.sv
 rtl/hm_seqrec.sv
+rtl/hm_ats_pkg.sv
+rtl/hm_ats_time.sv
+rtl/hm_ats_cfg.sv
+rtl/hm_ats_state.sv
+rtl/hm_ats_step.sv
 rtl/hm_ats.sv
 rtl/hm_action.sv
 rtl/hm_stats_rmw.sv
