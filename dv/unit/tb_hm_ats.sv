@@ -2,8 +2,13 @@ module tb_hm_ats;
   import hm_pkg::*;
   import ats_ref_pkg::*;
 
+`ifdef ATS_TB_FULL
+  parameter int unsigned SCHEDS = NUM_ATS_SCHEDS;
+  parameter int unsigned GROUPS = NUM_ATS_GROUPS;
+`else
   parameter int unsigned SCHEDS = 8;
   parameter int unsigned GROUPS = 4;
+`endif
   parameter longint unsigned MAX_CYCLES = 400_000;
 
   localparam int unsigned LIN_DELAY = ST_OP;
@@ -16,6 +21,9 @@ module tb_hm_ats;
   localparam int unsigned CFG_W = $bits(ats_cfg_t);
   localparam int unsigned GCFG_W = $bits(ats_group_cfg_t);
   localparam int unsigned INIT_ROWS = 2 * SCHEDS;
+  // Rows the tests configure and read back
+  localparam int unsigned USED_SCHEDS = (SCHEDS > 8) ? 8 : SCHEDS;
+  localparam int unsigned USED_GROUPS = (GROUPS > 4) ? 4 : GROUPS;
   // Cycles after which a scrub write-back of a configuration row has landed
   // once the table is left alone
   localparam int unsigned SETTLE = OUT_DELAY + 16;
@@ -815,9 +823,9 @@ module tb_hm_ats;
   task automatic setup_default();
     longint unsigned rates[4] = '{40_000, 1_000, 100, 10};
     int unsigned bursts[4] = '{1500, 3000, 0, 64};
-    for (int unsigned g = 0; g < GROUPS; g++) write_gcfg(g, (g == 0) ? 0 : 20_000 * g);
-    for (int unsigned id = 0; id < SCHEDS; id++) begin
-      write_cfg(id, make_cfg(1'b1, id % GROUPS, byte_time(rates[id%4]), bursts[(id/4)%4]));
+    for (int unsigned g = 0; g < USED_GROUPS; g++) write_gcfg(g, (g == 0) ? 0 : 20_000 * g);
+    for (int unsigned id = 0; id < USED_SCHEDS; id++) begin
+      write_cfg(id, make_cfg(1'b1, id % USED_GROUPS, byte_time(rates[id%4]), bursts[(id/4)%4]));
     end
     wait_cmd();
   endtask
@@ -847,7 +855,7 @@ module tb_hm_ats;
     for (int k = 0; k < 40; k++) frame((k % 2) ? 1 : 5, 200 + k, 0);
     idle(50);
     for (int k = 0; k < 60; k++) begin
-      frame($urandom_range(SCHEDS - 1), 64 + $urandom_range(1454), $urandom_range(4000),
+      frame($urandom_range(USED_SCHEDS - 1), 64 + $urandom_range(1454), $urandom_range(4000),
             $urandom_range(4) != 0);
       if ($urandom_range(5) == 0) idle($urandom_range(4));
     end
@@ -896,11 +904,11 @@ module tb_hm_ats;
 
   task automatic test_host_cmds();
     setup_default();
-    for (int unsigned id = 0; id < SCHEDS; id++) begin
+    for (int unsigned id = 0; id < USED_SCHEDS; id++) begin
       host_cmd(CMD_READ, TBL_ATS_CFG, id);
       host_cmd(CMD_READ, TBL_ATS_ST, id);
     end
-    for (int unsigned g = 0; g < GROUPS; g++) begin
+    for (int unsigned g = 0; g < USED_GROUPS; g++) begin
       host_cmd(CMD_READ, TBL_ATS_GRP_CFG, g);
       host_cmd(CMD_READ, TBL_ATS_GRP_ST, g);
     end
@@ -962,18 +970,18 @@ module tb_hm_ats;
     host_cmd(CMD_RESET, TBL_ATS_ST, 7);
     inc_next = ATS_INC_MAX;
     idle(300);
-    for (int unsigned r = 0; r < SCHEDS + 2; r++) begin
+    for (int unsigned r = 0; r < USED_SCHEDS + 2; r++) begin
       sweep(r);
-      frame(r % SCHEDS, 500, 0);
-      if (r % 3 == 0) host_cmd(CMD_READ, TBL_ATS_ST, r % SCHEDS);
+      frame(r % USED_SCHEDS, 500, 0);
+      if (r % 3 == 0) host_cmd(CMD_READ, TBL_ATS_ST, r % USED_SCHEDS);
     end
     wait_cmd();
     idle(2000);
-    for (int unsigned r = 0; r < SCHEDS; r++) begin
+    for (int unsigned r = 0; r < USED_SCHEDS; r++) begin
       sweep(r);
       sweep(r);
       host_cmd(CMD_READ, TBL_ATS_ST, r);
-      if (r < GROUPS) host_cmd(CMD_READ, TBL_ATS_GRP_ST, r);
+      if (r < USED_GROUPS) host_cmd(CMD_READ, TBL_ATS_GRP_ST, r);
     end
     inc_next = ATS_INC_RESET;
     required = '{"visit raises a scheduler", "visit raises a group"};
@@ -990,7 +998,7 @@ module tb_hm_ats;
     // Frames in and out of the window after a step
     ptp_step_now();
     for (int k = 0; k < 900; k++) begin
-      if (k % 40 == 0) frame(k % SCHEDS, 64, 5000);
+      if (k % 40 == 0) frame(k % USED_SCHEDS, 64, 5000);
       else next();
     end
     ptp_step_now();
@@ -1009,9 +1017,9 @@ module tb_hm_ats;
     // A load with the top bit and a wrap of the low 52 bits of the ns
     load_time({8'h80, 64'hffff_ffff_fff0_0000});
     next();
-    for (int k = 0; k < GROUPS; k++) host_cmd(CMD_RESET, TBL_ATS_GRP_ST, k);
-    for (int k = 0; k < SCHEDS; k++) host_cmd(CMD_RESET, TBL_ATS_ST, k);
-    for (int k = 0; k < 20; k++) frame(k % SCHEDS, 64 + k, k * 100);
+    for (int k = 0; k < USED_GROUPS; k++) host_cmd(CMD_RESET, TBL_ATS_GRP_ST, k);
+    for (int k = 0; k < USED_SCHEDS; k++) host_cmd(CMD_RESET, TBL_ATS_ST, k);
+    for (int k = 0; k < 20; k++) frame(k % USED_SCHEDS, 64 + k, k * 100);
     // Steps and loads in consecutive cycles
     ptp_step_now();
     next();
@@ -1130,7 +1138,7 @@ module tb_hm_ats;
     idle(SETTLE);
     write_cfg(7, make_cfg(1'b1, 3, byte_time(100), 100));
     wait_cmd();
-    for (int unsigned r = 0; r < SCHEDS + 3; r++) scrub(r);
+    for (int unsigned r = 0; r < USED_SCHEDS + 3; r++) scrub(r);
     idle(SETTLE);
     // A host write between a scrub read and its write-back wins
     inject_cmd(2'b01, CMD_WRITE, TBL_ATS_CFG, 4, DATA_W'(make_cfg(1'b1, 0, byte_time(100), 100)));
@@ -1148,12 +1156,12 @@ module tb_hm_ats;
     pick = $urandom_range(9);
     case (pick)
       0:
-      write_cfg($urandom_range(SCHEDS - 1), make_cfg(
+      write_cfg($urandom_range(USED_SCHEDS - 1), make_cfg(
                 $urandom_range(
                     5
                 ) != 0,
                 $urandom_range(
-                    GROUPS - 1
+                    USED_GROUPS - 1
                 ),
                 byte_time(
                     10 * (1 + $urandom_range(4000))
@@ -1166,16 +1174,17 @@ module tb_hm_ats;
                     20_000)
                 ));
       1:
-      write_gcfg($urandom_range(GROUPS - 1), $urandom_range(3) == 0 ? $urandom : $urandom_range(
-                 200_000));
-      2: start_cmd(CMD_RESET, TBL_ATS_ST, $urandom_range(SCHEDS - 1));
-      3: start_cmd(CMD_RESET, TBL_ATS_GRP_ST, $urandom_range(GROUPS - 1));
-      4, 5: start_cmd(CMD_READ, TBL_ATS_ST, $urandom_range(SCHEDS - 1));
-      6: start_cmd(CMD_READ, TBL_ATS_GRP_ST, $urandom_range(GROUPS - 1));
-      7: start_cmd(CMD_READ, TBL_ATS_CFG, $urandom_range(SCHEDS - 1));
-      8: start_cmd(CMD_READ, TBL_ATS_GRP_CFG, $urandom_range(GROUPS - 1));
+      write_gcfg($urandom_range(USED_GROUPS - 1), $urandom_range(3
+                 ) == 0 ? $urandom : $urandom_range(200_000));
+      2: start_cmd(CMD_RESET, TBL_ATS_ST, $urandom_range(USED_SCHEDS - 1));
+      3: start_cmd(CMD_RESET, TBL_ATS_GRP_ST, $urandom_range(USED_GROUPS - 1));
+      4, 5: start_cmd(CMD_READ, TBL_ATS_ST, $urandom_range(USED_SCHEDS - 1));
+      6: start_cmd(CMD_READ, TBL_ATS_GRP_ST, $urandom_range(USED_GROUPS - 1));
+      7: start_cmd(CMD_READ, TBL_ATS_CFG, $urandom_range(USED_SCHEDS - 1));
+      8: start_cmd(CMD_READ, TBL_ATS_GRP_CFG, $urandom_range(USED_GROUPS - 1));
       default:
-      start_cmd(CMD_WRITE, TBL_ATS_CFG, $urandom_range(SCHEDS), {$urandom, $urandom, $urandom});
+      start_cmd(CMD_WRITE, TBL_ATS_CFG, $urandom_range(USED_SCHEDS), {$urandom, $urandom, $urandom
+                });
     endcase
   endtask
 
@@ -1187,9 +1196,10 @@ module tb_hm_ats;
       if (pick < 70) begin
         int age;
         age = ($urandom_range(9) == 0) ? 20_000 : $urandom_range(9216) - 1024;
-        frame($urandom_range(SCHEDS - 1), 1 + $urandom_range(2000), age, $urandom_range(5) != 0);
-      end else if (pick < 76) sweep($urandom_range(SCHEDS + 1));
-      else if (pick < 80) scrub($urandom_range(SCHEDS + 1));
+        frame($urandom_range(USED_SCHEDS - 1), 1 + $urandom_range(2000), age, $urandom_range(5
+              ) != 0);
+      end else if (pick < 76) sweep($urandom_range(USED_SCHEDS + 1));
+      else if (pick < 80) scrub($urandom_range(USED_SCHEDS + 1));
       else if (pick < 90) begin
         if (cmd_busy) next();
         else random_cmd();
@@ -1222,14 +1232,16 @@ module tb_hm_ats;
   task automatic final_reads();
     wait_cmd();
     idle(SETTLE);
-    for (int unsigned id = 0; id < SCHEDS; id++) begin
+    for (int unsigned id = 0; id < USED_SCHEDS; id++) begin
       host_cmd(CMD_READ, TBL_ATS_ST, id);
       host_cmd(CMD_READ, TBL_ATS_CFG, id);
     end
-    for (int unsigned g = 0; g < GROUPS; g++) begin
+    for (int unsigned g = 0; g < USED_GROUPS; g++) begin
       host_cmd(CMD_READ, TBL_ATS_GRP_ST, g);
       host_cmd(CMD_READ, TBL_ATS_GRP_CFG, g);
     end
+    host_cmd(CMD_READ, TBL_ATS_ST, SCHEDS - 1);
+    host_cmd(CMD_READ, TBL_ATS_GRP_ST, GROUPS - 1);
     wait_cmd();
     idle(OUT_DELAY + 8);
   endtask
