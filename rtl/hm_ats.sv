@@ -76,7 +76,7 @@ module hm_ats
   logic [TIME_W-1:0] age_ns;
   logic              use_age;
   logic [     W-1:0] tau_r   [  S_TIME+1:S_DEC];
-  logic [ AGE_W-1:0] age_r   [S_TIME+1:S_DEC-1];
+  logic [ AGE_W-1:0] age_r   [S_TIME+1:S_MUL-1];
 
   assign age_ns = i_op_lin.local_ns - i_op_lin.time_ns;
   assign use_age = i_op_lin.valid && (i_op_lin.kind == OP_DESC) && i_op_lin.in_range
@@ -88,7 +88,7 @@ module hm_ats
     for (int s = S_TIME + 2; s <= S_DEC; s++) begin
       tau_r[s] <= tau_r[s-1];
     end
-    for (int s = S_TIME + 2; s < S_DEC; s++) begin
+    for (int s = S_TIME + 2; s < S_MUL; s++) begin
       age_r[s] <= age_r[s-1];
     end
   end
@@ -413,8 +413,8 @@ module hm_ats
   logic [      ATS_DUR_W-1:0] d_hi_r;
   logic [       ATS_FULL_W:0] f_lo_r;
   logic [       ATS_FULL_W:0] f_hi_r;
-  logic [              W-1:0] d_r    [       S_MUL:S_DEC];
-  logic [              W-1:0] f_r    [       S_MUL:S_DEC];
+  logic [              W-1:0] d_r;
+  logic [              W-1:0] f_r;
 
   always_ff @(posedge i_clk) begin
     p_r[S_CFG_OUT+1]   <= cfg_row.byte_time;
@@ -429,36 +429,49 @@ module hm_ats
     d_hi_r <= ATS_DUR_W'(n_r[S_PP-1][LEN_W-1:N_LO_W]) * ATS_DUR_W'(p_r[S_PP-1]);
     f_lo_r <= (ATS_FULL_W + 1)'(cbs_r[S_PP-1][CBS_LO_W-1:0]) * (ATS_FULL_W + 1)'(p_r[S_PP-1]);
     f_hi_r <= (ATS_FULL_W + 1)'(cbs_r[S_PP-1][BURST_W-1:CBS_LO_W]) * (ATS_FULL_W + 1)'(p_r[S_PP-1]);
-    d_r[S_MUL] <= W'(d_lo_r) + (W'(d_hi_r) << N_LO_W);
-    f_r[S_MUL] <= W'(f_lo_r) + (W'(f_hi_r) << CBS_LO_W);
-    for (int s = S_MUL + 1; s <= S_DEC; s++) begin
-      d_r[s] <= d_r[s-1];
-      f_r[s] <= f_r[s-1];
-    end
+    d_r <= W'(d_lo_r) + (W'(d_hi_r) << N_LO_W);
+    f_r <= W'(f_lo_r) + (W'(f_hi_r) << CBS_LO_W);
   end
 
-  // Arrival time, one stage ahead of the terms formed from it
+  // TERMS OF THE STEP
+  // The terms are formed over two stages, one two-input add each, and
+  // registered into the step.
   logic [W-1:0] a_r;
+  logic [W-1:0] pre_a_r;
+  logic [W-1:0] pre_d_r;
+  logic [W-1:0] pre_f_r;
+  logic [W-1:0] pre_d_neg_r;
+  logic [W-1:0] pre_d_ceil_r;
+  logic [W-1:0] pre_a_ceil_r;
+  logic [W-1:0] pre_a_d_r;
+  logic [W-1:0] pre_a_f_r;
+  logic [W-1:0] pre_fd_r;
+  logic         pre_f_ge_d_r;
 
   always_ff @(posedge i_clk) begin
-    a_r <= tau_r[S_DEC-1] - (W'($signed(age_r[S_DEC-1])) << ATS_FRAC);
+    a_r <= tau_r[S_MUL-1] - (W'($signed(age_r[S_MUL-1])) << ATS_FRAC);
+    pre_a_r <= a_r;
+    pre_d_r <= d_r;
+    pre_f_r <= f_r;
+    pre_d_neg_r <= -d_r;
+    pre_d_ceil_r <= d_r + CEIL_OFS;
+    pre_a_ceil_r <= a_r + CEIL_OFS;
+    pre_a_d_r <= a_r - d_r;
+    pre_a_f_r <= a_r - f_r;
+    pre_fd_r <= f_r - d_r;
+    pre_f_ge_d_r <= (f_r >= d_r);
   end
 
   // DECODE STAGE
-  // The terms of the step are formed here, one add each, and registered.
   ats_kind_e         dec_kind;
   logic              dec_reach;
   logic      [W-1:0] dec_tau;
-  logic      [W-1:0] dec_d;
-  logic      [W-1:0] dec_f;
   logic      [W-1:0] dec_res;
 
-  assign dec_kind = kind_r[S_DEC];
+  assign dec_kind  = kind_r[S_DEC];
   assign dec_reach = (dec_kind != ATS_KIND_FRAME) || i_act_pass;
-  assign dec_tau = tau_r[S_DEC];
-  assign dec_d = d_r[S_DEC];
-  assign dec_f = f_r[S_DEC];
-  assign dec_res = W'(residence_r[S_DEC]) << ATS_FRAC;
+  assign dec_tau   = tau_r[S_DEC];
+  assign dec_res   = W'(residence_r[S_DEC]) << ATS_FRAC;
 
   logic         step_reach_r;
   logic [W-1:0] step_d_r;
@@ -487,20 +500,20 @@ module hm_ats
   end
 
   always_ff @(posedge i_clk) begin
-    step_d_r <= dec_d;
-    step_d_neg_r <= -dec_d;
-    step_f_r <= dec_f;
-    step_d_ceil_r <= dec_d + CEIL_OFS;
-    step_a_r <= a_r;
-    step_a_ceil_r <= a_r + CEIL_OFS;
-    step_a_d_r <= a_r - dec_d;
-    step_a_f_r <= a_r - dec_f;
-    step_a_fd_r <= a_r - dec_f + dec_d;
-    step_fd_r <= dec_f - dec_d;
-    step_f2d_r <= dec_f - (dec_d << 1);
-    step_f_ge_d_r <= (dec_f >= dec_d);
-    step_ar_r <= a_r + dec_res;
-    step_ar_d_r <= a_r - dec_d + dec_res;
+    step_d_r <= pre_d_r;
+    step_d_neg_r <= pre_d_neg_r;
+    step_f_r <= pre_f_r;
+    step_d_ceil_r <= pre_d_ceil_r;
+    step_a_r <= pre_a_r;
+    step_a_ceil_r <= pre_a_ceil_r;
+    step_a_d_r <= pre_a_d_r;
+    step_a_f_r <= pre_a_f_r;
+    step_a_fd_r <= pre_a_f_r + pre_d_r;
+    step_fd_r <= pre_fd_r;
+    step_f2d_r <= pre_fd_r - pre_d_r;
+    step_f_ge_d_r <= pre_f_ge_d_r;
+    step_ar_r <= pre_a_r + dec_res;
+    step_ar_d_r <= pre_a_d_r + dec_res;
     step_floor_s_r <= dec_tau + BET_FLOOR_OFS;
     step_floor_g_r <= dec_tau + GET_FLOOR_OFS;
   end

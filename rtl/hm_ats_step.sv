@@ -91,26 +91,20 @@ module hm_ats_step
   // MAXIMUM
   logic         sel_t;
   logic         sel_g;
-  logic [W-1:0] e;
+  logic         sel_a;
   logic [W-1:0] e_ceil;
-  logic [W-1:0] bet_pass;
 
   assign sel_t = t_above_a && t_above_g;
   assign sel_g = !sel_t && g_above_a;
+  assign sel_a = !sel_t && !g_above_a;
 
   always_comb begin
     if (sel_t) begin
-      e = t;
       e_ceil = t_ceil;
-      bet_pass = i_f_ge_d ? t : t_fd;
     end else if (sel_g) begin
-      e = i_get;
       e_ceil = g_ceil;
-      bet_pass = t_keeps_g ? t : g_fd;
     end else begin
-      e = i_a;
       e_ceil = i_a_ceil;
-      bet_pass = t_keeps_a ? t : i_a_fd;
     end
   end
 
@@ -121,19 +115,37 @@ module hm_ats_step
   assign unused_ceil = ^e_ceil[ATS_FRAC-1:0];
 
   // NEW ROWS
-  always_comb begin
-    o_bet = i_bet;
-    o_get = i_get;
-    if (i_frame && !(t_late || g_late)) begin
-      o_bet = bet_pass;
-      o_get = e;
-    end
-    if (i_reset_s || (i_raise_s && s_floor)) begin
-      o_bet = i_floor_s;
-    end
-    if (i_reset_g || (i_raise_g && g_floor)) begin
-      o_get = i_floor_g;
-    end
-  end
+  // Each new row is one AND-OR of its candidates, so the compares reach the
+  // row through a single level of selects. The selects are exclusive,
+  // because a frame never resets or raises a row.
+  logic go;
+  logic s_low;
+  logic g_low;
+  logic s_t;
+  logic s_t_fd;
+  logic s_g_fd;
+  logic s_a_fd;
+  logic s_keep;
+  logic g_t;
+  logic g_a;
+  logic g_keep;
+
+  assign go = i_frame && !(t_late || g_late);
+  assign s_low = i_reset_s || (i_raise_s && s_floor);
+  assign g_low = i_reset_g || (i_raise_g && g_floor);
+
+  assign s_t = go && ((sel_t && i_f_ge_d) || (sel_g && t_keeps_g) || (sel_a && t_keeps_a));
+  assign s_t_fd = go && sel_t && !i_f_ge_d;
+  assign s_g_fd = go && sel_g && !t_keeps_g;
+  assign s_a_fd = go && sel_a && !t_keeps_a;
+  assign s_keep = !go && !s_low;
+  assign g_t = go && sel_t;
+  assign g_a = go && sel_a;
+  assign g_keep = !g_t && !g_a && !g_low;
+
+  assign o_bet = ({W{s_t}} & t) | ({W{s_t_fd}} & t_fd) | ({W{s_g_fd}} & g_fd)
+      | ({W{s_a_fd}} & i_a_fd) | ({W{s_low}} & i_floor_s) | ({W{s_keep}} & i_bet);
+  assign o_get = ({W{g_t}} & t) | ({W{g_a}} & i_a) | ({W{g_low}} & i_floor_g)
+      | ({W{g_keep}} & i_get);
 
 endmodule
