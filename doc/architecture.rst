@@ -6,9 +6,9 @@ table command, a refresh of the sweep or a scrub access. The ingress
 picks at most one op per cycle from the port FIFOs and the other requesters,
 and every later stage takes one op per cycle and never stalls. A unit receives
 the op in a fixed stage and hands it on in a fixed stage, so the result of a
-descriptor leaves exactly 30 cycles after its dispatch. The stage numbers live
+descriptor leaves exactly 32 cycles after its dispatch. The stage numbers live
 in ``hm_pkg`` (``ST_OP``, ``ST_SID_OUT``, ``ST_FLT_OUT``, ``ST_GATE_OUT``,
-``ST_MTR_OUT``, ``ST_ACT_OUT``, ``ST_SEQ_OUT``, ``LATENCY``).
+``ST_MTR_OUT``, ``ST_ACT_OUT``, ``ST_ATS_OUT``, ``ST_SEQ_OUT``, ``LATENCY``).
 
 ::
 
@@ -787,11 +787,14 @@ Result merge
 ``hm_action`` takes every unit result in stage 26 and forms the PSFP result
 and the counter update in one cycle. Both are registered in stage 27
 (``ST_ACT_OUT``), where the op and the pass bit of the result go to
-``hm_seqrec`` (``o_op_act``, ``o_act_pass``). They are delayed to stage 29
-(``ST_SEQ_OUT``), merged there with the recovery outcome ``i_seq`` of the
-same op and registered in stage 30. Every op is passed on in ``o_op``. Only
-``OP_DESC`` gives a result and filter and meter updates, while the recovery
-part of the update may also come from an ``OP_SWEEP`` op.
+``hm_ats`` (``o_op_act``, ``o_act_pass``). They are delayed to stage 29
+(``ST_ATS_OUT``) and merged there with the ATS outcome ``i_ats`` of the same
+op. In that stage the op and the pass bit after ATS go to ``hm_seqrec``
+(``o_op_ats``, ``o_ats_pass``). The merged result is delayed to stage 31
+(``ST_SEQ_OUT``), merged there with the recovery outcome ``i_seq`` and
+registered in stage 32. Every op is passed on in ``o_op``. Only ``OP_DESC``
+gives a result and filter, meter and ATS updates, while the recovery part of
+the update may also come from an ``OP_SWEEP`` op.
 
 .. list-table::
    :header-rows: 1
@@ -819,12 +822,19 @@ has no ECC error, it increments passing or not passing when it passed the
 filter stage (no gate counts as passing), passing SDU or not passing SDU, red
 when colored red, and the meter's color counter when colored.
 
-Recovery only judges a frame whose PSFP result is a pass, so in stage 29 its
-drop can only turn a pass into a drop, with the reason of ``i_seq``.
-``recovered`` is copied from ``i_seq``. The filter and meter increments are
-those formed in stage 26, so a frame that recovery drops still counts as
-passed there. The recovery counter update ``i_seq.upd`` is copied into the
-update unchanged, for sweep ops too.
+ATS only judges a frame whose PSFP result is a pass, so in stage 29 its drop
+can only turn a pass into a drop, with the reason of ``i_ats``
+(``REASON_RESIDENCE`` or ``REASON_ECC``). A pass takes ``elig_valid`` and
+``elig_time`` from ``i_ats``, and the ATS counter update ``i_ats.upd`` is
+copied into the update. Recovery only judges a frame that is still a pass,
+so in stage 31 its drop can only turn a pass into a drop, with the reason of
+``i_seq``, and then clears ``elig_valid`` and ``elig_time``. ``recovered`` is
+copied from ``i_seq``. The filter and meter increments are those formed in
+stage 26, and the ATS increments those of stage 29, so a frame that ATS or
+recovery drops still counts as passed in the filter and meter counters, and
+one that recovery drops after ATS passed it counts as passed by ATS. The
+recovery counter update ``i_seq.upd`` is copied into the update unchanged,
+for sweep ops too.
 
 Statistics
 ~~~~~~~~~~
@@ -1990,11 +2000,13 @@ Sweep
 and index are held until ``i_gnt``. A period that ends while the previous
 request still waits is dropped, so requests never queue.
 
-The top level walks ``max(METERS, SEQ_FUNCS)`` rows, so the refresh of row
-``r`` reaches meter ``r`` and recovery function ``r``. The meter ignores a
-row at or above ``METERS``, and recovery one at or above ``SEQ_FUNCS``. The
+The top level walks ``max(METERS, SEQ_FUNCS, ATS_SCHEDS)`` rows, so the
+refresh of row ``r`` reaches meter ``r``, recovery function ``r``, ATS
+scheduler ``r`` and ATS group ``r``. Each unit ignores a row beyond its own
+table. ``hm_psfp`` stops at elaboration when ``ATS_GROUPS`` exceeds the
+rows, since a group beyond them would never be raised to its floor. The
 sweep holds the calendar's guaranteed slot, so every row is visited within
-``max(METERS, SEQ_FUNCS) x SWEEP_PERIOD + 32`` cycles. ``hm_psfp`` stops at
+``max(METERS, SEQ_FUNCS, ATS_SCHEDS) x SWEEP_PERIOD + 32`` cycles. ``hm_psfp`` stops at
 elaboration when this bound is not below 98,304 cycles (1,024 ticks of 96
 cycles), the shortest recovery timeout or period.
 
@@ -2004,10 +2016,10 @@ Sequence recovery
 ``hm_seqrec`` runs the IEEE 802.1CB recovery function on the main path. It
 takes every op twice: at stage 8 (``i_op_sid`` with the identification
 result), where it reads the recovery map with the handle, and again at stage
-27 (``i_op_act``), where ``i_act_pass`` tells whether a descriptor passed
-every earlier stage. In between it reads the configuration and state rows of
-the op's function, so that both are decoded when the step runs at stage 28.
-The outcome is registered in ``o_seq`` at stage 29. One op enters per cycle
+29 (``i_op_ats``), where ``i_ats_pass`` tells whether a descriptor passed
+every earlier stage and ATS. In between it reads the configuration and state
+rows of the op's function, so that both are decoded when the step runs at
+stage 30. The outcome is registered in ``o_seq`` at stage 31. One op enters per cycle
 and nothing stalls. Two frames of one function in consecutive cycles see each
 other exactly, because every older op that has not written back is
 forwarded.
@@ -2015,7 +2027,7 @@ forwarded.
 The unit is split into seven files. Stage numbers, row widths and the op
 kinds are shared through ``hm_seqrec_pkg``.
 
-- ``hm_seqrec``: command checks, the op pipeline from stage 8 to 28, the state
+- ``hm_seqrec``: command checks, the op pipeline from stage 8 to 30, the state
   RAM with its encoder and decoder, the lost-row and arming values, the
   write-back, the outcome, the ECC reports and the command response.
 - ``hm_seqrec_map``: the map RAM, its code, host access in the op's own slot
@@ -2042,28 +2054,28 @@ Stages
    * - 11
      - Map row registered. A descriptor whose row is valid and names a
        function below ``FUNCS`` becomes a frame of that function.
-   * - 23
+   * - 25
      - Configuration read, host configuration write, or the write-back of a
        corrected row.
-   * - 25
+   * - 27
      - State read. Configuration row out of the RAM, registered before its
        decoder.
-   * - 26
+   * - 28
      - State read in flight. A write-back to the same function is captured.
        Configuration row decoded.
-   * - 27
+   * - 29
      - Configuration registered, state row out of the RAM and decoded, merged
-       with the older ops. ``i_op_act`` and ``i_act_pass`` arrive. Tick ``T``
+       with the older ops. ``i_op_ats`` and ``i_ats_pass`` arrive. Tick ``T``
        of the op, arming points ``T + lat_test_ticks`` and
        ``T + lat_reset_ticks``, and the row that replaces a lost state.
-   * - 28
+   * - 30
      - The step.
-   * - 29
+   * - 31
      - ``o_seq``, ``o_evt_latent`` and ``o_rsp`` registered. State written
        back.
 
 ``o_ecc`` is not aligned with the op. A map event is reported from stage 11,
-and configuration and state events from stage 29, merged by two
+and configuration and state events from stage 31, merged by two
 ``hm_ecc_join`` stages.
 
 Op kinds
@@ -2077,7 +2089,7 @@ Op kinds
      - State row
    * - Descriptor with a valid map row
      - read
-     - read, and written back only when ``i_act_pass`` is set
+     - read, and written back only when ``i_ats_pass`` is set
    * - ``OP_SWEEP``, ``index`` below ``FUNCS``
      - read
      - read and written back
@@ -2095,7 +2107,7 @@ Op kinds
      - read and written back
 
 A descriptor reads both rows before it is known to reach recovery, because
-``i_act_pass`` comes only at stage 27. One that does not reach it writes
+``i_ats_pass`` comes only at stage 29. One that does not reach it writes
 nothing, reports nothing and is passed over by the forwarding. Every other op
 in the table reaches the step, counts the errors of the rows it read and
 writes its state row back, so a lost row is rewritten by the op that finds
@@ -2125,9 +2137,9 @@ RAMs and ECC
      - 6 x RM_IHPSG13_2P_1024x32
 
 The map and the configuration are one-port tables. Every op uses each of them
-in one fixed stage (8 and 24), so a host write in the op's own slot is seen
+in one fixed stage (8 and 25), so a host write in the op's own slot is seen
 by exactly the ops dispatched after it, and no forwarding is needed. The
-state is a two-port RAM, read at stage 25 and written at stage 29.
+state is a two-port RAM, read at stage 27 and written at stage 31.
 ``cmd.inject`` is XORed into code bits [1:0] of a map or configuration write
 and of the state row written by ``CMD_RESET`` or ``CMD_CLEAR``. The state row
 of a configuration write is written with a good code.
@@ -2139,15 +2151,15 @@ other field zero), each with its valid code.
 Forwarding
 ~~~~~~~~~~
 
-Let op X read the state at stage 25 and let Y be the youngest older op on the
+Let op X read the state at stage 27 and let Y be the youngest older op on the
 same function that writes its row back, ``k`` cycles older. Y writes at stage
-29, when X is at ``29 - k``.
+31, when X is at ``31 - k``.
 
-- ``k`` = 1: Y steps while X is at 27. Y's new row is taken straight from the
-  step into X's stage 28 register, through one 2:1 mux whose select is known
+- ``k`` = 1: Y steps while X is at 29. Y's new row is taken straight from the
+  step into X's stage 30 register, through one 2:1 mux whose select is known
   early. This is the recurrence, and the step starts from a plain register.
-- ``k`` = 2: Y writes while X is at 27 (snoop of the write-back bus).
-- ``k`` = 3: Y writes while X's read is in flight at 26 (override register).
+- ``k`` = 2: Y writes while X is at 29 (snoop of the write-back bus).
+- ``k`` = 3: Y writes while X's read is in flight at 28 (override register).
 - ``k`` >= 4: the RAM, with the two-port wrapper returning a write in the
   cycle of the read.
 
@@ -2164,7 +2176,7 @@ The step
 
 ``hm_seqrec_step`` forms the next state, the verdict and the counter
 increments of the specification in one cycle. Everything that does not
-depend on the state is formed at stage 27: the op's tick, the arming points
+depend on the state is formed at stage 29: the op's tick, the arming points
 and the lost-row value. In the step, the gaps to the three stored points,
 the history window, ``delta`` and both saturated sums of ``lat_acc`` are
 taken from the stored row in parallel, and the timeout, the reset point and
@@ -2190,17 +2202,17 @@ Ticks
 ``hm_seqrec_tick`` keeps the 16-bit prescaler and the 32-bit tick count of
 the specification, both zero in the first cycle after reset. The step needs
 the tick count of the op's dispatch cycle. Instead of carrying 32 bits through
-27 stages, the increment strobe runs down a 27-bit shift register and drives
-a second counter, which therefore always holds the tick count of 27 cycles
+29 stages, the increment strobe runs down a 29-bit shift register and drives
+a second counter, which therefore always holds the tick count of 29 cycles
 ago. Both counters start at zero together, so the copy is exact also in the
-first 27 cycles. The copy feeds stage 27 and is registered for the step.
+first 29 cycles. The copy feeds stage 29 and is registered for the step.
 ``o_tick`` is the current count.
 
 Errors
 ~~~~~~
 
 - Map row: counted by every op that reads it (a descriptor with a handle, a
-  host read, a scrub). A descriptor that passed every earlier stage and read
+  host read, a scrub). A descriptor that passed every earlier stage and ATS and read
   an uncorrectable map row is dropped with ``REASON_ECC`` and touches no
   function.
 - Configuration row, uncorrectable: a frame is dropped with ``REASON_ECC``
@@ -2231,7 +2243,7 @@ Host commands
 Commands on ``TBL_SEQ_MAP``, ``TBL_SEQ_CFG`` and ``TBL_SEQ_ST`` are checked
 again at stage 8 (op, index, map function and configuration ranges) and
 refused with the codes of the host interface, changing nothing. Every one is
-answered in ``o_rsp`` at stage 29, 21 cycles after it reached the unit, with
+answered in ``o_rsp`` at stage 31, 23 cycles after it reached the unit, with
 exactly one response. A map read returns the decoded row, a configuration
 read the decoded configuration, and a state read the row the step starts
 from, after a lost row has been rewritten.
