@@ -13,14 +13,15 @@ module fv_hm_ecc
 );
 
   // One codec per row width of the forwarding proofs and the counter tables
-  localparam int unsigned NUM_W = 6;
+  localparam int unsigned NUM_W = 7;
   localparam int unsigned WIDTHS[NUM_W] = '{
       $bits(meter_state_t),
       $bits(meter_cfg_t),
       OCTET_W,
       NUM_FILTER_CNT * CNT_W,
       NUM_METER_CNT * CNT_W,
-      NUM_SEQ_CNT * CNT_W
+      NUM_SEQ_CNT * CNT_W,
+      NUM_ATS_CNT * CNT_W
   };
 
   logic [NUM_W-1:0] data_ok;
