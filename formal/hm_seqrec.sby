@@ -9,13 +9,13 @@ cover
 prove: mode prove
 prove: depth 1
 fwd: mode bmc
-fwd: depth 31
+fwd: depth 33
 step: mode prove
 step: depth 1
 bmc: mode bmc
-bmc: depth 29
+bmc: depth 31
 cover: mode cover
-cover: depth 40
+cover: depth 42
 
 [engines]
 prove: smtbmc bitwuzla
