@@ -184,10 +184,10 @@ module hm_action
         stats_r[s]  <= stats_r[s-1];
       end
       result_r[ST_ATS_OUT+1] <= ats_nxt;
-      stats_r[ST_ATS_OUT+1]  <= ats_stats_nxt;
-      valid_r[LATENCY]  <= valid_r[ST_SEQ_OUT];
+      stats_r[ST_ATS_OUT+1] <= ats_stats_nxt;
+      valid_r[LATENCY] <= valid_r[ST_SEQ_OUT];
       result_r[LATENCY] <= final_nxt;
-      stats_r[LATENCY]  <= final_stats_nxt;
+      stats_r[LATENCY] <= final_stats_nxt;
     end
   end
 

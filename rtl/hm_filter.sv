@@ -4,8 +4,8 @@ module hm_filter
 #(
     parameter int unsigned HANDLES = NUM_HANDLES,
     parameter int unsigned FILTERS = NUM_FILTERS,
-    parameter int unsigned GATES   = NUM_GATES,
-    parameter int unsigned METERS  = NUM_METERS,
+    parameter int unsigned GATES = NUM_GATES,
+    parameter int unsigned METERS = NUM_METERS,
     parameter int unsigned ATS_SCHEDS = NUM_ATS_SCHEDS
 ) (
     input  logic                   i_clk,

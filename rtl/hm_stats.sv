@@ -150,7 +150,7 @@ module hm_stats
   end
 
   assign cmd_any = cmd_filter || cmd_meter || cmd_seq || cmd_ats;
-  assign cmd_ok = cmd_any && (cmd_err == CERR_NONE);
+  assign cmd_ok  = cmd_any && (cmd_err == CERR_NONE);
 
   // FILTER COUNTERS
   // A command or scrub op never carries an update, so each pipeline takes
@@ -485,8 +485,7 @@ module hm_stats
         && (!i_upd.meter_valid || ((32'(i_upd.meter_id) < METERS)
         && (32'(i_upd.color) < NUM_METER_CNT))));
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_any |-> !cmd_in_flight);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_any |-> !cmd_in_flight);
   a_rsp_per_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rst_n && cmd_any) |-> ##(RSP_STAGE + 1) o_rsp.valid);
