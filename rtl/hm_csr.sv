@@ -132,89 +132,90 @@ module hm_csr
   localparam int unsigned NUM_SEL = 22;
 
   localparam int unsigned ATS_HI_W = ATS_TIME_W - 2 * WORD_W;
+  localparam int unsigned ATS_UPPER_W = ATS_TIME_W - WORD_W;
 
   // REGISTER SLICES
-  logic                            aw_valid;
-  logic                            aw_ready;
-  logic      [         ADDR_W-1:0] aw_addr;
-  logic                            w_valid;
-  logic                            w_ready;
-  logic      [         WORD_W-1:0] w_data;
-  logic      [         STRB_W-1:0] w_strb;
-  logic                            b_valid;
-  logic                            b_ready;
-  logic      [                1:0] b_resp;
-  logic                            ar_valid;
-  logic                            ar_ready;
-  logic      [         ADDR_W-1:0] ar_addr;
-  logic                            r_valid;
-  logic                            r_ready;
-  logic      [         WORD_W-1:0] r_data;
-  logic      [                1:0] r_resp;
+  logic                        aw_valid;
+  logic                        aw_ready;
+  logic      [     ADDR_W-1:0] aw_addr;
+  logic                        w_valid;
+  logic                        w_ready;
+  logic      [     WORD_W-1:0] w_data;
+  logic      [     STRB_W-1:0] w_strb;
+  logic                        b_valid;
+  logic                        b_ready;
+  logic      [            1:0] b_resp;
+  logic                        ar_valid;
+  logic                        ar_ready;
+  logic      [     ADDR_W-1:0] ar_addr;
+  logic                        r_valid;
+  logic                        r_ready;
+  logic      [     WORD_W-1:0] r_data;
+  logic      [            1:0] r_resp;
 
   // HOST PORT
-  logic                            wr_valid;
-  logic      [         ADDR_W-1:0] wr_addr;
-  logic      [         WORD_W-1:0] wr_data;
-  logic      [         STRB_W-1:0] wr_strb;
-  logic                            wr_ready;
-  logic                            wr_error;
-  logic                            rd_valid;
-  logic      [         ADDR_W-1:0] rd_addr;
-  logic                            rd_ready;
-  logic      [         WORD_W-1:0] rd_data;
-  logic                            rd_error;
+  logic                        wr_valid;
+  logic      [     ADDR_W-1:0] wr_addr;
+  logic      [     WORD_W-1:0] wr_data;
+  logic      [     STRB_W-1:0] wr_strb;
+  logic                        wr_ready;
+  logic                        wr_error;
+  logic                        rd_valid;
+  logic      [     ADDR_W-1:0] rd_addr;
+  logic                        rd_ready;
+  logic      [     WORD_W-1:0] rd_data;
+  logic                        rd_error;
 
-  logic      [        NUM_SEL-1:0] wr_sel;
-  logic      [        NUM_SEL-1:0] rd_sel;
-  logic      [                3:0] wr_word;
-  logic      [                3:0] rd_word;
-  logic                            wr_fire;
-  logic      [         WORD_W-1:0] wr_mask;
+  logic      [    NUM_SEL-1:0] wr_sel;
+  logic      [    NUM_SEL-1:0] rd_sel;
+  logic      [            3:0] wr_word;
+  logic      [            3:0] rd_word;
+  logic                        wr_fire;
+  logic      [     WORD_W-1:0] wr_mask;
 
   // REGISTERS
-  logic      [        NUM_IRQ-1:0] int_status_r;
-  logic      [        NUM_IRQ-1:0] int_status_nxt;
-  logic      [        NUM_IRQ-1:0] int_enable_r;
-  logic      [        NUM_IRQ-1:0] int_enable_nxt;
-  logic      [        NUM_IRQ-1:0] irq_raise;
-  logic      [        NUM_IRQ-1:0] irq_clear;
-  logic                            irq_r;
-  logic      [                3:0] cmd_op_r;
-  logic      [        TABLE_W-1:0] cmd_tbl_r;
+  logic      [    NUM_IRQ-1:0] int_status_r;
+  logic      [    NUM_IRQ-1:0] int_status_nxt;
+  logic      [    NUM_IRQ-1:0] int_enable_r;
+  logic      [    NUM_IRQ-1:0] int_enable_nxt;
+  logic      [    NUM_IRQ-1:0] irq_raise;
+  logic      [    NUM_IRQ-1:0] irq_clear;
+  logic                        irq_r;
+  logic      [            3:0] cmd_op_r;
+  logic      [    TABLE_W-1:0] cmd_tbl_r;
   // Only the op and table fields of a CMD write are kept
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [         WORD_W-1:0] cmd_word;
+  logic      [     WORD_W-1:0] cmd_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [        INDEX_W-1:0] cmd_index_r;
-  cmd_err_e                        cmd_err_r;
-  logic      [                1:0] ecc_inject_r;
-  logic      [     TICK_DIV_W-1:0] seq_tick_r;
-  logic      [     TICK_DIV_W-1:0] seq_tick_word;
-  logic      [         WORD_W-1:0] malformed_count_r;
-  logic      [         WORD_W-1:0] range_count_r;
-  logic      [         WORD_W-1:0] multi_hit_count_r;
-  logic      [         WORD_W-1:0] data_r                                             [DATA_WORDS];
-  logic      [         DATA_W-1:0] data_flat;
-  port_cfg_t                       port_cfg_read;
-  port_cfg_t                       port_cfg_r                                         [ NUM_PORTS];
+  logic      [    INDEX_W-1:0] cmd_index_r;
+  cmd_err_e                    cmd_err_r;
+  logic      [            1:0] ecc_inject_r;
+  logic      [ TICK_DIV_W-1:0] seq_tick_r;
+  logic      [ TICK_DIV_W-1:0] seq_tick_word;
+  logic      [     WORD_W-1:0] malformed_count_r;
+  logic      [     WORD_W-1:0] range_count_r;
+  logic      [     WORD_W-1:0] multi_hit_count_r;
+  logic      [     WORD_W-1:0] data_r                                             [DATA_WORDS];
+  logic      [     DATA_W-1:0] data_flat;
+  port_cfg_t                   port_cfg_read;
+  port_cfg_t                   port_cfg_r                                         [ NUM_PORTS];
 
   // ATS TIME
-  logic      [      ATS_INC_W-1:0] ats_inc_r;
-  logic      [      ATS_INC_W-1:0] ats_inc_word;
-  logic      [         WORD_W-1:0] ats_lo_r;  // written words, loaded by the HI write
-  logic      [         WORD_W-1:0] ats_mid_r;
-  logic      [       ATS_HI_W-1:0] ats_hi_word;
-  logic      [ATS_TIME_W-1:WORD_W] ats_upper_r;  // upper bits kept by a LO read
-  logic                            ats_sample;
+  logic      [  ATS_INC_W-1:0] ats_inc_r;
+  logic      [  ATS_INC_W-1:0] ats_inc_word;
+  logic      [     WORD_W-1:0] ats_lo_r;  // written words, loaded by the HI write
+  logic      [     WORD_W-1:0] ats_mid_r;
+  logic      [   ATS_HI_W-1:0] ats_hi_word;
+  logic      [ATS_UPPER_W-1:0] ats_upper_r;  // upper bits kept by a LO read
+  logic                        ats_sample;
 
   // COMMAND SEQUENCER
-  logic                            cmd_start;
-  logic                            cmd_busy;
-  logic                            cmd_done;
-  cmd_err_e                        cmd_err;
-  logic                            cmd_load;
-  logic      [         DATA_W-1:0] cmd_rdata;
+  logic                        cmd_start;
+  logic                        cmd_busy;
+  logic                        cmd_done;
+  cmd_err_e                    cmd_err;
+  logic                        cmd_load;
+  logic      [     DATA_W-1:0] cmd_rdata;
 
   // HOST SLICES
   // Every channel passes a register slice at the port, so that the host
@@ -581,8 +582,8 @@ module hm_csr
       rd_sel[SEL_SEQ_TICK_COUNT]: rd_data = i_seq_tick_count;
       rd_sel[SEL_ATS_INC]: rd_data = WORD_W'(ats_inc_r);
       rd_sel[SEL_ATS_TIME_LO]: rd_data = i_ats_time[WORD_W-1:0];
-      rd_sel[SEL_ATS_TIME_MID]: rd_data = ats_upper_r[2*WORD_W-1:WORD_W];
-      rd_sel[SEL_ATS_TIME_HI]: rd_data = WORD_W'(ats_upper_r[ATS_TIME_W-1:2*WORD_W]);
+      rd_sel[SEL_ATS_TIME_MID]: rd_data = ats_upper_r[WORD_W-1:0];
+      rd_sel[SEL_ATS_TIME_HI]: rd_data = WORD_W'(ats_upper_r[ATS_UPPER_W-1:WORD_W]);
       rd_sel[SEL_DATA]: rd_data = data_r[rd_word];
       rd_sel[SEL_PORT_CFG]: rd_data = WORD_W'(port_cfg_read);
       default: rd_data = '0;
