@@ -5,7 +5,7 @@ for the ingress of a 12-port TSN bridge (four 10GbE and eight 1GbE ports). It
 identifies the stream of every frame descriptor, selects its stream filter,
 checks the stream gate at the frame's own timestamp, meters the frame
 exactly and runs IEEE 802.1CB sequence recovery on the frames that pass,
-returning one decision per descriptor a fixed 30 cycles after dispatch. It is
+returning one decision per descriptor a fixed 32 cycles after dispatch. It is
 written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
 
 ```
@@ -22,7 +22,7 @@ written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
 
 - Twelve descriptor ports with valid/ready, a 32-slot dispatch calendar with
   guaranteed slots for every port, the host, the sweep and the scrubber, and
-  one op per cycle at a constant latency of 30 cycles from dispatch.
+  one op per cycle at a constant latency of 32 cycles from dispatch.
 - Timestamp linearization to 64-bit nanoseconds, a range check against the
   local PTP time, and malformed descriptor detection.
 - Stream identification (null, source MAC and VLAN, IP with a per-port field
@@ -99,7 +99,7 @@ versions, are listed in `tools/README.rst`.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,896 descriptors with 3,311 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,896 descriptors with 2,504 host commands, 0 lost | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`) |
-| Latency from dispatch | at most 40 cycles, no variation | 30 cycles in every test, min = max, also asserted in the RTL | `make test` (every `tb_top` test) |
+| Latency from dispatch | at most 40 cycles, no variation | 32 cycles in every test, min = max, also asserted in the RTL | `make test` (every `tb_top` test) |
 | Sequence recovery results and counters against the model | 0 mismatches | 0 mismatches over two and three paths with loss, reordering within the history, rogue numbers, the wrap from 65535 to 0, history length changes, match recovery, TakeNoSequence, timeouts one tick before and at their tick, latent error points with the sweep shifted, commands under traffic and errors in every recovery table | `make test` (`tb_top.seq_*`, `tb_hm_seqrec.*`) |
 | Bucket and color mismatches against the model | 0 | 0, also across six PTP steps of 1 to 5 s with the sweep running and with host commands applied at their dispatch | `make test` (`tb_hm_meter.*`, `tb_top.*`, `tb_top.sweep_ptp_steps`) |
 | Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes, a cut plus a truncation and frames up to 2^10 ns ahead included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`, `gate_double_short`) |
