@@ -8,11 +8,13 @@ module hm_csr
     parameter int unsigned METERS = NUM_METERS,
     parameter int unsigned GATES = NUM_GATES,
     parameter int unsigned SEQ_FUNCS = NUM_SEQ_FUNCS,
+    parameter int unsigned ATS_SCHEDS = NUM_ATS_SCHEDS,
+    parameter int unsigned ATS_GROUPS = NUM_ATS_GROUPS,
     // The top level names this parameter after the package constant
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned LIST_LEN = hm_pkg::LIST_LEN,
     /* verilator lint_on VARHIDDEN */
-    localparam int unsigned NUM_RSP = 7
+    localparam int unsigned NUM_RSP = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -60,6 +62,10 @@ module hm_csr
     input  ecc_evt_t                   i_ecc_last,
     output logic      [TICK_DIV_W-1:0] o_seq_tick,
     input  logic      [    TICK_W-1:0] i_seq_tick_count,
+    output logic      [ ATS_INC_W-1:0] o_ats_inc,
+    output logic                       o_ats_load,
+    output logic      [ATS_TIME_W-1:0] o_ats_load_value,
+    input  logic      [ATS_TIME_W-1:0] i_ats_time,
     output logic                       o_irq
 );
 
@@ -86,6 +92,10 @@ module hm_csr
   localparam logic [ADDR_W-1:0] ADDR_SEQ_TICK = 16'h0038;
   localparam logic [ADDR_W-1:0] ADDR_SEQ_TICK_COUNT = 16'h003C;
   localparam logic [ADDR_W-1:0] ADDR_DATA = 16'h0040;
+  localparam logic [ADDR_W-1:0] ADDR_ATS_INC = 16'h0080;
+  localparam logic [ADDR_W-1:0] ADDR_ATS_TIME_LO = 16'h0084;
+  localparam logic [ADDR_W-1:0] ADDR_ATS_TIME_MID = 16'h0088;
+  localparam logic [ADDR_W-1:0] ADDR_ATS_TIME_HI = 16'h008C;
   localparam logic [ADDR_W-1:0] ADDR_PORT_CFG = 16'h0100;
 
   // DATA and PORT_CFG each sit in one 64-byte block
@@ -115,84 +125,97 @@ module hm_csr
   localparam int unsigned SEL_PORT_CFG = 15;
   localparam int unsigned SEL_SEQ_TICK = 16;
   localparam int unsigned SEL_SEQ_TICK_COUNT = 17;
-  localparam int unsigned NUM_SEL = 18;
+  localparam int unsigned SEL_ATS_INC = 18;
+  localparam int unsigned SEL_ATS_TIME_LO = 19;
+  localparam int unsigned SEL_ATS_TIME_MID = 20;
+  localparam int unsigned SEL_ATS_TIME_HI = 21;
+  localparam int unsigned NUM_SEL = 22;
+
+  localparam int unsigned ATS_HI_W = ATS_TIME_W - 2 * WORD_W;
+  localparam int unsigned ATS_UPPER_W = ATS_TIME_W - WORD_W;
 
   // REGISTER SLICES
-  logic                       aw_valid;
-  logic                       aw_ready;
-  logic      [    ADDR_W-1:0] aw_addr;
-  logic                       w_valid;
-  logic                       w_ready;
-  logic      [    WORD_W-1:0] w_data;
-  logic      [    STRB_W-1:0] w_strb;
-  logic                       b_valid;
-  logic                       b_ready;
-  logic      [           1:0] b_resp;
-  logic                       ar_valid;
-  logic                       ar_ready;
-  logic      [    ADDR_W-1:0] ar_addr;
-  logic                       r_valid;
-  logic                       r_ready;
-  logic      [    WORD_W-1:0] r_data;
-  logic      [           1:0] r_resp;
+  logic                        aw_valid;
+  logic                        aw_ready;
+  logic      [     ADDR_W-1:0] aw_addr;
+  logic                        w_valid;
+  logic                        w_ready;
+  logic      [     WORD_W-1:0] w_data;
+  logic      [     STRB_W-1:0] w_strb;
+  logic                        b_valid;
+  logic                        b_ready;
+  logic      [            1:0] b_resp;
+  logic                        ar_valid;
+  logic                        ar_ready;
+  logic      [     ADDR_W-1:0] ar_addr;
+  logic                        r_valid;
+  logic                        r_ready;
+  logic      [     WORD_W-1:0] r_data;
+  logic      [            1:0] r_resp;
 
   // HOST PORT
-  logic                       wr_valid;
-  logic      [    ADDR_W-1:0] wr_addr;
-  logic      [    WORD_W-1:0] wr_data;
-  logic      [    STRB_W-1:0] wr_strb;
-  logic                       wr_ready;
-  logic                       wr_error;
-  // Reads have no side effects, so the read strobe is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                       rd_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [    ADDR_W-1:0] rd_addr;
-  logic                       rd_ready;
-  logic      [    WORD_W-1:0] rd_data;
-  logic                       rd_error;
+  logic                        wr_valid;
+  logic      [     ADDR_W-1:0] wr_addr;
+  logic      [     WORD_W-1:0] wr_data;
+  logic      [     STRB_W-1:0] wr_strb;
+  logic                        wr_ready;
+  logic                        wr_error;
+  logic                        rd_valid;
+  logic      [     ADDR_W-1:0] rd_addr;
+  logic                        rd_ready;
+  logic      [     WORD_W-1:0] rd_data;
+  logic                        rd_error;
 
-  logic      [   NUM_SEL-1:0] wr_sel;
-  logic      [   NUM_SEL-1:0] rd_sel;
-  logic      [           3:0] wr_word;
-  logic      [           3:0] rd_word;
-  logic                       wr_fire;
-  logic      [    WORD_W-1:0] wr_mask;
+  logic      [    NUM_SEL-1:0] wr_sel;
+  logic      [    NUM_SEL-1:0] rd_sel;
+  logic      [            3:0] wr_word;
+  logic      [            3:0] rd_word;
+  logic                        wr_fire;
+  logic      [     WORD_W-1:0] wr_mask;
 
   // REGISTERS
-  logic      [   NUM_IRQ-1:0] int_status_r;
-  logic      [   NUM_IRQ-1:0] int_status_nxt;
-  logic      [   NUM_IRQ-1:0] int_enable_r;
-  logic      [   NUM_IRQ-1:0] int_enable_nxt;
-  logic      [   NUM_IRQ-1:0] irq_raise;
-  logic      [   NUM_IRQ-1:0] irq_clear;
-  logic                       irq_r;
-  logic      [           3:0] cmd_op_r;
-  logic      [   TABLE_W-1:0] cmd_tbl_r;
+  logic      [    NUM_IRQ-1:0] int_status_r;
+  logic      [    NUM_IRQ-1:0] int_status_nxt;
+  logic      [    NUM_IRQ-1:0] int_enable_r;
+  logic      [    NUM_IRQ-1:0] int_enable_nxt;
+  logic      [    NUM_IRQ-1:0] irq_raise;
+  logic      [    NUM_IRQ-1:0] irq_clear;
+  logic                        irq_r;
+  logic      [            3:0] cmd_op_r;
+  logic      [    TABLE_W-1:0] cmd_tbl_r;
   // Only the op and table fields of a CMD write are kept
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    WORD_W-1:0] cmd_word;
+  logic      [     WORD_W-1:0] cmd_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [   INDEX_W-1:0] cmd_index_r;
-  cmd_err_e                   cmd_err_r;
-  logic      [           1:0] ecc_inject_r;
-  logic      [TICK_DIV_W-1:0] seq_tick_r;
-  logic      [TICK_DIV_W-1:0] seq_tick_word;
-  logic      [    WORD_W-1:0] malformed_count_r;
-  logic      [    WORD_W-1:0] range_count_r;
-  logic      [    WORD_W-1:0] multi_hit_count_r;
-  logic      [    WORD_W-1:0] data_r            [DATA_WORDS];
-  logic      [    DATA_W-1:0] data_flat;
-  port_cfg_t                  port_cfg_read;
-  port_cfg_t                  port_cfg_r        [ NUM_PORTS];
+  logic      [    INDEX_W-1:0] cmd_index_r;
+  cmd_err_e                    cmd_err_r;
+  logic      [            1:0] ecc_inject_r;
+  logic      [ TICK_DIV_W-1:0] seq_tick_r;
+  logic      [ TICK_DIV_W-1:0] seq_tick_word;
+  logic      [     WORD_W-1:0] malformed_count_r;
+  logic      [     WORD_W-1:0] range_count_r;
+  logic      [     WORD_W-1:0] multi_hit_count_r;
+  logic      [     WORD_W-1:0] data_r                                             [DATA_WORDS];
+  logic      [     DATA_W-1:0] data_flat;
+  port_cfg_t                   port_cfg_read;
+  port_cfg_t                   port_cfg_r                                         [ NUM_PORTS];
+
+  // ATS TIME
+  logic      [  ATS_INC_W-1:0] ats_inc_r;
+  logic      [  ATS_INC_W-1:0] ats_inc_word;
+  logic      [     WORD_W-1:0] ats_lo_r;  // written words, loaded by the HI write
+  logic      [     WORD_W-1:0] ats_mid_r;
+  logic      [   ATS_HI_W-1:0] ats_hi_word;
+  logic      [ATS_UPPER_W-1:0] ats_upper_r;  // upper bits kept by a LO read
+  logic                        ats_sample;
 
   // COMMAND SEQUENCER
-  logic                       cmd_start;
-  logic                       cmd_busy;
-  logic                       cmd_done;
-  cmd_err_e                   cmd_err;
-  logic                       cmd_load;
-  logic      [    DATA_W-1:0] cmd_rdata;
+  logic                        cmd_start;
+  logic                        cmd_busy;
+  logic                        cmd_done;
+  cmd_err_e                    cmd_err;
+  logic                        cmd_load;
+  logic      [     DATA_W-1:0] cmd_rdata;
 
   // HOST SLICES
   // Every channel passes a register slice at the port, so that the host
@@ -328,6 +351,10 @@ module hm_csr
     decode[SEL_ECC_LAST] = word_addr == ADDR_ECC_LAST;
     decode[SEL_SEQ_TICK] = word_addr == ADDR_SEQ_TICK;
     decode[SEL_SEQ_TICK_COUNT] = word_addr == ADDR_SEQ_TICK_COUNT;
+    decode[SEL_ATS_INC] = word_addr == ADDR_ATS_INC;
+    decode[SEL_ATS_TIME_LO] = word_addr == ADDR_ATS_TIME_LO;
+    decode[SEL_ATS_TIME_MID] = word_addr == ADDR_ATS_TIME_MID;
+    decode[SEL_ATS_TIME_HI] = word_addr == ADDR_ATS_TIME_HI;
     decode[SEL_DATA] = block_addr == ADDR_DATA;
     decode[SEL_PORT_CFG] = (block_addr == ADDR_PORT_CFG)
         && (32'(addr[BLOCK_LSB-1:WORD_LSB]) < NUM_PORTS);
@@ -479,8 +506,47 @@ module hm_csr
     end
   end
 
-  assign o_port_cfg = port_cfg_r;
-  assign o_seq_tick = seq_tick_r;
+  assign o_port_cfg   = port_cfg_r;
+  assign o_seq_tick   = seq_tick_r;
+
+  // ATS TIME REGISTERS
+  // An increment outside the range is taken as the nearest bound, so that the
+  // sweep still visits every stored time within its comparison window.
+  assign ats_inc_word = ATS_INC_W'(merge(WORD_W'(ats_inc_r), wr_data, wr_mask));
+  assign ats_hi_word  = ATS_HI_W'(merge('0, wr_data, wr_mask));
+  assign ats_sample   = rd_valid && rd_ready && rd_sel[SEL_ATS_TIME_LO];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ats_inc_r <= ATS_INC_RESET;
+      ats_lo_r <= '0;
+      ats_mid_r <= '0;
+      ats_upper_r <= '0;
+    end else begin
+      if (wr_fire && wr_sel[SEL_ATS_INC]) begin
+        if (ats_inc_word < ATS_INC_MIN) begin
+          ats_inc_r <= ATS_INC_MIN;
+        end else if (ats_inc_word > ATS_INC_MAX) begin
+          ats_inc_r <= ATS_INC_MAX;
+        end else begin
+          ats_inc_r <= ats_inc_word;
+        end
+      end
+      if (wr_fire && wr_sel[SEL_ATS_TIME_LO]) begin
+        ats_lo_r <= merge(ats_lo_r, wr_data, wr_mask);
+      end
+      if (wr_fire && wr_sel[SEL_ATS_TIME_MID]) begin
+        ats_mid_r <= merge(ats_mid_r, wr_data, wr_mask);
+      end
+      if (ats_sample) begin
+        ats_upper_r <= i_ats_time[ATS_TIME_W-1:WORD_W];
+      end
+    end
+  end
+
+  assign o_ats_inc = ats_inc_r;
+  assign o_ats_load = wr_fire && wr_sel[SEL_ATS_TIME_HI];
+  assign o_ats_load_value = {ats_hi_word, ats_mid_r, ats_lo_r};
 
   // READ MUX
   // PORT_CFG has 12 of the 16 words in its block, so it is read by compare
@@ -514,6 +580,10 @@ module hm_csr
       rd_data = {i_ecc_last.uncorr, i_ecc_last.corr, 9'd0, i_ecc_last.tbl, i_ecc_last.index};
       rd_sel[SEL_SEQ_TICK]: rd_data = WORD_W'(seq_tick_r);
       rd_sel[SEL_SEQ_TICK_COUNT]: rd_data = i_seq_tick_count;
+      rd_sel[SEL_ATS_INC]: rd_data = WORD_W'(ats_inc_r);
+      rd_sel[SEL_ATS_TIME_LO]: rd_data = i_ats_time[WORD_W-1:0];
+      rd_sel[SEL_ATS_TIME_MID]: rd_data = ats_upper_r[WORD_W-1:0];
+      rd_sel[SEL_ATS_TIME_HI]: rd_data = WORD_W'(ats_upper_r[ATS_UPPER_W-1:WORD_W]);
       rd_sel[SEL_DATA]: rd_data = data_r[rd_word];
       rd_sel[SEL_PORT_CFG]: rd_data = WORD_W'(port_cfg_read);
       default: rd_data = '0;
@@ -528,6 +598,8 @@ module hm_csr
       .GATES   (GATES),
       .GATE_LIST_LEN(LIST_LEN),
       .SEQ_FUNCS(SEQ_FUNCS),
+      .ATS_SCHEDS(ATS_SCHEDS),
+      .ATS_GROUPS(ATS_GROUPS),
       .NUM_RSP (NUM_RSP)
   ) u_cmd_ctrl (
       .i_clk       (i_clk),
