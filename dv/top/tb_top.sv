@@ -54,6 +54,9 @@ module tb_top;
   logic                    res_handle_valid;
   logic    [ HANDLE_W-1:0] res_handle;
   logic                    res_recovered;
+  logic                    res_elig_valid;
+  logic    [ ATS_NS_W-1:0] res_elig_time;
+  logic    [ ATS_NS_W-1:0] ats_time;
   logic                    disp_valid;
   logic    [   PORT_W-1:0] disp_port;
   logic                    disp_op_valid;
@@ -128,6 +131,15 @@ module tb_top;
   logic                    res_recovered_main;
   logic                    res_recovered_scrub;
   logic                    res_recovered_sweep;
+  logic                    res_elig_valid_main;
+  logic                    res_elig_valid_scrub;
+  logic                    res_elig_valid_sweep;
+  logic    [ ATS_NS_W-1:0] res_elig_time_main;
+  logic    [ ATS_NS_W-1:0] res_elig_time_scrub;
+  logic    [ ATS_NS_W-1:0] res_elig_time_sweep;
+  logic    [ ATS_NS_W-1:0] ats_time_main;
+  logic    [ ATS_NS_W-1:0] ats_time_scrub;
+  logic    [ ATS_NS_W-1:0] ats_time_sweep;
   logic                    disp_valid_main;
   logic                    disp_valid_scrub;
   logic                    disp_valid_sweep;
@@ -175,6 +187,11 @@ module tb_top;
       fast_sweep ? res_handle_sweep : res_handle_main;
   assign res_recovered = fast_scrub ? res_recovered_scrub :
       fast_sweep ? res_recovered_sweep : res_recovered_main;
+  assign res_elig_valid = fast_scrub ? res_elig_valid_scrub :
+      fast_sweep ? res_elig_valid_sweep : res_elig_valid_main;
+  assign res_elig_time = fast_scrub ? res_elig_time_scrub :
+      fast_sweep ? res_elig_time_sweep : res_elig_time_main;
+  assign ats_time = fast_scrub ? ats_time_scrub : fast_sweep ? ats_time_sweep : ats_time_main;
   assign disp_valid = fast_scrub ? disp_valid_scrub :
       fast_sweep ? disp_valid_sweep : disp_valid_main;
   assign disp_port = fast_scrub ? disp_port_scrub : fast_sweep ? disp_port_sweep : disp_port_main;
@@ -238,6 +255,9 @@ module tb_top;
       .o_res_handle_valid(res_handle_valid_main),
       .o_res_handle      (res_handle_main),
       .o_res_recovered   (res_recovered_main),
+      .o_res_elig_valid  (res_elig_valid_main),
+      .o_res_elig_time   (res_elig_time_main),
+      .o_ats_time        (ats_time_main),
       .o_disp_valid      (disp_valid_main),
       .o_disp_port       (disp_port_main),
       .o_disp_op_valid   (disp_op_valid_main),
@@ -294,6 +314,9 @@ module tb_top;
       .o_res_handle_valid(res_handle_valid_scrub),
       .o_res_handle      (res_handle_scrub),
       .o_res_recovered   (res_recovered_scrub),
+      .o_res_elig_valid  (res_elig_valid_scrub),
+      .o_res_elig_time   (res_elig_time_scrub),
+      .o_ats_time        (ats_time_scrub),
       .o_disp_valid      (disp_valid_scrub),
       .o_disp_port       (disp_port_scrub),
       .o_disp_op_valid   (disp_op_valid_scrub),
@@ -320,6 +343,9 @@ module tb_top;
   assign res_handle_valid_scrub = 0;
   assign res_handle_scrub = '0;
   assign res_recovered_scrub = 0;
+  assign res_elig_valid_scrub = 0;
+  assign res_elig_time_scrub = '0;
+  assign ats_time_scrub = '0;
   assign disp_valid_scrub = 0;
   assign disp_port_scrub = '0;
   assign irq_scrub = 0;
@@ -372,6 +398,9 @@ module tb_top;
       .o_res_handle_valid(res_handle_valid_sweep),
       .o_res_handle      (res_handle_sweep),
       .o_res_recovered   (res_recovered_sweep),
+      .o_res_elig_valid  (res_elig_valid_sweep),
+      .o_res_elig_time   (res_elig_time_sweep),
+      .o_ats_time        (ats_time_sweep),
       .o_disp_valid      (disp_valid_sweep),
       .o_disp_port       (disp_port_sweep),
       .o_disp_op_valid   (disp_op_valid_sweep),
@@ -482,6 +511,9 @@ module tb_top;
 
   // RECOVERY TICKS AND HELPERS
   `include "tb_top_seqrec.svh"
+
+  // ATS TIME AND HELPERS
+  `include "tb_top_ats.svh"
 
   // COVERAGE
   covergroup cg_result with function sample (

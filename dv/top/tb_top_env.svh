@@ -212,10 +212,13 @@ task automatic filter_write(int unsigned f, filter_cfg_t cfg);
   table_write(TBL_FILTER, f, DATA_W'(cfg), $bits(filter_cfg_t));
 endtask
 
-function automatic filter_cfg_t filter_cfg(int unsigned max_sdu, bit block_en, int gate, int meter);
+function automatic filter_cfg_t filter_cfg(int unsigned max_sdu, bit block_en, int gate, int meter,
+                                           int ats = -1);
   /*verilator no_inline_task*/
   filter_cfg_t cfg;
   cfg = '0;
+  cfg.ats_valid = ats >= 0;
+  cfg.ats_id = ats >= 0 ? ATS_W'(ats) : '0;
   cfg.max_sdu = LEN_W'(max_sdu);
   cfg.block_en = block_en;
   cfg.gate_valid = gate >= 0;
