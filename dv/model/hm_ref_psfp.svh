@@ -10,6 +10,8 @@ class hm_ref_psfp;
   int unsigned                gates;
   int unsigned                list_len;
   int unsigned                seq_funcs;
+  int unsigned                ats_scheds;
+  int unsigned                ats_groups;
 
   hm_ref_sid                  sid;
   hm_ref_filter               filter;
@@ -17,6 +19,7 @@ class hm_ref_psfp;
   hm_ref_meter                meter;
   hm_ref_gate                 gate;
   hm_ref_seqrec               seq;
+  hm_ref_ats                  ats;
 
   // Registers
   logic         [NUM_IRQ-1:0] int_status;
@@ -27,10 +30,16 @@ class hm_ref_psfp;
   logic         [        1:0] ecc_inject;
   bit                         meter_cfg_poison[];
 
+  // Filter row and time of the last descriptor, for its ATS step
+  bit                         ats_named;
+  logic         [ ATS_W-1:0] ats_named_id;
+  bit                         ats_range_ok;
+  longint                     ats_age;
 
   function new(int unsigned streams, int unsigned sid_rows, int unsigned filters,
                int unsigned meters, int unsigned gates, int unsigned list_len,
-               int unsigned seq_funcs);
+               int unsigned seq_funcs, int unsigned ats_scheds = NUM_ATS_SCHEDS,
+               int unsigned ats_groups = NUM_ATS_GROUPS);
     this.streams = streams;
     this.sid_rows = sid_rows;
     this.filters = filters;
@@ -38,6 +47,8 @@ class hm_ref_psfp;
     this.gates = gates;
     this.list_len = list_len;
     this.seq_funcs = seq_funcs;
+    this.ats_scheds = ats_scheds;
+    this.ats_groups = ats_groups;
     reset();
   endfunction
 
@@ -49,6 +60,8 @@ class hm_ref_psfp;
     meter = new(meters);
     gate = new(gates, list_len);
     seq = new(streams, seq_funcs);
+    ats = new(ats_scheds, ats_groups);
+    ats_named = 0;
     int_status = '0;
     int_enable = '0;
     malformed_count = '0;
@@ -78,6 +91,7 @@ class hm_ref_psfp;
     c.meter = new old_meter;
     c.gate = gate.copy();
     c.seq = seq.copy();
+    c.ats = ats.copy();
     return c;
   endfunction
 
@@ -101,14 +115,27 @@ class hm_ref_psfp;
   endfunction
 
   // DESCRIPTOR
-  // Policing, then sequence recovery at the op's tick
+  // Policing, then ATS at the op's ATS time, then sequence recovery at the
+  // op's tick
   function result_t descriptor(int unsigned port, desc_t d, logic [TIME_W-1:0] t_local,
                                logic [TICK_W-1:0] tick);
     result_t  res;
     seq_res_t out;
+    ats_res_t shaped;
+    ats_named = 0;
     res = police(port, d, t_local);
     seq.last_reached = 0;
+    ats.last_reached = 0;
     if (!res.handle_valid) return res;
+    shaped = '0;
+    if (res.pass && ats_named) begin
+      shaped = ats.frame(ats_named_id, d.length, ats.arrival(ats_age, ats_range_ok));
+      if (ats.discard_raised) int_status[IRQ_ATS_DISCARD] = 1;
+      if (shaped.drop) begin
+        res.pass   = 0;
+        res.reason = shaped.reason;
+      end
+    end
     out = seq.frame(res.handle, res.pass, d.seq_valid, d.seq_num, tick);
     if (seq.latent_raised) int_status[IRQ_LATENT] = 1;
     if (out.drop) begin
@@ -116,6 +143,10 @@ class hm_ref_psfp;
       res.reason = out.reason;
     end
     res.recovered = out.recovered;
+
+    // Only a passing result carries the eligibility time
+    res.elig_valid = res.pass && shaped.elig_valid;
+    res.elig_time = res.elig_valid ? shaped.elig_time : '0;
     return res;
   endfunction
 
@@ -167,6 +198,8 @@ class hm_ref_psfp;
 
     t = linearize(d.ts_sec, d.ts_ns);
     range_ok = in_range(t, t_local);
+    ats_range_ok = range_ok;
+    ats_age = longint'(t_local - t);
     if (!range_ok) begin
       range_count++;
       int_status[IRQ_RANGE] = 1;
@@ -199,6 +232,8 @@ class hm_ref_psfp;
       return ecc_drop(res);
     end
     fcfg = filter.cfg[f];
+    ats_named = fcfg.ats_valid;
+    ats_named_id = fcfg.ats_id;
     if (fcfg.meter_valid && meter_cfg_poison[fcfg.meter_id]) begin
       stats.update(upd);
       return ecc_drop(res);
@@ -254,20 +289,24 @@ class hm_ref_psfp;
   endfunction
 
   // SWEEP AND SCRUB
-  // The refresh of row r visits recovery function r; the meter refresh is
-  // applied by its caller.
+  // The refresh of row r visits recovery function r, ATS scheduler r and
+  // ATS group r; the meter refresh is applied by its caller.
   function void sweep_visit(int unsigned row, logic [TICK_W-1:0] tick);
     seq.visit(row, tick);
     if (seq.latent_raised) int_status[IRQ_LATENT] = 1;
+    ats.visit(row);
   endfunction
 
   function void scrub(int unsigned row, logic [TICK_W-1:0] tick);
     seq.scrub(row, tick);
+    ats.scrub(row);
   endfunction
 
   // HOST COMMANDS
   function int unsigned sweep_rows();
-    return meters > seq_funcs ? meters : seq_funcs;
+    int unsigned rows;
+    rows = meters > seq_funcs ? meters : seq_funcs;
+    return rows > ats_scheds ? rows : ats_scheds;
   endfunction
 
   function int unsigned table_rows(table_e tbl);
@@ -288,6 +327,7 @@ class hm_ref_psfp;
       TBL_SEQ_CFG:    return seq.rows(tbl);
       TBL_SEQ_ST:     return seq.rows(tbl);
       TBL_SEQ_CNT:    return seq.rows(tbl);
+      TBL_ATS_CFG, TBL_ATS_ST, TBL_ATS_GRP_CFG, TBL_ATS_GRP_ST, TBL_ATS_CNT: return ats.rows(tbl);
       default:        return 0;
     endcase
   endfunction
@@ -307,6 +347,8 @@ class hm_ref_psfp;
       TBL_FILTER_CNT: return op inside {CMD_READ, CMD_READ_CLEAR};
       TBL_METER_CNT: return op inside {CMD_READ, CMD_READ_CLEAR};
       TBL_SEQ_MAP, TBL_SEQ_CFG, TBL_SEQ_ST, TBL_SEQ_CNT: return hm_ref_seqrec::op_allowed(tbl, op);
+      TBL_ATS_CFG, TBL_ATS_ST, TBL_ATS_GRP_CFG, TBL_ATS_GRP_ST, TBL_ATS_CNT:
+      return hm_ref_ats::op_allowed(tbl, op);
       default: return 0;
     endcase
   endfunction
@@ -314,7 +356,7 @@ class hm_ref_psfp;
   // Errors found from the command alone, before any table is touched
   // Checked in the order table, op, index; a lookup's index is its port.
   function cmd_err_e static_error(cmd_t c);
-    if (c.tbl inside {TBL_GATE_WIN, TBL_GATE_CNT, TBL_GATE_ENG} || c.tbl > TBL_SEQ_CNT) begin
+    if (c.tbl inside {TBL_GATE_WIN, TBL_GATE_CNT, TBL_GATE_ENG} || c.tbl > TBL_ATS_CNT) begin
       return CERR_TABLE;
     end
     if (!op_allowed(c.tbl, c.op)) return CERR_OP;
@@ -327,7 +369,7 @@ class hm_ref_psfp;
   endfunction
 
   // Filter-index, filter and recovery map rows may only name configured units,
-  // and a recovery configuration must lie within its ranges
+  // and recovery and ATS configurations must lie within their ranges
   function bit row_range_ok(cmd_t c);
     filter_idx_t entry;
     filter_cfg_t cfg;
@@ -338,8 +380,10 @@ class hm_ref_psfp;
     end
     if (c.tbl == TBL_FILTER) begin
       cfg = filter_cfg_t'(c.wdata);
-      return (!cfg.gate_valid || cfg.gate_id < gates) && (!cfg.meter_valid || cfg.meter_id < meters);
+      return (!cfg.gate_valid || cfg.gate_id < gates) && (!cfg.meter_valid || cfg.meter_id < meters) &&
+        (!cfg.ats_valid || cfg.ats_id < ats_scheds);
     end
+    if (c.tbl == TBL_ATS_CFG) return ats.row_ok(c);
     return seq.row_ok(c);
   endfunction
 
@@ -491,6 +535,9 @@ class hm_ref_psfp;
         end
         TBL_SEQ_MAP, TBL_SEQ_CFG, TBL_SEQ_ST, TBL_SEQ_CNT: begin
           seq.command(c, tick, double_inject(), single_inject(), rdata, rdata_valid);
+        end
+        TBL_ATS_CFG, TBL_ATS_ST, TBL_ATS_GRP_CFG, TBL_ATS_GRP_ST, TBL_ATS_CNT: begin
+          ats.command(c, double_inject(), rdata, rdata_valid);
         end
         default: ;
       endcase

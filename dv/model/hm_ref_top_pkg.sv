@@ -6,6 +6,7 @@ package hm_ref_top_pkg;
   `include "hm_ref_filter.svh"
   `include "hm_ref_stats.svh"
   `include "hm_ref_seqrec.svh"
+  `include "hm_ref_ats.svh"
   `include "hm_ref_psfp.svh"
 
 endpackage

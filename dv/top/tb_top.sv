@@ -512,14 +512,11 @@ module tb_top;
   // RECOVERY TICKS AND HELPERS
   `include "tb_top_seqrec.svh"
 
-  // ATS TIME AND HELPERS
-  `include "tb_top_ats.svh"
-
   // COVERAGE
   covergroup cg_result with function sample (
       reason_e reason, bit de, bit fast, bit identified, bit recovered
   );
-    cp_reason: coverpoint reason {bins reason[] = {[REASON_NONE : REASON_TAGLESS]};}
+    cp_reason: coverpoint reason {bins reason[] = {[REASON_NONE : REASON_RESIDENCE]};}
     cp_de: coverpoint de;
     cp_fast: coverpoint fast;
     cp_identified: coverpoint identified;
@@ -530,14 +527,14 @@ module tb_top;
   covergroup cg_command with function sample (cmd_op_e op, table_e tbl, cmd_err_e err);
     cp_op: coverpoint op {bins op[] = {[CMD_READ : CMD_RESET]};}
     cp_table: coverpoint tbl {
-      bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT], [TBL_SEQ_MAP : TBL_SEQ_CNT]};
-      bins refused[] = {[TBL_GATE_WIN : TBL_GATE_ENG], [5'd19 : 5'd31]};
+      bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT], [TBL_SEQ_MAP : TBL_ATS_CNT]};
+      bins refused[] = {[TBL_GATE_WIN : TBL_GATE_ENG], [5'd24 : 5'd31]};
     }
     cp_err: coverpoint err {bins err[] = {[CERR_NONE : CERR_TOO_LATE]};}
   endgroup
 
   covergroup cg_ecc with function sample (table_e tbl, bit uncorr);
-    cp_table: coverpoint tbl {bins tbl[] = {[TBL_SID_WAY : TBL_GATE_ENG], [TBL_SEQ_MAP : TBL_SEQ_CNT]};}
+    cp_table: coverpoint tbl {bins tbl[] = {[TBL_SID_WAY : TBL_GATE_ENG], [TBL_SEQ_MAP : TBL_ATS_CNT]};}
     cp_uncorr: coverpoint uncorr;
     x_table_kind: cross cp_table, cp_uncorr;
   endgroup
@@ -663,6 +660,7 @@ module tb_top;
     reset_first_cycle = cycle;
     lost_in_reset = expected.size();
     foreach (accepted[p]) lost_in_reset += accepted[p].size();
+    ats_harvest();
     model.reset();
     bus_aw.delete();
     bus_w.delete();
@@ -685,6 +683,7 @@ module tb_top;
       bus_ready_low.push_back(cycle);
     end
     seq_tick_reset();
+    ats_time_reset();
     foreach (accepted[p]) accepted[p].delete();
     foreach (current[p]) current[p].check_bound = 0;
     expected.delete();
@@ -755,6 +754,7 @@ module tb_top;
         addr = bus_aw.pop_front();
         data = bus_w.pop_front();
         if (addr == REG_SEQ_TICK) seq_tick_written(data[TICK_DIV_W-1:0]);
+        ats_reg_written(addr, data);
         if (addr == REG_CMD) begin
           cmd_b_cycle  = cycle;
           cmd_ref_wait = !init_seen;
@@ -789,11 +789,13 @@ module tb_top;
     if (init_seen) ports_muted = 0;
     bus_step();
     seq_tick_begin();
+    ats_time_begin();
 
     // A step acts one cycle after its strobe, and a descriptor dispatched in
     // that cycle already sees the new local time.
     if (ptp_step_local) begin
       model.gate.step(ptp_now());
+      ats_ptp_step();
       order_step(ptp_now());
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int i = 0; i < accepted[p].size(); i++) accepted[p][i].check_bound = 0;
@@ -848,6 +850,7 @@ module tb_top;
     end
     seq_cover_step();
     seq_tick_end();
+    ats_time_end();
   endtask
 
   function automatic void compare_result(tb_expect_t entry);
@@ -856,7 +859,8 @@ module tb_top;
     exp = entry.res;
     ok = res_port == exp.port && res_pass == exp.pass && res_reason == exp.reason &&
       res_ipv == exp.ipv && res_de == exp.de && res_handle_valid == exp.handle_valid &&
-      res_recovered == exp.recovered;
+      res_recovered == exp.recovered && res_elig_valid == exp.elig_valid &&
+      res_elig_time == exp.elig_time;
     if (exp.handle_valid) ok = ok && res_handle == exp.handle;
     checks++;
     result_cover.sample(res_reason, res_de, res_port < FAST_PORTS, res_handle_valid, res_recovered);
@@ -872,8 +876,8 @@ module tb_top;
       fail($sformatf(
            {
              "result of cycle %0d: port %0d pass %0d reason %s ipv %0d de %0d ",
-             "handle %0d/%0d recovered %0d, expected port %0d pass %0d reason %s ipv %0d de %0d ",
-             "handle %0d/%0d recovered %0d"
+             "handle %0d/%0d recovered %0d elig %0d/%0d, expected port %0d pass %0d reason %s ",
+             "ipv %0d de %0d handle %0d/%0d recovered %0d elig %0d/%0d"
            },
            entry.disp_cycle,
            res_port,
@@ -884,6 +888,8 @@ module tb_top;
            res_handle_valid,
            res_handle,
            res_recovered,
+           res_elig_valid,
+           res_elig_time,
            exp.port,
            exp.pass,
            exp.reason.name(),
@@ -891,7 +897,9 @@ module tb_top;
            exp.de,
            exp.handle_valid,
            exp.handle,
-           exp.recovered
+           exp.recovered,
+           exp.elig_valid,
+           exp.elig_time
            ));
       if (errors <= ERROR_PRINT_LIMIT) describe(entry);
     end
@@ -973,6 +981,7 @@ module tb_top;
 
   // HOST, ENVIRONMENT AND TESTS
   `include "tb_top_order.svh"
+  `include "tb_top_ats.svh"
   `include "tb_top_host.svh"
   `include "tb_top_env.svh"
   `include "tb_top_tests.svh"

@@ -7,105 +7,165 @@ localparam logic [15:0] REG_ATS_TIME_HI = 16'h008C;
 
 localparam longint unsigned ATS_OCTET_UNITS = 64'd8_000_000_000 << ATS_FRAC;  // 8e9 x 2^20
 
-// HOST HELPERS
-// Octet time in units of 2^-20 ns, rounded up, so the programmed rate never
-// exceeds rate_bps. A rate of zero gives zero, which a test can use to
-// provoke CERR_RANGE.
-function automatic longint unsigned ats_byte_time(longint unsigned rate_bps);
-  /*verilator no_inline_task*/
-  if (rate_bps == 0) return 0;
-  return (ATS_OCTET_UNITS + rate_bps - 1) / rate_bps;
+// TIME MODEL
+// The model holds A of the sampled cycle while the monitor applies its ops.
+// o_ats_time is checked one cycle late, because the response of a load of
+// ATS_TIME_HI shows only in the cycle after the one in which the load holds.
+localparam int unsigned ATS_RING = 16;
+
+logic [ATS_TIME_W-1:0] ats_ring[ATS_RING];
+longint unsigned ats_samples;
+realtime ats_sample_time;
+logic [ATS_NS_W-1:0] ats_seen;
+bit ats_seen_valid;
+longint unsigned ats_time_checks;
+longint unsigned ats_time_errors;
+longint unsigned ats_loads;
+longint unsigned ats_redone;
+
+function automatic void ats_record(logic [ATS_TIME_W-1:0] value);
+  ats_ring[ats_samples%ATS_RING] = value;
+  ats_samples++;
+  ats_sample_time = $realtime;
 endfunction
 
-function automatic ats_cfg_t ats_cfg(bit enable, int unsigned group, longint unsigned rate_bps,
-                                     int unsigned cbs);
-  /*verilator no_inline_task*/
-  ats_cfg_t c;
-  c = '0;
-  c.enable = enable;
-  c.group_id = ATS_GROUP_W'(group);
-  c.byte_time = ATS_BYTE_TIME_W'(ats_byte_time(rate_bps));
-  c.cbs = BURST_W'(cbs);
-  return c;
+// In a reset cycle: the first cycle after it starts from zero
+function automatic void ats_time_reset();
+  model.ats.time_reset();
+  ats_record('0);
+  ats_seen_valid = 0;
 endfunction
 
-// Filter row with an ATS scheduler; ats below zero leaves ats_valid clear
-function automatic filter_cfg_t filter_cfg_ats(int unsigned max_sdu, bit block_en, int gate,
-                                               int meter, int ats);
-  /*verilator no_inline_task*/
-  return filter_cfg(max_sdu, block_en, gate, meter, ats);
+// After bus_step, before the ops of the sampled cycle
+function automatic void ats_time_begin();
+  logic [ATS_NS_W-1:0] exp;
+  if (ats_seen_valid) begin
+    exp = model.ats.now_last[ATS_TIME_W-1:ATS_FRAC];
+    ats_time_checks++;
+    checks++;
+    if (ats_seen != exp) begin
+      ats_time_errors++;
+      fail($sformatf("o_ats_time %0d in cycle %0d, expected %0d", ats_seen, cycle - 1, exp));
+    end
+  end
+  ats_seen = ats_time;
+  ats_seen_valid = 1;
+  ats_record(model.ats.now);
 endfunction
 
-task automatic ats_sched_write(int unsigned s, ats_cfg_t cfg, cmd_err_e exp_err = CERR_NONE);
-  simple_cmd(CMD_WRITE, TBL_ATS_CFG, s, DATA_W'(cfg), $bits(ats_cfg_t), exp_err);
-endtask
+function automatic void ats_time_end();
+  model.ats.advance();
+  if (early_model != null) early_model.ats.advance();
+  if (late_model != null) late_model.ats.advance();
+endfunction
 
-task automatic ats_group_write(int unsigned g, int unsigned max_residence_ns,
-                               cmd_err_e exp_err = CERR_NONE);
-  ats_group_cfg_t c;
-  c.max_residence = ATS_RES_W'(max_residence_ns);
-  simple_cmd(CMD_WRITE, TBL_ATS_GRP_CFG, g, DATA_W'(c), $bits(ats_group_cfg_t), exp_err);
-endtask
+// A PTP step opens the arrival window in the cycle the block sees it
+function automatic void ats_ptp_step();
+  model.ats.step();
+  if (early_model != null) early_model.ats.step();
+  if (late_model != null) late_model.ats.step();
+endfunction
 
-task automatic ats_sched_reset(int unsigned s);
-  simple_cmd(CMD_RESET, TBL_ATS_ST, s, '0, 0, CERR_NONE);
-endtask
+// BVALID of a register write in the sampled cycle
+function automatic void ats_reg_written(logic [15:0] addr, logic [31:0] data);
+  bit ok;
+  case (addr)
+    REG_ATS_INC: model.ats.inc_written(data);
+    REG_ATS_TIME_LO: model.ats.held_lo = data;
+    REG_ATS_TIME_MID: model.ats.held_mid = data;
+    REG_ATS_TIME_HI: begin
+      ats_loads++;
+      ats_redone += model.ats.undo_last.valid;
+      ok = model.ats.load(data[7:0]);
+      if (model.ats.step_valid && ats_samples > 0) ats_ring[(ats_samples-1)%ATS_RING] = model.ats.now_last;
+      check(ok, "a frame or command used the ATS time in the cycle in which a load took hold");
+    end
+    default: ;
+  endcase
+endfunction
 
-task automatic ats_group_reset(int unsigned g);
-  simple_cmd(CMD_RESET, TBL_ATS_GRP_ST, g, '0, 0, CERR_NONE);
-endtask
+// A read samples its register two cycles before RVALID. In the time step of
+// the RVALID edge the monitor may or may not have sampled that cycle yet.
+function automatic logic [ATS_TIME_W-1:0] ats_read_sample();
+  longint unsigned back;
+  back = ats_sample_time == $realtime ? 3 : 2;
+  return ats_ring[(ats_samples-back)%ATS_RING];
+endfunction
 
-// Reads are compared with the model at their dispatch by the host driver
-task automatic ats_state_read(int unsigned s, output ats_state_t st);
-  logic [DATA_W-1:0] rdata;
-  table_read(TBL_ATS_ST, s, $bits(ats_state_t), rdata);
-  st = rdata[$bits(ats_state_t)-1:0];
-endtask
+function automatic void ats_reg_read(logic [15:0] addr, logic [31:0] data);
+  logic [31:0] exp;
+  case (addr)
+    REG_ATS_INC: exp = model.ats.inc;
+    REG_ATS_TIME_LO: exp = model.ats.read_lo(ats_read_sample());
+    REG_ATS_TIME_MID: exp = model.ats.read_mid();
+    REG_ATS_TIME_HI: exp = model.ats.read_hi();
+    default: return;
+  endcase
+  check(data == exp, $sformatf("read of 0x%04h: 0x%08h, expected 0x%08h", addr, data, exp));
+endfunction
 
-task automatic ats_group_read(int unsigned g, output ats_group_state_t st);
-  logic [DATA_W-1:0] rdata;
-  table_read(TBL_ATS_GRP_ST, g, $bits(ats_group_state_t), rdata);
-  st = rdata[$bits(ats_group_state_t)-1:0];
-endtask
+// The ATS time of the sampled cycle, for tests that aim at it
+function automatic logic [ATS_TIME_W-1:0] ats_now();
+  return model.ats.now;
+endfunction
 
-task automatic ats_state_check(int unsigned s);
-  ats_state_t st;
-  ats_state_read(s, st);
-endtask
+function automatic logic [ATS_NS_W-1:0] ats_now_ns();
+  return model.ats.now[ATS_TIME_W-1:ATS_FRAC];
+endfunction
 
-task automatic ats_group_check(int unsigned g);
-  ats_group_state_t st;
-  ats_group_read(g, st);
-endtask
+initial begin
+  ats_samples = 0;
+  ats_sample_time = 0;
+  ats_seen_valid = 0;
+  ats_time_checks = 0;
+  ats_time_errors = 0;
+  ats_loads = 0;
+  ats_redone = 0;
+end
 
-task automatic ats_counter_read(int unsigned s, ats_cnt_e c, bit clear,
-                                output logic [CNT_W-1:0] value);
-  counter_read(TBL_ATS_CNT, s * NUM_ATS_CNT + c, clear, value);
-endtask
+// CHECKS AND REPORT
+// The model's own checks on its exact times, and what it decided. A reset
+// of the block starts a new model, so its figures are taken before.
+longint unsigned ats_checked[hm_ref_ats::CHECK_KINDS];
+longint unsigned ats_violations[hm_ref_ats::CHECK_KINDS];
+longint unsigned ats_outcomes[hm_ref_ats::OUT_KINDS];
 
-task automatic ats_counters_check(int unsigned s);
-  logic [CNT_W-1:0] value;
-  for (int c = 0; c < NUM_ATS_CNT; c++) ats_counter_read(s, ats_cnt_e'(c), 0, value);
-endtask
+function automatic void ats_harvest();
+  foreach (model.ats.notes[i]) fail({"ATS model: ", model.ats.notes[i]});
+  if (model.ats.violation_count() > model.ats.notes.size()) begin
+    fail($sformatf("ATS model: %0d violations in all", model.ats.violation_count()));
+  end
+  foreach (ats_checked[i]) begin
+    ats_checked[i] += model.ats.checked[i];
+    ats_violations[i] += model.ats.violations[i];
+  end
+  foreach (ats_outcomes[i]) ats_outcomes[i] += model.ats.outcomes[i];
+endfunction
 
-task automatic ats_inc_write(logic [31:0] value);
-  reg_write(REG_ATS_INC, value);
-endtask
+function automatic void ats_finish();
+  hm_ref_ats::outcome_e k;
+  hm_ref_ats::check_e c;
+  string line;
+  ats_harvest();
+  line = "";
+  for (int i = 0; i < hm_ref_ats::OUT_KINDS; i++) begin
+    k = hm_ref_ats::outcome_e'(i);
+    line = {line, $sformatf(" %s=%0d", k.name(), ats_outcomes[i])};
+  end
+  $display("MEASURE %s ats%s", test_name, line);
+  line = "";
+  for (int i = 0; i < hm_ref_ats::CHECK_KINDS; i++) begin
+    c = hm_ref_ats::check_e'(i);
+    line = {line, $sformatf(" %s=%0d/%0d", c.name(), ats_checked[i], ats_violations[i])};
+  end
+  $display("MEASURE %s ats_checks%s time_checks=%0d loads=%0d loads_redone=%0d", test_name, line,
+           ats_time_checks, ats_loads, ats_redone);
+endfunction
 
-// The low words are held by the block, and the write of the high word loads
-task automatic ats_time_load(logic [71:0] value);
-  reg_write(REG_ATS_TIME_LO, value[31:0]);
-  reg_write(REG_ATS_TIME_MID, value[63:32]);
-  reg_write(REG_ATS_TIME_HI, 32'(value[71:64]));
-endtask
-
-// Each word is compared with the model by the host driver
-task automatic ats_time_read(output logic [71:0] value);
-  logic [31:0] word;
-  reg_read(REG_ATS_TIME_LO, word);
-  value[31:0] = word;
-  reg_read(REG_ATS_TIME_MID, word);
-  value[63:32] = word;
-  reg_read(REG_ATS_TIME_HI, word);
-  value[71:64] = word[7:0];
-endtask
+initial begin
+  foreach (ats_checked[i]) begin
+    ats_checked[i] = 0;
+    ats_violations[i] = 0;
+  end
+  foreach (ats_outcomes[i]) ats_outcomes[i] = 0;
+end

@@ -342,6 +342,7 @@ task automatic finish_test();
   lost = offered > results ? offered - results : 0;
   bound_errors = model.meter.violations();
   if (bound_errors != 0) fail($sformatf("green-bytes bound exceeded %0d times", bound_errors));
+  ats_finish();
 
   $display("MEASURE %s dispatched=%0d results=%0d lost=%0d", test_name, dispatched, results, lost);
   if (results > 0)

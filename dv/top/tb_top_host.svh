@@ -123,6 +123,7 @@ task automatic host_read_reg(input logic [15:0] addr, output logic [31:0] data, 
   axi_read_lost(addr, data, resp, lost);
   if (lost) return;
   check(resp == RESP_OKAY, $sformatf("read of 0x%04h answered %0d", addr, resp));
+  ats_reg_read(addr, data);
   if (addr == REG_SEQ_TICK_COUNT) begin
     check(data == seq_tick_read_expect(), $sformatf(
           "SEQ_TICK_COUNT read %0d, expected %0d", data, seq_tick_read_expect()));
