@@ -995,6 +995,8 @@ module tb_top;
   `include "tb_top_seqrec_tests.svh"
   `include "tb_top_seqrec_tests2.svh"
   `include "tb_top_seqrec_scrub.svh"
+  `include "tb_top_ats_tests.svh"
+  `include "tb_top_ats_tests2.svh"
 
   // The scrubber and sweep tests run on the builds with the short periods
   initial begin

@@ -64,6 +64,20 @@
 `define TB_TEST_reset_first_cycle
 `define TB_TEST_reset_pulse
 `define TB_TEST_reset_delay
+`define TB_TEST_line_rate_ats
+`define TB_TEST_ats_back_to_back
+`define TB_TEST_ats_bucket_full
+`define TB_TEST_ats_residence
+`define TB_TEST_ats_ranges
+`define TB_TEST_ats_order
+`define TB_TEST_ats_wrap
+`define TB_TEST_ats_review_sweep
+`define TB_TEST_ats_review_recovery
+`define TB_TEST_ats_review_ptp
+`define TB_TEST_ats_review_ecc
+`define TB_TEST_ats_review_checks
+`define TB_TEST_ats_ecc
+`define TB_TEST_ats_recovery
 `endif
 // Each test runs as a process of its own, so that Verilator builds it as a
 // coroutine of its own instead of inlining every test into one.
@@ -178,7 +192,9 @@ task automatic run_test(string name);
     `ifdef TB_TEST_reset_delay
     "reset_delay":                fork test_reset_delay(); join
     `endif
-    default:                      order_test(name);
+    default:
+      if (name.substr(0, 3) == "ats_" || name == "line_rate_ats") ats_test(name);
+      else order_test(name);
   endcase
   // verilog_format: on
 endtask
