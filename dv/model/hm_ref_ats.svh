@@ -447,12 +447,8 @@ class hm_ref_ats;
     bound = wide_t'(d) > wide_t'(f) ? wide_t'(d) : wide_t'(f);
     if (seg_sum[s] - offset - seg_min[s] > bound) begin
       violation(CHECK_BURST, $sformatf(
-                "scheduler %0d: %0d units eligible in a window of %0d units, bound %0d",
-                s,
-                seg_sum[s] - offset - seg_min[s],
-                offset,
-                bound
-                ));
+                "scheduler %0d: a window ending at %0h holds %0d units beyond its bound", s, e,
+                seg_sum[s] - offset - seg_min[s] - bound));
     end
   endfunction
 

@@ -273,3 +273,75 @@ initial begin
   foreach (ats_outcomes[i]) ats_outcomes[i] = 0;
 end
 
+// SMOKE TEST
+// Shaped streams on four schedulers of two groups, one disabled scheduler,
+// a load of the ATS time close to the 52-bit wrap of o_ats_time, register
+// reads, state and counter reads, resets and a refused configuration. The
+// expected results come from the model, and the test requires that it
+// passed, delayed and discarded frames.
+localparam int unsigned ATS_SMOKE_STREAMS = 6;
+
+task automatic test_ats_smoke();
+  logic [ATS_TIME_W-1:0] now_read;
+  logic [CNT_W-1:0] value;
+  ats_cfg_t c;
+
+  start_block();
+  reg_expect(REG_ATS_INC, ATS_INC_RESET, "ATS_INC after reset");
+  ats_time_read(now_read);
+  ats_inc_write(32'd5);
+  reg_expect(REG_ATS_INC, ATS_INC_MIN, "ATS_INC below its range");
+  ats_inc_write(32'hFFFF_FFFF);
+  reg_expect(REG_ATS_INC, ATS_INC_MAX, "ATS_INC above its range");
+  ats_inc_write(32'd10_922_000);
+
+  // 40 us before o_ats_time wraps
+  ats_time_load({20'(0), 52'hF_FFFF_FFFF_FFFF - 52'd40_000} << ATS_FRAC);
+  ats_time_read(now_read);
+
+  ats_group_write(0, 60_000);
+  ats_group_write(1, 400_000);
+  ats_sched_write(0, ats_cfg(1, 0, 100 * MBPS, 3_000));
+  ats_sched_write(1, ats_cfg(1, 0, GBPS, 1_522));
+  ats_sched_write(2, ats_cfg(1, 1, 40 * GBPS, 2_000));
+  ats_sched_write(3, ats_cfg(1, 1, 1_000, 64));
+  ats_sched_write(4, ats_cfg(0, 1, 100 * MBPS, 1_522));
+  c = ats_cfg(1, 0, 0, 1_522);
+  ats_sched_write(5, c, CERR_RANGE);
+  c = ats_cfg(1, 0, GBPS, 32'd16_777_217);
+  ats_sched_write(5, c, CERR_RANGE);
+  for (int s = 0; s < ATS_SMOKE_STREAMS; s++) begin
+    stream_setup(s, s % 3, filter_cfg_ats(0, 0, -1, -1, s < 5 ? s : -1));
+  end
+
+  // Bursts, then a quiet time in which the buckets fill again
+  for (int round = 0; round < 3; round++) begin
+    for (int p = 0; p < NUM_PORTS; p++) traffic_on(p, p % ATS_SMOKE_STREAMS, 1, 0, 64, 1_518, 300);
+    run_cycles(8_000);
+    stop_traffic();
+    drain();
+    for (int s = 0; s < 5; s++) begin
+      ats_state_check(s);
+      ats_counters_check(s);
+    end
+    ats_group_check(0);
+    ats_group_check(1);
+    run_cycles(20_000);
+  end
+  ats_time_read(now_read);
+
+  ats_counter_read(0, ACNT_PASSED, 1, value);
+  ats_counter_read(0, ACNT_RESIDENCE, 1, value);
+  ats_counters_check(0);
+  ats_sched_reset(0);
+  ats_group_reset(0);
+  ats_state_check(0);
+  ats_group_check(0);
+
+  check(model.ats.outcomes[hm_ref_ats::OUT_PASS] > 0, "no frame passed ATS");
+  check(model.ats.outcomes[hm_ref_ats::OUT_DELAYED] > 0, "no frame was held back");
+  check(model.ats.outcomes[hm_ref_ats::OUT_RESIDENCE] > 0, "no frame was discarded");
+  check(model.ats.outcomes[hm_ref_ats::OUT_DISABLED] > 0, "no frame on a disabled scheduler");
+  check(model.int_status[IRQ_ATS_DISCARD], "no discard interrupt in the model");
+  reg_expect(REG_INT_STATUS, 32'(model.int_status), "INT_STATUS");
+endtask
