@@ -64,6 +64,7 @@
 `define TB_TEST_reset_first_cycle
 `define TB_TEST_reset_pulse
 `define TB_TEST_reset_delay
+`define TB_TEST_ats_smoke
 `define TB_TEST_line_rate_ats
 `define TB_TEST_ats_back_to_back
 `define TB_TEST_ats_bucket_full
@@ -191,6 +192,9 @@ task automatic run_test(string name);
     `endif
     `ifdef TB_TEST_reset_delay
     "reset_delay":                fork test_reset_delay(); join
+    `endif
+    `ifdef TB_TEST_ats_smoke
+    "ats_smoke":                  fork test_ats_smoke(); join
     `endif
     default:
       if (name.substr(0, 3) == "ats_" || name == "line_rate_ats") ats_test(name);
