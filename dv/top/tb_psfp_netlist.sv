@@ -9,6 +9,8 @@ module tb_psfp_netlist
     parameter int unsigned GATES         = NUM_GATES,
     parameter int unsigned GATE_LIST_LEN = LIST_LEN,
     parameter int unsigned SEQ_FUNCS     = NUM_SEQ_FUNCS,
+    parameter int unsigned ATS_SCHEDS    = NUM_ATS_SCHEDS,
+    parameter int unsigned ATS_GROUPS    = NUM_ATS_GROUPS,
     parameter int unsigned FIFO_DEPTH    = 4,
     parameter int unsigned SWEEP_PERIOD  = 64,
     parameter int unsigned SCRUB_PERIOD  = 256
@@ -66,7 +68,8 @@ module tb_psfp_netlist
   initial begin
     if (NUM_STREAMS != NUM_HANDLES || SID_ROWS != SID_DEPTH || FILTERS != NUM_FILTERS ||
         METERS != NUM_METERS || GATES != NUM_GATES || GATE_LIST_LEN != LIST_LEN ||
-        SEQ_FUNCS != NUM_SEQ_FUNCS || FIFO_DEPTH != 4 || SWEEP_PERIOD != 64 ||
+        SEQ_FUNCS != NUM_SEQ_FUNCS || ATS_SCHEDS != NUM_ATS_SCHEDS ||
+        ATS_GROUPS != NUM_ATS_GROUPS || FIFO_DEPTH != 4 || SWEEP_PERIOD != 64 ||
         SCRUB_PERIOD != 256) begin
       $fatal(1, "the netlist exists at the default parameters only");
     end
