@@ -382,3 +382,76 @@ synchronizer with one register per unit, registered PTP inputs, register
 slices on the host bus) was read the same way, against the block as built. No
 failing case was shown. In particular a bare input register behind the hold
 buffers that the chip budget asks for fits the period.
+
+Review of the ATS plan
+----------------------
+
+The plan for IEEE 802.1Qcr asynchronous traffic shaping was read the same
+way before its design, against the block as built and the ATS clause of the
+standard. Five cases held, and the specification was changed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A scheduler at 10 Gb/s with a CBS of 6,088 octets stays idle for
+       several sweep passes, and each visit raises BucketEmptyTime to a
+       floor one full bucket behind the visit. The host then lowers the rate to
+       100 Mb/s, which makes the full bucket 100 times longer, and the next
+       1,522-octet frame waits about 117 us. A frame longer than the CBS
+       right after a visit waits for its excess over the CBS in the same
+       way. Without the visit neither waits, so the outcome depends on where
+       the sweep came.
+     - serious
+     - The floor lies ``2^33 + D`` units behind the op, with the constant
+       ``D`` = 2^67 at least every full bucket and every frame duration in
+       the accepted ranges. A raise then never removes a token that a later
+       frame could use, whatever the configuration becomes.
+     - ``tb_top.ats_review_sweep`` (the same bursts on a scheduler visited
+       just before and one visited half a pass before)
+   * - Recovery ahead of ATS accepts the copy of a number on path A, and ATS
+       then discards it because its group is held past MaxResidenceTime.
+       The copy on path B is a duplicate by then, so the frame is lost
+       although path B delivered it in time.
+     - serious
+     - ATS runs on frames that passed the filter, gate and meter, and
+       recovery only on frames that ATS passed. A copy that ATS passed and
+       recovery drops has taken its tokens and counts as passed.
+     - ``tb_top.ats_review_recovery``, ``ats_recovery``
+   * - Arrivals taken from the local PTP time move with every step. After
+       a step of +2 s the next frame finds its bucket refilled and the
+       following frames are released early, and after -2 s every frame
+       waits 2 s and is discarded for its residence time. A frame stamped
+       before a step of +7 us looks 7 us older than it is.
+     - serious
+     - The ATS time is a free-running count that a step does not move. An
+       arrival is the dispatch ATS time less the frame's age, and the
+       dispatch ATS time itself for an out-of-range frame and for 2^13 ns
+       after a step or a load, which can only make an arrival later.
+     - ``tb_top.ats_review_ptp`` (steps of +7 us, -5 us, +2 s and -2 s
+       under traffic)
+   * - A state row lost in the middle of a burst and rewritten with its
+       floor gives the scheduler a full bucket. The next CBS of frames is
+       then eligible at once, ahead of frames of the same group that got
+       later eligibility times before the error.
+     - serious
+     - The op that finds a lost state row rewrites it with the latest value
+       it could have held, ``τ + 2^53 + D`` for BucketEmptyTime and
+       ``τ + 2^53`` for GroupEligibilityTime. Later frames of that scheduler
+       or group are discarded until the host resets the row.
+     - ``tb_top.ats_review_ecc``, ``ats_ecc``
+   * - The model's check of the eligibility times bounded the octets
+       eligible in a window by the CBS plus the rate times the window. A
+       frame longer than the CBS breaks that bound on a correct design, and
+       at 40 Gb/s with 64-octet frames of 12.8 ns a check at the nominal
+       rate on whole-ns times fails it too, because the octet time and the
+       result are both rounded up.
+     - minor
+     - The model checks its exact times with the programmed octet time,
+       bounds a window by the larger of the full bucket and the last
+       frame's duration, and checks the rounding of each result apart.
+     - ``tb_top.ats_review_checks``

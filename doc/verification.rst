@@ -517,6 +517,132 @@ We take these rules where the specification leaves a choice:
   takes the write-back to land before the next read. The tests send no frame
   of that handle in the cycles after the scrub of its row.
 
+Asynchronous traffic shaping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ATS tests keep a log of every dispatched descriptor with the model's
+result, the ATS time of its dispatch cycle and the arrival that the
+specification gives it, taken 1 ns after each edge, when the monitor has
+applied the cycle. Their own checks read that log, so every expected value
+still comes from the model or from the arithmetic of the specification.
+
+A case that needs an exact arrival loads the ATS time, which opens the
+arrival window, resets the scheduler and group it uses, and offers its frames
+on two or three ports in one cycle. They leave in consecutive cycles of the
+window, so their arrivals lie exactly ``ATS_INC`` apart, and the test sets
+``ATS_INC`` to put the later frame where the case needs it. When the frames
+did not leave in consecutive cycles the test loads the time again and
+retries, and it fails after four tries. Every test also fails unless the
+model saw the outcomes it is written for (the ``MEASURE ... ats`` line), and
+the model's own checks on the eligibility times (burst bound, order within a
+group, residence and rounding) run in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``line_rate_ats``
+     - The ``line_rate`` shape with every frame on one of 24 schedulers in 6
+       groups, the fast-port streams shaped at 2 to 4 Gb/s and the slow ones
+       at 200 to 350 Mb/s, so frames wait and some outstay their group's
+       residence time. The host rewrites scheduler and group rows in use and
+       reads states and counters back to back. Requires 71.4 Mpps, no
+       descriptor lost, ``L`` constant, held-back frames and residence
+       discards, and frames of one scheduler and of one group in
+       consecutive cycles.
+   * - ``ats_back_to_back``
+     - Ports 0 and 1 share one scheduler and ports 2 and 3 two schedulers of
+       one group, with the slow ports on two more schedulers of that group,
+       at line rate with lags that wander apart. Requires frames of one
+       scheduler and of one group in consecutive cycles, and a frame that
+       arrived before the frame of its scheduler dispatched ahead of it.
+   * - ``ats_bucket_full``
+     - Two 64-octet frames at 40 Gb/s with a CBS of 128 octets, the second
+       exactly at BucketFullTime and 1 unit before and after it (checked on
+       the logged arrivals), then a 1,522-octet frame that waits for the
+       bucket. States, groups and counters are read after each case.
+   * - ``ats_residence``
+     - A 1,522-octet and a 64-octet frame at 40 Gb/s with a CBS of 64
+       octets, the second eligible exactly at its arrival plus
+       MaxResidenceTime (290 ns), and 1 unit past it. The first must pass at
+       that time, the second must be the test's only residence discard, and
+       ``INT_STATUS`` bit 13 must follow.
+   * - ``ats_ranges``
+     - Table, op and index errors of tables 19 to 23 and table 24, octet
+       times and bursts at and just outside their ranges (``CERR_RANGE``,
+       the row unchanged), a disabled row with any fields, ``ATS_INC``
+       written below and above its range and read back clamped, and
+       ``ATS_TIME`` reads around a load. Frames of 64 and 1,522 octets at
+       1 kb/s and 40 Gb/s with CBS of 64 octets and 2^24 octets, every port
+       into one 40 Gb/s scheduler, and a disabled scheduler. The pass and
+       discard counts of each scheduler are fixed by the stimulus.
+   * - ``ats_order``
+     - Ports 0 and 1 at three times the rate of one scheduler and port 2 on
+       another of its group. Rate and burst rewrites, scheduler and group
+       resets, residence rewrites and counter read-and-clears fall among the
+       frames, and the order probes must show that applying each kind at its
+       issue or at its completion changes a result.
+   * - ``ats_wrap``
+     - The ATS time loaded 3,000 cycles before its wrap at 2^72, frames
+       across it while ``ATS_INC`` moves to its maximum, its minimum and
+       back, states read on both sides, then a second load and crossing at
+       the maximum increment. Eligibility times must lie on both sides of
+       the wrap at 2^52 ns.
+   * - ``ats_review_sweep``
+     - Four idle schedulers over three sweep passes. Right after a visit of
+       one of them, the rate of it and of one visited half a pass before
+       drops a hundredfold, and a burst of the CBS must pass at its
+       arrival on both while the next frame waits. Right after a visit of a
+       third, a frame longer than the CBS must pass at its arrival on it and
+       on the fourth, and the next frame waits.
+   * - ``ats_review_recovery``
+     - Two paths of one recovery function, path A on a 1 Mb/s scheduler
+       that holds it past its residence time except after a reset, path B
+       always passed, either path first. Every number must be delivered
+       exactly once, with path A held in most rounds and passed in some.
+   * - ``ats_recovery``
+     - Four functions with path A through a 50 Mb/s scheduler and path B
+       through a 10 Gb/s one, 150 numbers each with random lags. Every
+       number must be delivered exactly once, with path A both held and
+       delivered.
+   * - ``ats_review_ptp``
+     - Four schedulers under traffic on every port across PTP steps of
+       +7 us, -5 us, +2 s and -2 s. After each step arrivals must be taken
+       at dispatch, after the large ones descriptors must be out of range,
+       and the model's checks must hold throughout.
+   * - ``ats_review_ecc``
+     - A scheduler at line rate from two ports and another of its group.
+       Its state row, and later the group's, is lost by a reset with both
+       code bits flipped. Exactly one frame must be dropped with
+       ``REASON_ECC`` and none pass on the lost row until the host resets
+       it, while another group passes.
+   * - ``ats_review_checks``
+     - Minimum frames from every port into one 40 Gb/s scheduler with a
+       CBS of 64 octets and a residence time of 30 ns, then frames of 64 to
+       1,522 octets at 2 Gb/s with a CBS of 100 octets. Every kind of the
+       model's checks must have run more than 100 times, with over 20 frames
+       longer than the CBS passed.
+   * - ``ats_ecc``
+     - One and two flipped code bits in each of the five ATS tables, written
+       by a configuration write, a reset or a read-and-clear while frames of
+       the scheduler run. ``ECC_CORR_COUNT``, ``ECC_UNCORR_COUNT``,
+       ``ECC_LAST``, both interrupt causes and the frames dropped with
+       ``REASON_ECC`` are checked for each, and the rows must read clean
+       after the host rewrites them.
+
+We take these rules where the specification leaves a choice:
+
+- A corrected configuration or state row may be written back by the first
+  op that reads it or only later, so a single-bit case expects between one
+  report and one report per frame that read the row. A lost state or
+  counter row is reported exactly once, by the op that rewrites it.
+- The ECC cases use schedulers and groups whose sweep visit and scrub lie
+  beyond the case, so that only frames and the host read their rows.
+- At the default sizes ``ats_id`` and ``group_id`` cannot name a scheduler
+  or group beyond the tables, so those range errors are not tested at the
+  top level. A CBS of zero is not tested.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -542,6 +668,15 @@ Three groups cover recovery as the model saw it, sampled once per cycle:
   take no write, and on the map, whose function field cannot name one beyond
   the default 1,024, is waived.
 
+``cg_ats`` covers every frame that reached the ATS step, sampled from the
+dispatch log of the ATS tests. Its outcome (passed at its arrival, passed
+and held back, passed on a disabled scheduler, discarded for its residence
+time, dropped with ``REASON_ECC``, dropped by recovery after ATS passed it)
+is crossed with its spacing (no frame of its group in the cycle before, a
+frame of its scheduler there, a frame of another scheduler of its group
+there), and the port class is covered apart. The disabled and recovery
+outcomes are not crossed.
+
 All groups are read from the simulator's coverage data, not from the
 testbench.
 
@@ -554,7 +689,7 @@ Targets
    * - Target
      - Measurement
    * - Sustained rate with the host writing at full rate, no descriptor lost
-     - ``line_rate``: dispatched descriptors over the measurement window at
+     - ``line_rate``, ``line_rate_seq`` and ``line_rate_ats``: dispatched descriptors over the measurement window at
        96 MHz (``rate_mpps``), offered minus returned (``lost``), ready low
        counted as an error
    * - Latency at most 40 with zero variation

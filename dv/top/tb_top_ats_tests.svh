@@ -604,7 +604,7 @@ endtask
 // Static errors of the five ATS tables, configuration writes at and just
 // outside every range, ATS_INC clamping and ATS_TIME reads, then frames of
 // 64 and 1,522 octets on schedulers at 1 kb/s and 40 Gb/s with the smallest
-// and the largest bursts.
+// and the largest bursts, and on a disabled scheduler.
 task automatic ats_cmd_errors();
   ats_cfg_t              c;
   ats_cfg_t              good;
@@ -714,12 +714,14 @@ task automatic test_ats_ranges();
   ats_stream(40, 1, RNG_SLOW_BIG);
   ats_stream(41, 2, RNG_SLOW_SMALL);
   ats_stream(42, 1, RNG_FAST_BIG);
+  ats_stream(43, 2, 63);
 
   // 1 kb/s: the big bucket passes every frame at once; the small one passes
   // one, delays the next by 0.5 s and discards the long one
   for (int i = 0; i < 4; i++) begin
     ats_send(4, 40, i % 2 ? MAX_FRAME : MIN_FRAME, ptp_now(), 100);
     ats_send(5, 41, i < 2 ? MIN_FRAME : MAX_FRAME, ptp_now(), 100);
+    ats_send(6, 43, MAX_FRAME, ptp_now(), 100);
     run_cycles(200);
   end
 
@@ -738,6 +740,7 @@ task automatic test_ats_ranges();
   ats_require(hm_ref_ats::OUT_DELAYED, "frame held back");
   ats_require(hm_ref_ats::OUT_RESIDENCE, "residence discard");
   ats_require(hm_ref_ats::OUT_LONG, "frame longer than CBS");
+  ats_require(hm_ref_ats::OUT_DISABLED, "frame on a disabled scheduler");
   check(ats_passed_of(RNG_SLOW_BIG) == 4, $sformatf(
         "%0d of 4 frames passed the 16 MB bucket at 1 kb/s", ats_passed_of(RNG_SLOW_BIG)));
   check(ats_passed_of(RNG_SLOW_SMALL) == 2 && ats_dropped_of(RNG_SLOW_SMALL) == 2, $sformatf(
@@ -810,8 +813,8 @@ task automatic test_ats_wrap();
   int unsigned                  scheds[$] = '{50, 51};
   int unsigned                  groups[$] = '{12};
   logic        [ATS_TIME_W-1:0] start;
-  int unsigned                  before;
-  int unsigned                  after;
+  int unsigned                  before_wrap;
+  int unsigned                  after_wrap;
   ats_start();
   ats_group_write(12, 20_000);
   ats_sched_write(50, ats_cfg(1, 12, GBPS, 3_000));
@@ -844,16 +847,17 @@ task automatic test_ats_wrap();
   end
 
   // Eligibility times on both sides of 2^52 ns
-  before = 0;
-  after  = 0;
+  before_wrap = 0;
+  after_wrap  = 0;
   foreach (ats_log[i]) begin
     if (ats_log[i].res.elig_valid) begin
-      before += ats_log[i].res.elig_time > {ATS_NS_W{1'b1}} - 52'd1_000_000;
-      after += ats_log[i].res.elig_time < 52'd1_000_000;
+      before_wrap += ats_log[i].res.elig_time > {ATS_NS_W{1'b1}} - 52'd1_000_000;
+      after_wrap += ats_log[i].res.elig_time < 52'd1_000_000;
     end
   end
-  $display("MEASURE %s eligible_before_wrap=%0d after_wrap=%0d", test_name, before, after);
-  check(before > 0 && after > 0, "the eligibility times did not cross the wrap");
+  $display("MEASURE %s eligible_before_wrap=%0d after_wrap=%0d", test_name, before_wrap,
+           after_wrap);
+  check(before_wrap > 0 && after_wrap > 0, "the eligibility times did not cross the wrap");
   ats_report();
   ats_require(hm_ref_ats::OUT_DELAYED, "frame held back");
 endtask
