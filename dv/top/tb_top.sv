@@ -13,6 +13,8 @@ module tb_top;
   localparam int unsigned GATES = NUM_GATES;
   localparam int unsigned GATE_LIST = LIST_LEN;
   localparam int unsigned SEQ_FUNCS = NUM_SEQ_FUNCS;
+  localparam int unsigned ATS_SCHEDS = NUM_ATS_SCHEDS;
+  localparam int unsigned ATS_GROUPS = NUM_ATS_GROUPS;
   localparam int unsigned ERROR_PRINT_LIMIT = 30;
   localparam int unsigned FAST_SCRUB_PERIOD = 4;
   localparam int unsigned FAST_SWEEP_PERIOD = 8;
@@ -217,7 +219,9 @@ module tb_top;
       .METERS       (METERS),
       .GATES        (GATES),
       .GATE_LIST_LEN(GATE_LIST),
-      .SEQ_FUNCS    (SEQ_FUNCS)
+      .SEQ_FUNCS    (SEQ_FUNCS),
+      .ATS_SCHEDS   (ATS_SCHEDS),
+      .ATS_GROUPS   (ATS_GROUPS)
   ) u_dut (
       .i_clk             (clk_main),
       .i_rst_n           (rst_n),
@@ -276,6 +280,8 @@ module tb_top;
       .GATES        (GATES),
       .GATE_LIST_LEN(GATE_LIST),
       .SEQ_FUNCS    (SEQ_FUNCS),
+      .ATS_SCHEDS   (ATS_SCHEDS),
+      .ATS_GROUPS   (ATS_GROUPS),
       .SCRUB_PERIOD (FAST_SCRUB_PERIOD)
   ) u_dut_scrub (
       .i_clk             (clk_scrub),
@@ -360,6 +366,8 @@ module tb_top;
       .GATES        (GATES),
       .GATE_LIST_LEN(GATE_LIST),
       .SEQ_FUNCS    (SEQ_FUNCS),
+      .ATS_SCHEDS   (ATS_SCHEDS),
+      .ATS_GROUPS   (ATS_GROUPS),
       .SWEEP_PERIOD (FAST_SWEEP_PERIOD)
   ) u_dut_sweep (
       .i_clk             (clk_sweep),
