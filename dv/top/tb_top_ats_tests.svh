@@ -583,6 +583,7 @@ task automatic res_case(int unsigned past);
     check(!got[1].res.pass && got[1].res.reason == REASON_RESIDENCE,
           "frame 1 unit past MaxResidenceTime not discarded");
   end
+  run_cycles(LATENCY + 8);
   ats_irq_expect(past != 0, past ? "1 unit past" : "exactly at MaxResidenceTime");
   ats_state_check(s);
   ats_group_check(g);
@@ -722,17 +723,22 @@ task automatic test_ats_ranges();
     ats_send(4, 40, i % 2 ? MAX_FRAME : MIN_FRAME, ptp_now(), 100);
     ats_send(5, 41, i < 2 ? MIN_FRAME : MAX_FRAME, ptp_now(), 100);
     ats_send(6, 43, MAX_FRAME, ptp_now(), 100);
-    run_cycles(200);
+    run_cycles(1_300);
   end
 
-  // 40 Gb/s: 48 Gb/s of minimum frames from every port into one scheduler
+  // 40 Gb/s: minimum frames from every port into one scheduler, then frames
+  // of 1,522 octets, longer than its CBS, with and without a large burst
   for (int p = 0; p < NUM_PORTS; p++) traffic_on(p, 20 + p, 1, 1, MIN_FRAME, MIN_FRAME, 0);
   run_cycles(3_000);
   stop_traffic();
   drain();
+  run_cycles(1_300);
   for (int i = 0; i < 40; i++) begin
     ats_send(i % FAST_PORTS, 42, i % 3 ? MAX_FRAME : MIN_FRAME, ptp_now(), 50);
-    if (i % FAST_PORTS == FAST_PORTS - 1) run_cycles(130);
+    if (i % FAST_PORTS == FAST_PORTS - 1) begin
+      ats_send(FAST_PORTS + i % 8, 20 + FAST_PORTS + i % 8, MAX_FRAME, ptp_now(), 50);
+      run_cycles(1_300);
+    end
   end
   drain();
   ats_check_all(scheds, groups);
@@ -755,8 +761,9 @@ endtask
 // ORDER
 // Scheduler 30 of group 8 gets ports 0 and 1 at line rate, three times its
 // rate, so its bucket stays empty and the group's residence time of 3 us
-// decides between pass and discard. Scheduler 31 of the same group gets
-// port 2, so the group's eligibility time holds its frames back as well. Rewrites of the rate and the burst, and
+// decides between pass and discard. Scheduler 31 of the same group, at
+// 40 Gb/s, gets port 2, so only the group's eligibility time holds its
+// frames back. Rewrites of the rate and the burst, and
 // resets of the scheduler and the group, fall among the frames. The order
 // probes apply every command also at its issue and at its completion, and
 // both must change some frame's outcome.
@@ -767,7 +774,7 @@ task automatic test_ats_order();
   ats_start();
   ats_group_write(8, 3_000);
   ats_sched_write(30, ats_cfg(1, 8, 2 * GBPS, 1_600));
-  ats_sched_write(31, ats_cfg(1, 8, 2 * GBPS, 1_600));
+  ats_sched_write(31, ats_cfg(1, 8, ATS_RATE_MAX, 20_000));
   ats_stream(0, 1, 30);
   ats_stream(1, 2, 30);
   ats_stream(2, 1, 31);

@@ -451,7 +451,12 @@ task automatic aecc_case(table_e tbl, bit uncorr);
   run_cycles(500);
   ecc_expect(0, 0, {what, ": set up"});
 
-  start = cycle;
+  // A frame that takes the counter row from the read-and-clear in flight
+  // would count nothing, so the counters are cleared in a pause
+  if (tbl == TBL_ATS_CNT) begin
+    stop_traffic();
+    drain();
+  end
   inject(uncorr ? INJECT_DOUBLE : INJECT_SINGLE);
   case (tbl)
     TBL_ATS_CFG:     ats_sched_write(s, c);
@@ -460,7 +465,13 @@ task automatic aecc_case(table_e tbl, bit uncorr);
     TBL_ATS_GRP_ST:  ats_group_reset(g);
     default:         counter_read(TBL_ATS_CNT, s * NUM_ATS_CNT + ACNT_PASSED, 1, value);
   endcase
+  start = ats_cmd_cycle + 1;
   inject(0);
+  if (tbl == TBL_ATS_CNT) begin
+    run_cycles(100);
+    traffic_on(0, 0, 1, 1, MIN_FRAME, 300, 200);
+    traffic_on(1, 1, 1, 2, MIN_FRAME, 300, 200);
+  end
   run_cycles(1_500);
   stop_traffic();
   drain();
