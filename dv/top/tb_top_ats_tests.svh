@@ -311,20 +311,28 @@ task automatic ats_check_all(int unsigned scheds[$], int unsigned groups[$]);
 endtask
 
 // LINE RATE
-// The line-rate shape with every frame on a scheduler: 24 streams on 24
-// schedulers in 6 groups, the fast-port streams shaped below their offered
-// rate so that frames wait and some outstay their group's residence time.
-// The host rewrites configuration rows of the schedulers and groups in use
-// back to back, with state and counter reads among them.
+// The line-rate shape with every frame on a scheduler: ports 2k and 2k+1
+// share two schedulers, so frames of one scheduler come in consecutive
+// cycles, 12 schedulers in 6 groups. The fast-port schedulers are shaped
+// below their offered rate, so that frames wait and some outstay their
+// group's residence time. The host rewrites configuration rows of the
+// schedulers and groups in use back to back, with state and counter reads
+// among them.
 localparam int unsigned LRA_STREAMS = 2 * NUM_PORTS;
+localparam int unsigned LRA_SCHEDS = NUM_PORTS;
 localparam int unsigned LRA_GROUPS = 6;
 localparam int unsigned LRA_SCHED_FIRST = 300;
 
-function automatic ats_cfg_t lra_cfg(int unsigned s);
+function automatic int unsigned lra_sched(int unsigned s);
+  /*verilator no_inline_task*/
+  return LRA_SCHED_FIRST + 2 * (s / 4) + s % 2;
+endfunction
+
+function automatic ats_cfg_t lra_cfg(int unsigned k);
   /*verilator no_inline_task*/
   longint unsigned rate;
-  rate = s < 8 ? (2 + s % 3) * GBPS : (200 + 50 * (s % 4)) * MBPS;
-  return ats_cfg(1, s % LRA_GROUPS, rate, 1_000 + 500 * (s % 5));
+  rate = k < 4 ? (4 + k % 3) * GBPS : (400 + 100 * (k % 4)) * MBPS;
+  return ats_cfg(1, k % LRA_GROUPS, rate, 1_000 + 500 * (k % 5));
 endfunction
 
 function automatic int unsigned lra_residence(int unsigned g);
@@ -346,11 +354,13 @@ task automatic test_line_rate_ats();
     ats_group_write(g, lra_residence(g));
     groups.push_back(g);
   end
+  for (int k = 0; k < LRA_SCHEDS; k++) begin
+    ats_sched_write(LRA_SCHED_FIRST + k, lra_cfg(k));
+    scheds.push_back(LRA_SCHED_FIRST + k);
+  end
   for (int s = 0; s < LRA_STREAMS; s++) begin
-    ats_sched_write(LRA_SCHED_FIRST + s, lra_cfg(s));
-    ats_stream(s, 1 + (s / 2) % 2, LRA_SCHED_FIRST + s, s);
+    ats_stream(s, 1 + (s / 2) % 2, lra_sched(s), s);
     meter_commit(s, meter_cfg(MODE_RFC2698, 5 * GBPS, 20_000, 10 * GBPS, 40_000), 1);
-    scheds.push_back(LRA_SCHED_FIRST + s);
   end
   for (int p = 0; p < NUM_PORTS; p++) begin
     ports[p].round_robin = 1;
@@ -365,7 +375,7 @@ task automatic test_line_rate_ats();
       int unsigned s;
       step = 0;
       while (host_run) begin
-        s = step % LRA_STREAMS;
+        s = step % LRA_SCHEDS;
         case (step % 6)
           0: ats_sched_write(LRA_SCHED_FIRST + s, lra_cfg(s));
           1: ats_group_write(s % LRA_GROUPS, lra_residence(s % LRA_GROUPS));
