@@ -626,7 +626,9 @@ group, residence and rounding) run in every test.
    * - ``ats_ecc``
      - One and two flipped code bits in each of the five ATS tables, written
        by a configuration write, a reset or a read-and-clear while frames of
-       the scheduler run. ``ECC_CORR_COUNT``, ``ECC_UNCORR_COUNT``,
+       the scheduler run. The read-and-clear comes in a short pause, because
+       a frame that takes the counter row from it in flight counts nothing.
+       ``ECC_CORR_COUNT``, ``ECC_UNCORR_COUNT``,
        ``ECC_LAST``, both interrupt causes and the frames dropped with
        ``REASON_ECC`` are checked for each, and the rows must read clean
        after the host rewrites them.
