@@ -1037,7 +1037,7 @@ module tb_top;
     axi_araddr = '0;
     foreach (desc[p]) desc[p] = '0;
     foreach (ports[p]) ports[p] = new(p);
-    model = new(STREAMS, ROWS, FILTERS, METERS, GATES, GATE_LIST, SEQ_FUNCS);
+    model = new(STREAMS, ROWS, FILTERS, METERS, GATES, GATE_LIST, SEQ_FUNCS, ATS_SCHEDS, ATS_GROUPS);
     errors = 0;
     checks = 0;
     dispatched = 0;

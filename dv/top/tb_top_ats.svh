@@ -310,6 +310,11 @@ task automatic test_ats_smoke();
   ats_sched_write(5, c, CERR_RANGE);
   c = ats_cfg(1, 0, GBPS, 32'd16_777_217);
   ats_sched_write(5, c, CERR_RANGE);
+
+  // Stored times are not moved by the load
+  for (int s = 0; s < 5; s++) ats_sched_reset(s);
+  ats_group_reset(0);
+  ats_group_reset(1);
   for (int s = 0; s < ATS_SMOKE_STREAMS; s++) begin
     stream_setup(s, s % 3, filter_cfg_ats(0, 0, -1, -1, s < 5 ? s : -1));
   end
