@@ -125,6 +125,7 @@ longint unsigned ats_time_checks;
 longint unsigned ats_time_errors;
 longint unsigned ats_loads;
 longint unsigned ats_redone;
+int unsigned ats_redone_row;
 
 function automatic void ats_record(logic [ATS_TIME_W-1:0] value);
   ats_ring[ats_samples%ATS_RING] = value;
@@ -179,6 +180,7 @@ function automatic void ats_reg_written(logic [15:0] addr, logic [31:0] data);
     REG_ATS_TIME_HI: begin
       ats_loads++;
       ats_redone += model.ats.undo_last.valid;
+      if (model.ats.undo_last.valid) ats_redone_row = model.ats.undo_last.row;
       ok = model.ats.load(data[7:0]);
       if (model.ats.step_valid && ats_samples > 0) ats_ring[(ats_samples-1)%ATS_RING] = model.ats.now_last;
       check(ok, "a frame or command used the ATS time in the cycle in which a load took hold");
@@ -224,6 +226,7 @@ initial begin
   ats_time_errors = 0;
   ats_loads = 0;
   ats_redone = 0;
+  ats_redone_row = 0;
 end
 
 // CHECKS AND REPORT
@@ -280,6 +283,7 @@ end
 // expected results come from the model, and the test requires that it
 // passed, delayed and discarded frames.
 localparam int unsigned ATS_SMOKE_STREAMS = 6;
+localparam int unsigned ATS_SMOKE_LOADS = 400;
 
 task automatic test_ats_smoke();
   logic [ATS_TIME_W-1:0] now_read;
@@ -311,7 +315,19 @@ task automatic test_ats_smoke();
   c = ats_cfg(1, 0, GBPS, 32'd16_777_217);
   ats_sched_write(5, c, CERR_RANGE);
 
-  // Stored times are not moved by the load
+  // Loads back and forth until one takes hold in the cycle of a sweep visit,
+  // which the model then makes again at the loaded time. Going back makes
+  // the time of that visit show in the rows it raised.
+  for (int i = 0; i < ATS_SMOKE_LOADS && ats_redone == 0; i++) begin
+    ats_time_load(ats_now() + (ATS_TIME_W'(1) << 45));
+    run_cycles($urandom_range(5));
+    ats_time_load(ats_now() - (ATS_TIME_W'(1) << 45));
+  end
+  check(ats_redone > 0, "no load took hold in the cycle of a sweep visit");
+  ats_state_check(ats_redone_row);
+  if (ats_redone_row < ATS_GROUPS) ats_group_check(ats_redone_row);
+
+  // Stored times are not moved by a load
   for (int s = 0; s < 5; s++) ats_sched_reset(s);
   ats_group_reset(0);
   ats_group_reset(1);
