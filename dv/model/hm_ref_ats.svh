@@ -447,8 +447,11 @@ class hm_ref_ats;
     bound = wide_t'(d) > wide_t'(f) ? wide_t'(d) : wide_t'(f);
     if (seg_sum[s] - offset - seg_min[s] > bound) begin
       violation(CHECK_BURST, $sformatf(
-                "scheduler %0d: a window ending at %0h holds %0d units beyond its bound", s, e,
-                seg_sum[s] - offset - seg_min[s] - bound));
+                "scheduler %0d: a window ending at %0h holds %0d units beyond its bound",
+                s,
+                e,
+                seg_sum[s] - offset - seg_min[s] - bound
+                ));
     end
   endfunction
 
@@ -460,9 +463,10 @@ class hm_ref_ats;
     checked[CHECK_ORDER]++;
     if (order_on[g] && later(order_last[g], e)) begin
       violation(CHECK_ORDER, $sformatf(
-                "group %0d: eligibility time %0h before the previous one %0h", g, e, order_last[g]));
+                "group %0d: eligibility time %0h before the previous one %0h", g, e, order_last[g]
+                ));
     end
-    order_on[g] = 1;
+    order_on[g]   = 1;
     order_last[g] = e;
   endfunction
 
@@ -472,8 +476,15 @@ class hm_ref_ats;
     stay = e - a;
     if (stay[ATS_TIME_W-1] || stay > (atime_t'(gcfg[g].max_residence) << ATS_FRAC)) begin
       violation(CHECK_RESIDENCE, $sformatf(
-                "group %0d: eligibility %0h is %0d units after arrival %0h, limit %0d ns", g, e,
-                $signed(stay), a, gcfg[g].max_residence));
+                "group %0d: eligibility %0h is %0d units after arrival %0h, limit %0d ns",
+                g,
+                e,
+                $signed(
+                    stay
+                ),
+                a,
+                gcfg[g].max_residence
+                ));
     end
   endfunction
 
@@ -549,7 +560,7 @@ class hm_ref_ats;
       gst_poison[row] = undo_last.gst_poison;
     end
     keep = now;
-    now = now_last;
+    now  = now_last;
     if (undo_last.visit) visit_rows(row);
     else scrub_rows(row);
     now = keep;

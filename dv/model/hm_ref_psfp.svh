@@ -32,7 +32,7 @@ class hm_ref_psfp;
 
   // Filter row and time of the last descriptor, for its ATS step
   bit                         ats_named;
-  logic         [ ATS_W-1:0] ats_named_id;
+  logic         [  ATS_W-1:0] ats_named_id;
   bit                         ats_range_ok;
   longint                     ats_age;
 
@@ -142,11 +142,11 @@ class hm_ref_psfp;
       res.pass   = 0;
       res.reason = out.reason;
     end
-    res.recovered = out.recovered;
+    res.recovered  = out.recovered;
 
     // Only a passing result carries the eligibility time
     res.elig_valid = res.pass && shaped.elig_valid;
-    res.elig_time = res.elig_valid ? shaped.elig_time : '0;
+    res.elig_time  = res.elig_valid ? shaped.elig_time : '0;
     return res;
   endfunction
 
@@ -311,24 +311,28 @@ class hm_ref_psfp;
 
   function int unsigned table_rows(table_e tbl);
     case (tbl)
-      TBL_SID_WAY:    return SID_WAYS * sid_rows;
-      TBL_SID_CAM:    return SID_CAM_DEPTH;
-      TBL_FILTER_IDX: return streams * NUM_PRIOS;
-      TBL_FILTER:     return filters;
-      TBL_METER_CFG:  return meters;
-      TBL_METER_ST:   return meters;
-      TBL_GATE_ADMIN: return gates * list_len;
-      TBL_GATE_OPER:  return gates * list_len;
-      TBL_GATE_CFG:   return gates;
-      TBL_GATE_ST:    return gates;
-      TBL_FILTER_CNT: return filters * 8;
-      TBL_METER_CNT:  return meters * 4;
-      TBL_SEQ_MAP:    return seq.rows(tbl);
-      TBL_SEQ_CFG:    return seq.rows(tbl);
-      TBL_SEQ_ST:     return seq.rows(tbl);
-      TBL_SEQ_CNT:    return seq.rows(tbl);
-      TBL_ATS_CFG, TBL_ATS_ST, TBL_ATS_GRP_CFG, TBL_ATS_GRP_ST, TBL_ATS_CNT: return ats.rows(tbl);
-      default:        return 0;
+      TBL_SID_WAY:     return SID_WAYS * sid_rows;
+      TBL_SID_CAM:     return SID_CAM_DEPTH;
+      TBL_FILTER_IDX:  return streams * NUM_PRIOS;
+      TBL_FILTER:      return filters;
+      TBL_METER_CFG:   return meters;
+      TBL_METER_ST:    return meters;
+      TBL_GATE_ADMIN:  return gates * list_len;
+      TBL_GATE_OPER:   return gates * list_len;
+      TBL_GATE_CFG:    return gates;
+      TBL_GATE_ST:     return gates;
+      TBL_FILTER_CNT:  return filters * 8;
+      TBL_METER_CNT:   return meters * 4;
+      TBL_SEQ_MAP:     return seq.rows(tbl);
+      TBL_SEQ_CFG:     return seq.rows(tbl);
+      TBL_SEQ_ST:      return seq.rows(tbl);
+      TBL_SEQ_CNT:     return seq.rows(tbl);
+      TBL_ATS_CFG:     return ats.rows(tbl);
+      TBL_ATS_ST:      return ats.rows(tbl);
+      TBL_ATS_GRP_CFG: return ats.rows(tbl);
+      TBL_ATS_GRP_ST:  return ats.rows(tbl);
+      TBL_ATS_CNT:     return ats.rows(tbl);
+      default:         return 0;
     endcase
   endfunction
 

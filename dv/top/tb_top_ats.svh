@@ -182,7 +182,8 @@ function automatic void ats_reg_written(logic [15:0] addr, logic [31:0] data);
       ats_redone += model.ats.undo_last.valid;
       if (model.ats.undo_last.valid) ats_redone_row = model.ats.undo_last.row;
       ok = model.ats.load(data[7:0]);
-      if (model.ats.step_valid && ats_samples > 0) ats_ring[(ats_samples-1)%ATS_RING] = model.ats.now_last;
+      if (model.ats.step_valid && ats_samples > 0)
+        ats_ring[(ats_samples-1)%ATS_RING] = model.ats.now_last;
       check(ok, "a frame or command used the ATS time in the cycle in which a load took hold");
     end
     default: ;
