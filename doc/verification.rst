@@ -590,7 +590,7 @@ group, residence and rounding) run in every test.
        the maximum increment. Eligibility times must lie on both sides of
        the wrap at 2^52 ns.
    * - ``ats_review_sweep``
-     - Four idle schedulers over three sweep passes. Right after a visit of
+     - Four idle schedulers over two sweep passes. Right after a visit of
        one of them, the rate of it and of one visited half a pass before
        drops a hundredfold, and a burst of the CBS must pass at its
        arrival on both while the next frame waits. Right after a visit of a

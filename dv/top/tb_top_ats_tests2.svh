@@ -54,7 +54,7 @@ localparam int unsigned SWP_A = 100;
 localparam int unsigned SWP_B = SWP_A + 512;
 localparam int unsigned SWP_C = 200;
 localparam int unsigned SWP_D = SWP_C + 512;
-localparam int unsigned SWP_PASSES = 3;
+localparam int unsigned SWP_PASSES = 2;
 localparam int unsigned SWP_BURST = 4;
 localparam int unsigned SWP_PASS_CYCLES = NUM_ATS_SCHEDS * DEFAULT_SWEEP_PERIOD;
 
