@@ -77,22 +77,17 @@ covergroup cg_ats with function sample (int unsigned outcome, int unsigned spaci
     bins ecc = {4};
     bins later_stage = {5};
   }
-  cp_spacing: coverpoint spacing {
-    bins alone = {0};
-    bins same_sched = {1};
-    bins same_group = {2};
-  }
+  cp_spacing: coverpoint spacing {bins alone = {0}; bins same_sched = {1}; bins same_group = {2};}
   cp_fast: coverpoint fast;
-  x_outcome_spacing: cross cp_outcome, cp_spacing {
+  x_outcome_spacing: cross cp_outcome, cp_spacing{
     ignore_bins rare = binsof (cp_outcome) intersect {2, 5};
   }
 endgroup
 
 cg_ats ats_cover = new();
 
-function automatic logic [ATS_TIME_W-1:0] ats_arrival_of(logic [ATS_TIME_W-1:0] a_time,
-                                                         longint unsigned t_local,
-                                                         longint unsigned ts, bit window);
+function automatic logic [ATS_TIME_W-1:0] ats_arrival_of(
+    logic [ATS_TIME_W-1:0] a_time, longint unsigned t_local, longint unsigned ts, bit window);
   if (window || !hm_ref_psfp::in_range(ts, t_local)) return a_time;
   return a_time - ((ATS_TIME_W)'(t_local - ts) << ATS_FRAC);
 endfunction
@@ -112,8 +107,7 @@ function automatic void ats_log_entry(tb_expect_t entry);
   frame.ts = hm_ref_psfp::linearize(entry.desc.ts_sec, entry.desc.ts_ns);
   frame.t_local = entry.t_local;
   frame.a_time = model.ats.now_last;
-  frame.window = model.ats.window_on &&
-      (model.ats.now_last - model.ats.window_start) < ATS_WINDOW;
+  frame.window = model.ats.window_on && (model.ats.now_last - model.ats.window_start) < ATS_WINDOW;
   frame.arrival = ats_arrival_of(frame.a_time, frame.t_local, frame.ts, frame.window);
   frame.reached = model.ats.last_reached;
   frame.sched = model.ats.last_sched;
@@ -198,18 +192,19 @@ task automatic ats_start();
   ats_sched_dropped.delete();
   ats_same_sched = 0;
   ats_same_group = 0;
-  ats_overtaken = 0;
-  ats_cmds_seen = commands_dispatched;
-  ats_cmd_cycle = 0;
+  ats_overtaken  = 0;
+  ats_cmds_seen  = commands_dispatched;
+  ats_cmd_cycle  = 0;
   fork
     ats_watch();
   join_none
 endtask
 
 function automatic void ats_report();
-  $display("MEASURE %s ats frames=%0d same_sched=%0d same_group=%0d overtaken=%0d passed=%0d residence=%0d ecc=%0d",
-           test_name, ats_log.size(), ats_same_sched, ats_same_group, ats_overtaken,
-           ats_reasons(REASON_NONE), ats_reasons(REASON_RESIDENCE), ats_reasons(REASON_ECC));
+  $display(
+      "MEASURE %s ats frames=%0d same_sched=%0d same_group=%0d overtaken=%0d passed=%0d residence=%0d ecc=%0d",
+      test_name, ats_log.size(), ats_same_sched, ats_same_group, ats_overtaken, ats_reasons(
+      REASON_NONE), ats_reasons(REASON_RESIDENCE), ats_reasons(REASON_ECC));
 endfunction
 
 // The model must have decided frames of this kind
@@ -257,7 +252,7 @@ endtask
 // they left in consecutive cycles, all within the arrival window.
 task automatic ats_together(int unsigned port_list[$], int unsigned id_list[$],
                             int unsigned len_list[$], output ats_frame_t got[$], output bit ok);
-  longint unsigned ts[$];
+  longint unsigned ts    [$];
   ats_frame_t      frame;
   bit              found;
   ts.delete();
@@ -345,8 +340,8 @@ task automatic test_line_rate_ats();
   bit                      host_run;
   int unsigned             offered;
   int unsigned             lost;
-  int unsigned             scheds[$];
-  int unsigned             groups[$];
+  int unsigned             scheds   [$];
+  int unsigned             groups   [$];
   logic        [CNT_W-1:0] value;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 100_000;
   ats_start();
@@ -381,8 +376,9 @@ task automatic test_line_rate_ats();
           1: ats_group_write(s % LRA_GROUPS, lra_residence(s % LRA_GROUPS));
           2: ats_state_check(LRA_SCHED_FIRST + s);
           3: ats_group_check(s % LRA_GROUPS);
-          4: counter_read(TBL_ATS_CNT, (LRA_SCHED_FIRST + s) * NUM_ATS_CNT + step % NUM_ATS_CNT, 0,
-                          value);
+          4:
+          counter_read(TBL_ATS_CNT, (LRA_SCHED_FIRST + s) * NUM_ATS_CNT + step % NUM_ATS_CNT, 0,
+                       value);
           default: filter_idx_write(100 + step % 900, step % NUM_PRIOS, FILTERS - 1 - step % 16);
         endcase
         step++;
@@ -419,8 +415,8 @@ endtask
 // way, and the slow ports send schedulers 8 and 9 of group 3 as well. The
 // host reads states and counters while the frames run.
 task automatic test_ats_back_to_back();
-  int unsigned scheds[$] = '{5, 6, 7, 8, 9};
-  int unsigned groups[$] = '{2, 3};
+  int unsigned scheds   [$] = '{5, 6, 7, 8, 9};
+  int unsigned groups   [$] = '{2, 3};
   bit          host_run;
   ats_start();
   ats_group_write(2, 6_000);
@@ -451,9 +447,9 @@ task automatic test_ats_back_to_back();
     end
     while (host_run) begin
       run_cycles(1_000);
-      ats_state_check(scheds[$urandom_range(scheds.size() - 1)]);
+      ats_state_check(scheds[$urandom_range(scheds.size()-1)]);
       ats_group_check(3);
-      ats_counters_check(scheds[$urandom_range(scheds.size() - 1)]);
+      ats_counters_check(scheds[$urandom_range(scheds.size()-1)]);
     end
   join
   drain();
@@ -463,7 +459,8 @@ task automatic test_ats_back_to_back();
   ats_require(hm_ref_ats::OUT_RESIDENCE, "residence discard");
   check(ats_same_sched > 0, "no two frames of one scheduler dispatched in consecutive cycles");
   check(ats_same_group > 0, "no two schedulers of one group served in consecutive cycles");
-  check(ats_overtaken > 0, "no frame arrived before the frame of its scheduler dispatched ahead of it");
+  check(ats_overtaken > 0,
+        "no frame arrived before the frame of its scheduler dispatched ahead of it");
 endtask
 
 // BUCKET FULL TIME
@@ -478,17 +475,17 @@ localparam int unsigned BFT_CBS = 128;
 localparam int unsigned BFT_RESIDENCE = 1_000_000;
 
 task automatic bft_case(int offset);
-  int unsigned                 s;
-  int unsigned                 g;
-  int unsigned                 id;
+  int unsigned                  s;
+  int unsigned                  g;
+  int unsigned                  id;
   logic        [ATS_TIME_W-1:0] d;
   logic        [ATS_TIME_W-1:0] bucket_full;
   logic        [ATS_TIME_W-1:0] load;
-  ats_cfg_t                    c;
-  ats_frame_t                  got[$];
-  ats_frame_t                  long_frame[$];
-  bit                          ok;
-  bit                          together;
+  ats_cfg_t                     c;
+  ats_frame_t                   got         [$];
+  ats_frame_t                   long_frame  [$];
+  bit                           ok;
+  bit                           together;
   s  = 20 + offset + 1;
   g  = 10 + offset + 1;
   id = 3 * (offset + 1);
@@ -517,7 +514,11 @@ task automatic bft_case(int offset);
   bucket_full = got[0].arrival + d;
   check(ats_diff(got[1].arrival, bucket_full) == offset, $sformatf(
         "frame 2 arrived %0d units from BucketFullTime, the case needs %0d",
-        ats_diff(got[1].arrival, bucket_full), offset));
+        ats_diff(
+            got[1].arrival, bucket_full
+        ),
+        offset
+        ));
   check(got[0].res.elig_valid && got[1].res.elig_valid, "frames 1 and 2 were not both passed");
   check(got[0].res.elig_time == hm_ref_ats::round_up(got[0].arrival),
         "frame 1 did not pass at its arrival");
@@ -557,7 +558,7 @@ task automatic res_case(int unsigned past);
   logic        [ATS_TIME_W-1:0] inc;
   logic        [ATS_TIME_W-1:0] elig;
   logic        [ATS_TIME_W-1:0] limit;
-  ats_frame_t                   got[$];
+  ats_frame_t                   got      [$];
   bit                           together;
   s = 40 + past;
   g = 20 + past;
@@ -584,7 +585,11 @@ task automatic res_case(int unsigned past);
   elig = got[0].arrival + d_long;
   check(ats_diff(elig - got[1].arrival, limit) == longint'(past), $sformatf(
         "second frame eligible %0d units after its arrival, the case needs %0d",
-        ats_diff(elig, got[1].arrival), limit + ATS_TIME_W'(past)));
+        ats_diff(
+            elig, got[1].arrival
+        ),
+        limit + ATS_TIME_W'(past)
+        ));
   check(got[0].res.elig_valid, "first frame not passed");
   if (past == 0) begin
     check(got[1].res.elig_valid && got[1].res.elig_time == hm_ref_ats::round_up(elig),
@@ -761,7 +766,13 @@ task automatic test_ats_ranges();
         "%0d of 4 frames passed the 16 MB bucket at 1 kb/s", ats_passed_of(RNG_SLOW_BIG)));
   check(ats_passed_of(RNG_SLOW_SMALL) == 2 && ats_dropped_of(RNG_SLOW_SMALL) == 2, $sformatf(
         "1 kb/s with a CBS of 64: %0d passed, %0d dropped, expected 2 and 2",
-        ats_passed_of(RNG_SLOW_SMALL), ats_dropped_of(RNG_SLOW_SMALL)));
+        ats_passed_of(
+            RNG_SLOW_SMALL
+        ),
+        ats_dropped_of(
+            RNG_SLOW_SMALL
+        )
+        ));
   check(ats_passed_of(RNG_FAST_BIG) == 40, $sformatf(
         "%0d of 40 frames passed the 16 MB bucket at 40 Gb/s", ats_passed_of(RNG_FAST_BIG)));
   check(ats_dropped_of(RNG_FAST_SMALL) > 0 && ats_passed_of(RNG_FAST_SMALL) > 0,
@@ -827,8 +838,8 @@ endtask
 // before the wrap with ATS_INC at its maximum, and the frames cross it once
 // more.
 task automatic test_ats_wrap();
-  int unsigned                  scheds[$] = '{50, 51};
-  int unsigned                  groups[$] = '{12};
+  int unsigned                  scheds      [$] = '{50, 51};
+  int unsigned                  groups      [$] = '{12};
   logic        [ATS_TIME_W-1:0] start;
   int unsigned                  before_wrap;
   int unsigned                  after_wrap;

@@ -59,13 +59,13 @@ localparam int unsigned SWP_BURST = 4;
 localparam int unsigned SWP_PASS_CYCLES = NUM_ATS_SCHEDS * DEFAULT_SWEEP_PERIOD;
 
 task automatic test_ats_review_sweep();
-  int unsigned scheds[$] = '{SWP_A, SWP_B, SWP_C, SWP_D};
-  int unsigned groups[$] = '{40, 41, 42, 43};
-  int unsigned visits[$];
+  int unsigned scheds   [$] = '{SWP_A, SWP_B, SWP_C, SWP_D};
+  int unsigned groups   [$] = '{40, 41, 42, 43};
+  int unsigned visits   [$];
   int unsigned visits_b;
-  ats_frame_t  got[$];
-  ats_frame_t  pair_a[$];
-  ats_frame_t  pair_b[$];
+  ats_frame_t  got      [$];
+  ats_frame_t  pair_a   [$];
+  ats_frame_t  pair_b   [$];
   bit          seen;
   bit          ok;
   ats_start();
@@ -89,7 +89,12 @@ task automatic test_ats_review_sweep();
   run_cycles(SWP_PASSES * SWP_PASS_CYCLES);
   foreach (scheds[i]) begin
     check(seq_visits_of(scheds[i]) - visits[i] >= SWP_PASSES, $sformatf(
-          "scheduler %0d visited %0d times while idle", scheds[i], seq_visits_of(scheds[i]) - visits[i]));
+          "scheduler %0d visited %0d times while idle",
+          scheds[i],
+          seq_visits_of(
+              scheds[i]
+          ) - visits[i]
+          ));
   end
 
   // Rate decrease right after a visit of A
@@ -114,8 +119,17 @@ task automatic test_ats_review_sweep();
     check(pair_a[i].res.elig_valid && pair_b[i].res.elig_valid, $sformatf(
           "burst frame %0d not passed on both", i));
     check(ats_delayed(pair_a[i]) == (i == SWP_BURST) && ats_delayed(pair_b[i]) == (i == SWP_BURST),
-          $sformatf("burst frame %0d held back %0b on A and %0b on B, expected %0b", i,
-                    ats_delayed(pair_a[i]), ats_delayed(pair_b[i]), i == SWP_BURST));
+          $sformatf(
+          "burst frame %0d held back %0b on A and %0b on B, expected %0b",
+          i,
+          ats_delayed(
+              pair_a[i]
+          ),
+          ats_delayed(
+              pair_b[i]
+          ),
+          i == SWP_BURST
+          ));
   end
 
   // Frame longer than the CBS right after a visit of C
@@ -124,9 +138,11 @@ task automatic test_ats_review_sweep();
   ats_together('{2, 3}, '{2, 3}, '{MAX_FRAME, MAX_FRAME}, pair_a, ok);
   ats_together('{2, 3}, '{2, 3}, '{MIN_FRAME, MIN_FRAME}, pair_b, ok);
   check(pair_a.size() == 2 && pair_b.size() == 2, "long frames missing");
-  foreach (pair_a[i]) check(pair_a[i].res.elig_valid && !ats_delayed(pair_a[i]), $sformatf(
+  foreach (pair_a[i])
+    check(pair_a[i].res.elig_valid && !ats_delayed(pair_a[i]), $sformatf(
           "long frame on port %0d held back after a visit", pair_a[i].port));
-  foreach (pair_b[i]) check(ats_delayed(pair_b[i]), $sformatf(
+  foreach (pair_b[i])
+    check(ats_delayed(pair_b[i]), $sformatf(
           "frame after the long frame on port %0d not held back", pair_b[i].port));
   drain();
   ats_check_all(scheds, groups);
@@ -147,8 +163,8 @@ endtask
 localparam int unsigned REC_NUMBERS = 48;
 
 task automatic test_ats_review_recovery();
-  int unsigned             scheds[$] = '{80, 81};
-  int unsigned             groups[$] = '{50, 51};
+  int unsigned             scheds   [$] = '{80, 81};
+  int unsigned             groups   [$] = '{50, 51};
   int unsigned             delivered[int unsigned];
   int unsigned             a_passes;
   int unsigned             a_held;
@@ -204,9 +220,9 @@ endtask
 // hold across every step, and the frames dispatched right after each step
 // take their arrival at dispatch.
 task automatic test_ats_review_ptp();
-  int unsigned     scheds[$] = '{110, 111, 112, 113};
-  int unsigned     groups[$] = '{60, 61};
-  longint signed   steps[$] = '{7_000, -5_000, 2 * longint'(NS_PER_S), -2 * longint'(NS_PER_S)};
+  int unsigned scheds[$] = '{110, 111, 112, 113};
+  int unsigned groups[$] = '{60, 61};
+  longint signed steps[$] = '{7_000, -5_000, 2 * longint'(NS_PER_S), -2 * longint'(NS_PER_S)};
   longint unsigned window_before;
   longint unsigned range_before;
   ats_start();
@@ -223,8 +239,8 @@ task automatic test_ats_review_ptp();
   run_cycles(3_000);
   foreach (steps[i]) begin
     window_before = model.ats.outcomes[hm_ref_ats::OUT_WINDOW];
-    range_before = model.range_count;
-    step_request = steps[i];
+    range_before  = model.range_count;
+    step_request  = steps[i];
     run_cycles(3_000);
     check(model.ats.outcomes[hm_ref_ats::OUT_WINDOW] > window_before, $sformatf(
           "no arrival taken at dispatch after the step of %0d ns", steps[i]));
@@ -238,8 +254,9 @@ task automatic test_ats_review_ptp();
   ats_check_all(scheds, groups);
   ats_report();
   ats_require(hm_ref_ats::OUT_DELAYED, "frame held back");
-  check(model.ats.checked[hm_ref_ats::CHECK_BURST] > 0 && model.ats.checked[hm_ref_ats::CHECK_ORDER] > 0,
-        "the model checked no eligibility time");
+  check(
+      model.ats.checked[hm_ref_ats::CHECK_BURST] > 0 && model.ats.checked[hm_ref_ats::CHECK_ORDER] > 0,
+      "the model checked no eligibility time");
 endtask
 
 // LOST STATE ROWS IN A BURST
@@ -298,7 +315,8 @@ task automatic ecc_lost_phase(int unsigned victims[$], bit group_row);
   end
   $display("MEASURE %s %s passed=%0d ecc=%0d others_passed=%0d", test_name,
            group_row ? "group_row" : "sched_row", passed, ecc, others);
-  check(passed == 0, $sformatf("%0d frames passed on a row rewritten with the latest time", passed));
+  check(passed == 0, $sformatf("%0d frames passed on a row rewritten with the latest time", passed
+        ));
   check(ecc == 1, $sformatf("%0d frames dropped for the lost row, expected one", ecc));
   check(others > 0, "the other schedulers passed nothing");
   run_cycles(2_000);
@@ -347,8 +365,8 @@ endtask
 // The model checks every eligibility time of both (burst bound, order,
 // residence, rounding), and none may fail.
 task automatic test_ats_review_checks();
-  int unsigned     scheds[$] = '{130, 131};
-  int unsigned     groups[$] = '{80, 81};
+  int unsigned     scheds      [$] = '{130, 131};
+  int unsigned     groups      [$] = '{80, 81};
   longint unsigned long_before;
   ats_start();
   ats_group_write(80, 30);
@@ -369,12 +387,13 @@ task automatic test_ats_review_checks();
   drain();
   ats_check_all(scheds, groups);
   ats_report();
-  check(model.ats.outcomes[hm_ref_ats::OUT_LONG] > long_before + 20, "too few frames longer than CBS");
+  check(model.ats.outcomes[hm_ref_ats::OUT_LONG] > long_before + 20,
+        "too few frames longer than CBS");
   ats_require(hm_ref_ats::OUT_DELAYED, "frame held back");
   ats_require(hm_ref_ats::OUT_RESIDENCE, "residence discard");
   for (int k = 0; k < hm_ref_ats::CHECK_KINDS; k++) begin
-    check(model.ats.checked[k] > 100, $sformatf("the model made %0d checks of kind %0d",
-                                               model.ats.checked[k], k));
+    check(model.ats.checked[k] > 100, $sformatf(
+          "the model made %0d checks of kind %0d", model.ats.checked[k], k));
   end
   check(ats_same_sched > 0, "no two frames of one scheduler dispatched in consecutive cycles");
 endtask
@@ -429,15 +448,15 @@ function automatic int unsigned aecc_reason(int unsigned s, longint unsigned fro
 endfunction
 
 task automatic aecc_case(table_e tbl, bit uncorr);
-  int unsigned              s;
-  int unsigned              g;
-  int unsigned              frames;
-  int unsigned              index;
-  longint unsigned          start;
-  string                    what;
-  logic        [  CNT_W-1:0] value;
-  logic        [ DATA_W-1:0] rdata;
-  ats_cfg_t                 c;
+  int unsigned                  s;
+  int unsigned                  g;
+  int unsigned                  frames;
+  int unsigned                  index;
+  longint unsigned              start;
+  string                        what;
+  logic            [ CNT_W-1:0] value;
+  logic            [DATA_W-1:0] rdata;
+  ats_cfg_t                     c;
   what = $sformatf("%s %s", uncorr ? "double-bit" : "single-bit", tbl.name());
   s = aecc_pick(700, NUM_ATS_SCHEDS - 1, NUM_ATS_CNT);
   g = aecc_pick(120, NUM_ATS_GROUPS - 1, 0);
@@ -477,8 +496,8 @@ task automatic aecc_case(table_e tbl, bit uncorr);
   drain();
   frames = aecc_frames(s, start);
   index = tbl == TBL_ATS_CNT ? s * NUM_ATS_CNT : tbl inside {TBL_ATS_GRP_CFG, TBL_ATS_GRP_ST} ? g : s;
-  $display("MEASURE %s %s frames=%0d ecc_drops=%0d", test_name, what, frames,
-           aecc_reason(s, start, REASON_ECC));
+  $display("MEASURE %s %s frames=%0d ecc_drops=%0d", test_name, what, frames, aecc_reason(
+           s, start, REASON_ECC));
   check(frames > 20, $sformatf("%s: only %0d frames reached the scheduler", what, frames));
   if (uncorr && tbl inside {TBL_ATS_ST, TBL_ATS_GRP_ST, TBL_ATS_CNT}) ecc_rise(0, 0, 1, 1, what);
   else if (uncorr) ecc_rise(0, 0, 1, frames, what);
@@ -486,12 +505,21 @@ task automatic aecc_case(table_e tbl, bit uncorr);
   ecc_last_expect(uncorr, tbl, index, what);
   if (uncorr && tbl inside {TBL_ATS_CFG, TBL_ATS_GRP_CFG}) begin
     check(aecc_reason(s, start, REASON_ECC) == frames, $sformatf(
-          "%s: %0d of %0d frames dropped with REASON_ECC", what, aecc_reason(s, start, REASON_ECC),
-          frames));
+          "%s: %0d of %0d frames dropped with REASON_ECC",
+          what,
+          aecc_reason(
+              s, start, REASON_ECC
+          ),
+          frames
+          ));
   end else if (uncorr && tbl != TBL_ATS_CNT) begin
     check(aecc_reason(s, start, REASON_ECC) == 1, $sformatf(
-          "%s: %0d frames dropped with REASON_ECC, expected one", what,
-          aecc_reason(s, start, REASON_ECC)));
+          "%s: %0d frames dropped with REASON_ECC, expected one",
+          what,
+          aecc_reason(
+              s, start, REASON_ECC
+          )
+          ));
   end else begin
     check(aecc_reason(s, start, REASON_ECC) == 0, {what, ": frames dropped with REASON_ECC"});
   end
@@ -538,8 +566,8 @@ localparam int unsigned RA_FUNCS = 4;
 localparam int unsigned RA_ROUNDS = 150;
 
 task automatic test_ats_recovery();
-  int unsigned             scheds[$];
-  int unsigned             groups[$];
+  int unsigned             scheds   [$];
+  int unsigned             groups   [$];
   int unsigned             delivered[int unsigned];
   int unsigned             twice;
   int unsigned             via_a;
@@ -569,8 +597,8 @@ task automatic test_ats_recovery();
   end
   drain();
 
-  twice = 0;
-  via_a = 0;
+  twice  = 0;
+  via_a  = 0;
   held_a = 0;
   foreach (ats_log[i]) begin
     if (!ats_log[i].desc.seq_valid || !ats_log[i].reached) continue;
