@@ -212,10 +212,13 @@ task automatic filter_write(int unsigned f, filter_cfg_t cfg);
   table_write(TBL_FILTER, f, DATA_W'(cfg), $bits(filter_cfg_t));
 endtask
 
-function automatic filter_cfg_t filter_cfg(int unsigned max_sdu, bit block_en, int gate, int meter);
+function automatic filter_cfg_t filter_cfg(int unsigned max_sdu, bit block_en, int gate, int meter,
+                                           int ats = -1);
   /*verilator no_inline_task*/
   filter_cfg_t cfg;
   cfg = '0;
+  cfg.ats_valid = ats >= 0;
+  cfg.ats_id = ats >= 0 ? ATS_W'(ats) : '0;
   cfg.max_sdu = LEN_W'(max_sdu);
   cfg.block_en = block_en;
   cfg.gate_valid = gate >= 0;
@@ -339,6 +342,7 @@ task automatic finish_test();
   lost = offered > results ? offered - results : 0;
   bound_errors = model.meter.violations();
   if (bound_errors != 0) fail($sformatf("green-bytes bound exceeded %0d times", bound_errors));
+  ats_finish();
 
   $display("MEASURE %s dispatched=%0d results=%0d lost=%0d", test_name, dispatched, results, lost);
   if (results > 0)
