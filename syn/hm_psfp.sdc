@@ -119,19 +119,74 @@ if {$design eq "hm_psfp"} {
   }
 }
 
-# The first flip-flop clock pin by name, so that every step of the flow
-# picks the same one
-set reference_args {}
+# BUDGET REFERENCE
+# A unit port counts its budget from the clock at its own register: the one
+# that drives an output, or the first by name that an input reaches, a
+# flip-flop before a macro. A reference anywhere else in the tree puts the
+# skew to that register into the port window, and that skew is estimated
+# differently at each step of the flow, so hold repair stacked delay cells
+# on registered outputs that the routed tree did not need. A port that
+# reaches no register takes the first flip-flop clock pin by name.
+proc first_clock_pin {pins} {
+  set flops [lsearch -all -inline -glob $pins "*/CLK"]
+  if {[llength $flops] > 0} {
+    set pins $flops
+  }
+  return [lindex [lsort $pins] 0]
+}
+
+proc pin_cell {name} {
+  return [string range $name 0 [expr {[string last / $name] - 1}]]
+}
+
+set default_reference {}
+set register_clocks [dict create]
 if {$design ne "hm_psfp"} {
   set clock_pins {}
   foreach pin [all_registers -edge_triggered -clock_pins] {
-    lappend clock_pins [get_full_name $pin]
+    set name [get_full_name $pin]
+    lappend clock_pins $name
+    dict set register_clocks [pin_cell $name] $name
   }
-  set flop_pins [lsearch -all -inline -glob $clock_pins "*/CLK"]
-  if {[llength $flop_pins] > 0} {
-    set clock_pins $flop_pins
+  set default_reference [first_clock_pin $clock_pins]
+}
+
+proc output_reference {port clocks fallback} {
+  set pins {}
+  foreach pin [get_fanin -to [get_ports $port] -startpoints_only] {
+    set name [get_full_name $pin]
+    set cell [pin_cell $name]
+    if {[dict exists $clocks $cell] && [dict get $clocks $cell] eq $name} {
+      lappend pins $name
+    }
   }
-  set reference_args [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
+  if {[llength $pins] == 0} {
+    return $fallback
+  }
+  return [first_clock_pin $pins]
+}
+
+proc input_reference {port clocks fallback} {
+  set pins {}
+  foreach pin [get_fanout -from [get_ports $port] -endpoints_only] {
+    set cell [pin_cell [get_full_name $pin]]
+    if {[dict exists $clocks $cell]} {
+      lappend pins [dict get $clocks $cell]
+    }
+  }
+  if {[llength $pins] == 0} {
+    return $fallback
+  }
+  return [first_clock_pin [lsort -unique $pins]]
+}
+
+# Ports of one class grouped by their reference pin
+proc by_reference {direction names clocks fallback} {
+  set groups [dict create]
+  foreach name $names {
+    dict lappend groups [${direction}_reference $name $clocks $fallback] $name
+  }
+  return $groups
 }
 
 if {[llength $ports(chip_in)] > 0} {
@@ -143,15 +198,15 @@ if {[llength $ports(chip_out)] > 0} {
   set_output_delay -min $io_min -clock core_clk [get_ports $ports(chip_out)]
 }
 foreach {class max} [list unit_in $unit_in_max glue_in $glue_in_max grant_in $grant_in_max] {
-  if {[llength $ports($class)] > 0} {
-    set_input_delay -max $max -clock core_clk {*}$reference_args [get_ports $ports($class)]
-    set_input_delay -min $unit_in_min -clock core_clk {*}$reference_args [get_ports $ports($class)]
+  dict for {reference names} [by_reference input $ports($class) $register_clocks $default_reference] {
+    set_input_delay -max $max -clock core_clk -reference_pin [get_pins $reference] [get_ports $names]
+    set_input_delay -min $unit_in_min -clock core_clk -reference_pin [get_pins $reference] [get_ports $names]
   }
 }
 foreach {class max} [list unit_out $unit_out_max grant_out $grant_out_max] {
-  if {[llength $ports($class)] > 0} {
-    set_output_delay -max $max -clock core_clk {*}$reference_args [get_ports $ports($class)]
-    set_output_delay -min $unit_out_min -clock core_clk {*}$reference_args [get_ports $ports($class)]
+  dict for {reference names} [by_reference output $ports($class) $register_clocks $default_reference] {
+    set_output_delay -max $max -clock core_clk -reference_pin [get_pins $reference] [get_ports $names]
+    set_output_delay -min $unit_out_min -clock core_clk -reference_pin [get_pins $reference] [get_ports $names]
   }
 }
 
