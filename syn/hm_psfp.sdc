@@ -120,13 +120,13 @@ if {$design eq "hm_psfp"} {
 }
 
 # BUDGET REFERENCE
-# A unit port counts its budget from the clock at its own register: the one
-# that drives an output, or the first by name that an input reaches, a
-# flip-flop before a macro. A reference anywhere else in the tree puts the
-# skew to that register into the port window, and that skew is estimated
-# differently at each step of the flow, so hold repair stacked delay cells
-# on registered outputs that the routed tree did not need. A port that
-# reaches no register takes the first flip-flop clock pin by name.
+# A unit port counts its budget from the clock at its own register, the
+# first by name of those that drive an output or that an input reaches, a
+# flip-flop before a macro. A single reference elsewhere in the tree put the
+# skew to that register into every port window, and each step of the flow
+# estimated that skew differently, so hold repair stacked delay cells on
+# registered outputs that the routed tree did not need. A port that reaches
+# no register takes the first flip-flop clock pin by name.
 proc first_clock_pin {pins} {
   set flops [lsearch -all -inline -glob $pins "*/CLK"]
   if {[llength $flops] > 0} {
