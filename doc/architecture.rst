@@ -1998,6 +1998,297 @@ sweep holds the calendar's guaranteed slot, so every row is visited within
 elaboration when this bound is not below 98,304 cycles (1,024 ticks of 96
 cycles), the shortest recovery timeout or period.
 
+Asynchronous traffic shaping
+----------------------------
+
+``hm_ats`` runs the ATS scheduler step on every frame that passed the
+filter, gate and meter, and gives the frame its eligibility time. It sees
+every op three times. At stage 2 (``i_op_lin``) it takes the op's ATS time
+and the age of the descriptor, at stage 16 (``i_op_flt`` with the filter
+result) it reads the scheduler configuration, and at stage 27
+(``i_op_act``) ``i_act_pass`` tells whether a descriptor reached ATS. Both
+state rows are read at stage 25, before that is known, so that the step can
+run at stage 28 from registers. The outcome is registered in ``o_ats`` at
+stage 29. One op enters per cycle and nothing stalls. Frames of one
+scheduler, or of different schedulers of one group, in consecutive cycles
+see each other exactly, because every older op that has not written back is
+forwarded.
+
+The unit is split into five modules. Stage numbers, row widths, the op
+kinds and the time offsets are shared through ``hm_ats_pkg``.
+
+- ``hm_ats``: command checks and op kinds, the op pipeline from stage 16 to
+  28, the products ``d`` and ``f``, the arrival and the terms of the step,
+  the outcome, the ECC reports and the command response.
+- ``hm_ats_time``: the ATS time, its copy for the op at stage 2 and the step
+  window.
+- ``hm_ats_cfg``: a configuration table with its code, reads and writes in
+  the op's own slot and the scrub hold. It holds the scheduler and the group
+  configurations.
+- ``hm_ats_state``: a state table with its code, the write-back and the
+  forwarding. It holds ``BET`` of the schedulers and ``GET`` of the groups.
+- ``hm_ats_step``: the step as one block of logic.
+
+Stages
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 2
+     - ATS time of the op's dispatch cycle (``tau``) and the step window.
+       Age ``T_local - t`` of an in-range descriptor, zero for every other
+       op and whenever the window is open.
+   * - 3 to 27
+     - ``tau`` carried to stage 27, the 16-bit age to stage 25.
+   * - 16
+     - ``i_op_flt``, ``i_flt`` and the command checks. Scheduler
+       configuration read at ``ats_id``, or a host read or write, or a scrub
+       read.
+   * - 18
+     - Scheduler configuration row out of the RAM, registered before its
+       decoder.
+   * - 20
+     - Scheduler configuration decoded and registered. The op names the
+       group and the state rows it will use. ``P``, ``cbs`` and the length
+       are taken on.
+   * - 21
+     - Group configuration read at the group, or a host read or write, or a
+       scrub read.
+   * - 25
+     - Group configuration decoded and registered. Both state reads
+       issued. Partial products of ``d = n x P`` and ``f = cbs x P``
+       registered (two per product, on the halves of ``n`` and ``cbs``).
+   * - 26
+     - ``d``, ``f`` and the arrival ``a = tau - age x 2^20`` registered.
+       State reads in flight, a write-back to the same row captured.
+   * - 27
+     - First terms of the step registered (``a``, ``d``, ``f``, ``-d``,
+       ``f - d``, ``a - d``, ``a - f``, both ceiling offsets and
+       ``f >= d``). State rows out of the RAMs, decoded and merged with the
+       older ops. ``i_op_act`` and ``i_act_pass`` arrive. The lost-row
+       values and the floors are formed from ``tau``.
+   * - 28
+     - State rows and the second terms registered (``a - (f - d)``,
+       ``f - 2d``, ``a + R``, ``a - d + R`` with ``R = max_residence x
+       2^20``, both floors). The step.
+   * - 29
+     - ``o_ats``, ``o_evt_discard`` and ``o_rsp`` registered. Both state
+       rows written back.
+
+Every term registered at stages 26 to 28 is one two-input add of
+registered values. ``o_ecc`` is not aligned with the op. The four row
+events of an op are registered at stage 29 and reach ``o_ecc`` at stage 31
+through two levels of ``hm_ecc_join``.
+
+Op kinds
+~~~~~~~~
+
+The kind of an op is fixed at stage 16 and travels with it
+(``ats_kind_e``). A scheduler is enabled when its configuration row is not
+lost, has ``enable`` set and names a group below ``GROUPS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Configuration rows
+     - State rows
+   * - Descriptor with ``ats_valid`` and ``ats_id`` below ``SCHEDS``
+     - Scheduler read, group read when enabled
+     - Both read when enabled, stepped and written back only when
+       ``i_act_pass`` is set
+   * - ``OP_SWEEP``, sweep row ``r``
+     - None
+     - Scheduler ``r`` and group ``r`` where they exist, raised to the floor
+   * - ``OP_SCRUB``, row ``r``
+     - Scheduler ``r`` and group ``r`` where they exist
+     - Scheduler ``r`` and group ``r`` where they exist, written back
+       unchanged
+   * - ``CMD_READ`` or ``CMD_WRITE`` on ``TBL_ATS_CFG`` or
+       ``TBL_ATS_GRP_CFG``
+     - The addressed row
+     - None
+   * - ``CMD_READ`` on ``TBL_ATS_ST`` or ``TBL_ATS_GRP_ST``
+     - None
+     - The addressed row, raised to the floor and written back
+   * - ``CMD_RESET`` on ``TBL_ATS_ST`` or ``TBL_ATS_GRP_ST``
+     - None
+     - The addressed row read, written with the floor
+
+Every op that reads a state row writes it back, except a descriptor that
+did not reach ATS. Such a descriptor writes nothing, counts nothing and is
+passed over by the forwarding. A refused command takes kind
+``ATS_KIND_NONE`` and is still answered.
+
+RAMs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Rows x bits
+     - Row layout
+     - Macros at the default size
+   * - Scheduler configuration
+     - ``SCHEDS`` x 85
+     - code [84:77], ``ats_cfg_t`` [76:0]
+     - 3 x RM_IHPSG13_1P_1024x32
+   * - Group configuration
+     - ``GROUPS`` x 64
+     - code [38:32], ``ats_group_cfg_t`` [31:0]
+     - 2 x RM_IHPSG13_2P_256x32
+   * - Scheduler state
+     - ``SCHEDS`` x 96
+     - code [79:72], ``bucket_empty`` [71:0]
+     - 3 x RM_IHPSG13_2P_1024x32
+   * - Group state
+     - ``GROUPS`` x 96
+     - code [79:72], ``group_elig`` [71:0]
+     - 3 x RM_IHPSG13_2P_256x32
+
+The state rows are padded to 96 bits and the group configuration to 64, so
+that the wrappers pick the 32-bit two-port macros that the design already
+uses. The group configuration is a two-port RAM used like a one-port one,
+with the same address on both ports.
+
+Each configuration table is used by every op in one fixed stage (16 and
+21), so a host write in the op's own slot is seen by exactly the ops
+dispatched after it, and no forwarding is needed. The state tables are read
+at stage 25 and written at stage 29.
+
+Forwarding
+~~~~~~~~~~
+
+Both state tables forward the same way, each in its own ``hm_ats_state``,
+so the group row is passed between frames of different schedulers of one
+group as the scheduler row is between frames of one scheduler. Let op X
+read a row at stage 25 and let Y be the youngest older op that writes the
+same row back, ``k`` cycles older. Y writes at stage 29, when X is at
+``29 - k``.
+
+- ``k`` = 1: Y steps while X is at 27. Y's new row goes straight from the
+  step into X's row register at stage 28, through one 2:1 mux whose select
+  comes from registers. The recurrence is the step and nothing else.
+- ``k`` = 2: Y writes while X is at 27 (snoop of the write-back register).
+- ``k`` = 3: Y writes while X's read is in flight at 26 (override
+  register).
+- ``k`` >= 4: the RAM, with the two-port wrapper returning a write in the
+  cycle of the read.
+
+The youngest source wins in that order. A row that Y wrote with injected
+code bits is taken by X as corrected or lost, exactly as the decoder would
+take the RAM row. Under the assertions, a reference copy of the last row
+written to every address checks that the step starts from it whenever that
+row is not lost.
+
+The step
+~~~~~~~~
+
+``hm_ats_step`` forms both new rows, the residence check and the
+eligibility time in one cycle from ``BET``, ``GET`` and the registered
+terms. ``T = BET + d`` and its rounded form are two adders. Every compare
+is the sign of one difference between ``BET`` or ``GET`` and a term, or of
+a three-input sum with one carry-save level, so all of them run beside
+``T``:
+
+- ``E`` is ``T`` when ``T > a`` and ``T > GET``, otherwise ``GET`` when
+  ``GET > a``, otherwise ``a``.
+- The frame misses its residence time when ``T > a + R`` or ``GET > a + R``.
+- The new ``BET`` is ``max(T, E - (f - d))``, taken for each choice of
+  ``E`` from ``f >= d``, ``T >= GET - (f - d)`` or ``T >= a - (f - d)``.
+  The three values ``E - (f - d)`` are ``BET - (f - 2d)``,
+  ``GET - (f - d)`` and ``a - (f - d)``.
+
+Each new row is one AND-OR of its candidates (``T``, the three values
+above, the floor and the old row for ``BET``, ``T``, ``a``, the floor and
+the old row for ``GET``). The selects are exclusive because a frame never
+raises or resets a row. The eligibility time is bits [71:20] of ``T``,
+``GET`` or ``a`` with ``2^20 - 1`` added, chosen like ``E``.
+
+ATS time and step window
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hm_ats_time`` holds ``A`` in a 72-bit register that adds ``i_ats_inc``
+every cycle or takes ``i_ats_load_value``. ``o_ats_ns`` is registered from
+the same next value, so it shows ``floor(A / 2^20)`` of the same cycle.
+Two more registers give the op at stage 2 the ``A`` of its dispatch cycle.
+
+The step window is worked out on that late copy, so it is open or closed
+for the op's own dispatch cycle. The step strobe of the ingress already
+lines up with the op at stage 2, and a load is delayed three cycles so
+that it opens the window for the first op dispatched with the loaded time.
+On opening, the late ``A`` is stored as the base, and the window stays open
+while the late ``A`` less the base is below 2^33 (an unsigned 72-bit
+compare). A new strobe or load moves the base.
+
+The age is ``local_ns - time_ns`` of the linearized op, kept in 16 bits
+because an in-range descriptor has an age from -2^10 to 2^13 ns. It is
+zero for an op that is not a descriptor, is out of range or malformed, or
+was dispatched with the window open, so such an op arrives at ``tau``.
+
+ECC and scrubbing
+~~~~~~~~~~~~~~~~~
+
+Every row carries an extended Hamming code. ``cmd.inject`` is XORed into
+code bits [1:0] of a host configuration write and of the state row written
+by ``CMD_RESET``. Initialization writes every configuration row with zero
+(every scheduler disabled) and every state row with its floor at ``A = 0``.
+
+- Scheduler configuration lost: the frame is dropped with ``REASON_ECC``
+  and reads no state row.
+- Group configuration lost: the frame is dropped with ``REASON_ECC``. It
+  has read both state rows and writes them back unchanged, so a bad state
+  row is still repaired.
+- State row lost: the row is replaced at stage 27 by ``tau + 2^53 + D``
+  (``BET``) or ``tau + 2^53`` (``GET``), with the ``tau`` of the op that
+  found it, and written back with a good code. A frame that finds it is
+  dropped with ``REASON_ECC``.
+- A host read of a lost configuration row returns the decoder's data,
+  which equals the stored data bits, with no command error.
+
+A frame reports only the rows that it used, and only when it reached ATS.
+Each event carries its table (``TBL_ATS_CFG``, ``TBL_ATS_GRP_CFG``,
+``TBL_ATS_ST``, ``TBL_ATS_GRP_ST``) and the row number.
+
+A scrub op writes its state rows back through the step like any other op,
+corrected and with a fresh code. A corrected configuration row is captured
+in an ``hm_scrub_hold`` four cycles after the read, at stage 20 or 25, and
+written back in the first cycle in which the op at the table's stage
+neither reads nor writes it. A host write of the row after the scrub read
+cancels the write-back.
+
+Host commands
+~~~~~~~~~~~~~
+
+Commands on the four ATS tables are checked again at stage 16 (op, index,
+and for a scheduler configuration write the group and the ranges of
+``byte_time`` and ``cbs``) and refused with the codes of the host
+interface, changing nothing. Every one is answered in ``o_rsp`` at stage
+29, 13 cycles after it reached the unit. A configuration read returns the
+decoded row and a state read the row raised to its floor at the read's ATS
+time. The counters of ``TBL_ATS_CNT`` are not in this unit, whose outcome
+carries their update (``o_ats.upd``).
+
+Choices where the specification is silent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A state read writes back the raised row, as a sweep visit would. Raising
+  a row to its floor changes no later outcome, so what software reads is
+  the same either way.
+- A scrub writes a state row back unchanged and does not raise it.
+- ``CMD_RESET`` reads the old row and counts its error before it writes
+  the floor.
+- A configuration write reads nothing and counts no error.
+- A descriptor whose filter names a scheduler at or above ``SCHEDS``, or
+  whose scheduler names a group at or above ``GROUPS``, is taken as having
+  no ATS or a disabled scheduler. The host interface refuses both rows, so
+  these are guards only.
+- A sweep visit of a row above ``GROUPS`` visits the scheduler alone.
+
 Sequence recovery
 -----------------
 
