@@ -125,7 +125,7 @@ synth:
 # Every block is laid out on its own from the same configuration and
 # constraints (syn/config.mk, syn/hm_psfp.sdc). A block with parameters here
 # is laid out at reduced table sizes, see syn/README.rst.
-PNR_BLOCKS ?= hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_ingress hm_sid hm_gate hm_seqrec
+PNR_BLOCKS ?= hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_ingress hm_sid hm_gate hm_seqrec hm_ats
 PNR_PARAMS_hm_gate = GATES=16
 PNR_DIR = $(BUILD)/pnr
 PNR_CORES ?= 4
