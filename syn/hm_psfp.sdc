@@ -120,21 +120,15 @@ if {$design eq "hm_psfp"} {
 }
 
 # BUDGET REFERENCE
-# A unit port counts its budget from the clock at its own register, the
-# first by name of those that drive an output or that an input reaches, a
-# flip-flop before a macro. A single reference elsewhere in the tree put the
-# skew to that register into every port window, and each step of the flow
-# estimated that skew differently, so hold repair stacked delay cells on
-# registered outputs that the routed tree did not need. A port that reaches
-# no register takes the first flip-flop clock pin by name.
-proc first_clock_pin {pins} {
-  set flops [lsearch -all -inline -glob $pins "*/CLK"]
-  if {[llength $flops] > 0} {
-    set pins $flops
-  }
-  return [lindex [lsort $pins] 0]
-}
-
+# A unit port counts its budget from the clock at its own flip-flop, the
+# first by name of those that drive an output or that an input reaches. A
+# single reference elsewhere in the tree put the skew to that flip-flop into
+# every port window, and each step of the flow estimated that skew
+# differently, so hold repair stacked delay cells on registered outputs that
+# the routed tree did not need. A macro clock pin is never the reference,
+# because the macro's setup and hold times hold its inner clock delay and
+# the register of the neighbouring unit is a flip-flop. A port that reaches
+# no flip-flop takes the first flip-flop clock pin by name.
 proc pin_cell {name} {
   return [string range $name 0 [expr {[string last / $name] - 1}]]
 }
@@ -145,10 +139,12 @@ if {$design ne "hm_psfp"} {
   set clock_pins {}
   foreach pin [all_registers -edge_triggered -clock_pins] {
     set name [get_full_name $pin]
-    lappend clock_pins $name
-    dict set register_clocks [pin_cell $name] $name
+    if {[string match "*/CLK" $name]} {
+      lappend clock_pins $name
+      dict set register_clocks [pin_cell $name] $name
+    }
   }
-  set default_reference [first_clock_pin $clock_pins]
+  set default_reference [lindex [lsort $clock_pins] 0]
 }
 
 proc output_reference {port clocks fallback} {
@@ -163,7 +159,7 @@ proc output_reference {port clocks fallback} {
   if {[llength $pins] == 0} {
     return $fallback
   }
-  return [first_clock_pin $pins]
+  return [lindex [lsort $pins] 0]
 }
 
 proc input_reference {port clocks fallback} {
@@ -177,7 +173,7 @@ proc input_reference {port clocks fallback} {
   if {[llength $pins] == 0} {
     return $fallback
   }
-  return [first_clock_pin [lsort -unique $pins]]
+  return [lindex [lsort $pins] 0]
 }
 
 # Ports of one class grouped by their reference pin
