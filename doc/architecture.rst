@@ -2049,7 +2049,7 @@ Stages
        read.
    * - 18
      - Scheduler configuration row out of the RAM, registered before its
-       decoder.
+       decoder, which runs at 19.
    * - 20
      - Scheduler configuration decoded and registered. The op names the
        group and the state rows it will use. ``P``, ``cbs`` and the length
@@ -2057,6 +2057,9 @@ Stages
    * - 21
      - Group configuration read at the group, or a host read or write, or a
        scrub read.
+   * - 23
+     - Group configuration row out of the RAM, registered before its
+       decoder, which runs at 24.
    * - 25
      - Group configuration decoded and registered. Both state reads
        issued. Partial products of ``d = n x P`` and ``f = cbs x P``
@@ -2288,6 +2291,19 @@ Choices where the specification is silent
   no ATS or a disabled scheduler. The host interface refuses both rows, so
   these are guards only.
 - A sweep visit of a row above ``GROUPS`` visits the scheduler alone.
+
+Timing
+~~~~~~
+
+Synthesis of the unit alone at the default size and the slow corner, with
+the block constraints, gives 29,585 cells, 6,974 registers and 11 macros
+(2,254,435 um\ :sup:`2`). It meets 10.42 ns with 0.003 ns to spare in the
+layout estimate, on the path from the group state row through the step
+into the eligibility time of the outcome. The next paths form the arrival,
+``f - 2d`` and ``f`` (+0.05 ns). Synthesis trades spare time for area, so
+these figures are tighter than the layout. The unit's own layout meets
+every target, with +0.442 ns of setup slack at the slow corner and +0.145
+ns of hold slack at the fast one (``syn/README.rst``).
 
 Sequence recovery
 -----------------
