@@ -53,6 +53,9 @@ module hm_ingress
   localparam logic signed [NS_DIFF_W-1:0] AHEAD = NS_DIFF_W'(1) << RANGE_AHEAD_LOG2;
   localparam logic signed [NS_DIFF_W-1:0] SEC_NS = NS_DIFF_W'(NS_PER_SEC);
 
+  // End of initialization, registered
+  logic                        init_done_r;
+
   // Arbitration
   logic        [NUM_PORTS-1:0] fifo_nonempty;
   logic        [   DESC_W-1:0] fifo_head          [NUM_PORTS];
@@ -119,6 +122,18 @@ module hm_ingress
   logic        [   TIME_W-1:0] op_time;
   logic        [   TIME_W-1:0] local_time;
 
+  // INIT
+  // The end of initialization enters the unit in a register, and only that
+  // copy enables the FIFOs and the arbiter, so the input reaches no logic.
+  // Ready thus first rises two cycles after i_init_done does.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+    end else begin
+      init_done_r <= i_init_done;
+    end
+  end
+
   // PORT FIFOS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     hm_ingress_fifo #(
@@ -128,7 +143,7 @@ module hm_ingress
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_rst_next_n(i_rst_next_n),
-        .i_en        (i_init_done),
+        .i_en        (init_done_r),
         .i_valid     (i_desc_valid[p]),
         .o_ready     (o_desc_ready[p]),
         .i_data      (i_desc[p]),
@@ -150,7 +165,7 @@ module hm_ingress
   hm_arbiter u_arbiter (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_en       (i_init_done),
+      .i_en       (init_done_r),
       .i_req      (req),
       .o_gnt      (gnt),
       .o_gnt_valid(gnt_valid),
