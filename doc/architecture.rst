@@ -189,8 +189,11 @@ Port FIFOs
 Each FIFO holds ``FIFO_DEPTH`` descriptors of 533 bits in flops. A push is
 ``i_desc_valid[p]`` and ``o_desc_ready[p]`` in the same cycle. Ready is a
 register computed from the occupancy after this cycle's push and pop and from
-``rst_next_n``, so it is high from the cycle after ``i_init_done`` rises for as
-long as the FIFO will have room, and low in every cycle of internal reset. The
+``rst_next_n``. The unit takes ``i_init_done`` into a register of its own
+(``init_done_r``), which alone enables the FIFOs and the arbiter, so that the
+input reaches no logic. Ready is thus high from the second cycle after
+``i_init_done`` rises for as long as the FIFO will have room, and low in
+every cycle of internal reset. The
 non-empty flag is registered the same way. A descriptor accepted in cycle
 ``c`` can be dispatched in ``c+2`` at the earliest.
 
@@ -238,7 +241,9 @@ holding the requester number of ``hm_pkg`` (ports 0 to 11, then ``REQ_HOST``,
   pointer over all 15 requesters, and the pointer moves past it. The pointer
   only moves on such a spare grant.
 - No slot is left idle while anyone requests.
-- Every request is masked until ``i_init_done``.
+- Every request is masked while the enable is low. The ingress drives it
+  from ``init_done_r``, so grants start in the cycle after ``i_init_done``
+  rises.
 
 Linearization
 ^^^^^^^^^^^^^

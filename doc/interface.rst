@@ -216,8 +216,9 @@ Descriptors
 
 A port transfers a descriptor in a cycle in which ``i_desc_valid[p]`` and
 ``o_desc_ready[p]`` are both high. Valid must not depend on ready. Ready is low
-in reset and until table initialization has ended, and is otherwise high while
-the port's FIFO has room.
+in reset and until table initialization has ended (it rises two cycles after
+``STATUS`` bit 0 is set, see Reset and initialization), and is otherwise high
+while the port's FIFO has room.
 
 A port is specified to offer descriptors no faster than its line rate: two
 consecutive descriptors of a port are at least the wire time of the later frame
@@ -1697,6 +1698,17 @@ first cycle after reset. ``STATUS`` bit 0 is set when
 this ends, after at most 8,192 cycles for the default sizes. The ports hold
 ready low and table commands wait until then. The sweep and the scrubber start
 after it.
+
+Let ``S`` be the first cycle after reset in which ``STATUS`` bit 0 holds 1. A
+read samples its register two cycles before its ``RVALID`` rises (Host
+interface), so a read of ``STATUS`` whose ``RVALID`` rises in cycle ``S + 2``
+or later returns bit 0 set, and one whose ``RVALID`` rises in cycle ``S + 1``
+or earlier returns it clear. ``o_desc_ready`` is low on every port in every
+cycle up to ``S + 1`` and rises on every port in cycle ``S + 2``, the cycle in
+which ``RVALID`` of the first read that can return bit 0 set rises. A
+descriptor offered earlier is taken in cycle ``S + 2``. For the default sizes
+``S`` is 8,192 cycles after the first cycle after reset, and ready rises 8,194
+cycles after it.
 
 Where requests meet
 -------------------

@@ -55,11 +55,6 @@ Layout and sign-off
   1,024-word macros removed it in synthesis but added 16 macros and left
   the first full-size run congested, so the ways are back on 2,048-word
   macros and the path is as before.
-- ``hm_ingress`` misses setup at the slow corner by 0.016 ns on 1 endpoint
-  (``make pnr``), from ``i_init_done`` through the arbiter enable, the grant
-  and the 12-way FIFO head select into ``s0_desc_r``. Registering
-  ``init_done`` inside the unit, or gating only the requests, would remove
-  it. That changes when ready rises after initialization and was not done.
 - ``hm_filter`` misses setup at the slow corner by 0.047 ns on 10 endpoints
   (``make pnr``), from ``op_r[16]`` to ``o_op``. Hold repair put 1.23 ns of
   delay cells on these registered outputs against their output budget of 0

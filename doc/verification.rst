@@ -76,9 +76,10 @@ The monitor takes every reset from its copy of the internal reset. In the
 first cycle of internal reset it still checks a result due in that cycle,
 then resets the model and drops every accepted descriptor, every expected
 result, the command in flight and every open bus transaction. Tests time the
-first cycle after reset from the internal reset. The specification does not
-tie the rise of ready to the cycle in which ``STATUS`` bit 0 is set, so we
-accept that cycle or the next. The testbench cannot see when a command is dispatched, so tests change
+first cycle after reset from the internal reset. Ready must rise exactly two
+cycles after the first cycle in which ``STATUS`` bit 0 holds 1, and the tests
+find that cycle with ``STATUS`` reads placed to sample in it and in the cycle
+before it. The testbench cannot see when a command is dispatched, so tests change
 a table only while no traffic depends on the row, or check the effect on
 descriptors dispatched after completion, or use the order rules of the
 specification:
@@ -228,14 +229,18 @@ lines.
        ``ID`` and a PTP step strobe, all in the first cycle after the
        internal reset. Both accesses must be taken in that cycle and answer
        ``OKAY`` (``ID`` with its value), and no sooner than two cycles later.
-       Every port takes its descriptor in the same cycle, after the last
-       ``STATUS`` read of 0 and by the cycle after the first read of 1. The
-       step raises its cause and the interrupt line.
+       Every port takes its descriptor in the same cycle, as long after
+       reset as in the initialization before. The step raises its cause and
+       the interrupt line. Two more resets, each with one ``STATUS`` read
+       placed by the latency of the idle bus, must read bit 0 as 0 three
+       cycles before ready rises and as 1 two cycles before it.
    * - ``reset_pulse``
      - A reset of one cycle under traffic, then one of 40 cycles. The AXI
        readies must be low in exactly as many cycles, starting three cycles
        after ``i_rst_n`` falls. Initialization must take as long after both,
-       and the register map, table rows, a counter, a meter state and
+       a placed ``STATUS`` read must find bit 0 clear three cycles before
+       ready rises after the first and set two cycles before it after the
+       second, and the register map, table rows, a counter, a meter state and
        ``SEQ_TICK_COUNT`` read back their reset values after each.
    * - ``reset_delay``
      - Four resets under traffic on all ports. Placed by the latency measured

@@ -47,7 +47,13 @@ module fv_hm_ingress
   logic     [NUM_OTHER-1:0] other_gnt;
   logic     [NUM_OTHER-1:0] other_gnt_r;
   logic     [   WAIT_W-1:0] other_wait_r   [NUM_OTHER];
-  logic                     init_seen_r;
+
+  // The unit registers init_done, and that copy enables its arbiter and its
+  // FIFOs, so grants start one cycle after init_done rises (init_en_r) and
+  // ready rises two cycles after it, in the first cycle of ready_en_r
+  logic                     init_en_r;
+  logic                     ready_en_r;
+  logic                     ready_seen_r;
 
   always_ff @(posedge i_clk) begin
     rst_n_r <= i_rst_next_n;
@@ -146,7 +152,7 @@ module fv_hm_ingress
     always_ff @(posedge i_clk) begin
       if (!rst_n_r) begin
         other_wait_r[r] <= '0;
-      end else if (!(init_done && other_req[r]) || other_gnt[r]) begin
+      end else if (!(init_en_r && other_req[r]) || other_gnt[r]) begin
         other_wait_r[r] <= '0;
       end else if (32'(other_wait_r[r]) < WAIT_LIMIT) begin
         other_wait_r[r] <= other_wait_r[r] + 1'b1;
@@ -156,11 +162,15 @@ module fv_hm_ingress
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
-      other_gnt_r <= '0;
-      init_seen_r <= 1'b0;
+      other_gnt_r  <= '0;
+      init_en_r    <= 1'b0;
+      ready_en_r   <= 1'b0;
+      ready_seen_r <= 1'b0;
     end else begin
-      other_gnt_r <= other_gnt;
-      init_seen_r <= init_seen_r || init_done;
+      other_gnt_r  <= other_gnt;
+      init_en_r    <= init_done;
+      ready_en_r   <= init_en_r;
+      ready_seen_r <= ready_en_r;
     end
   end
 
@@ -196,7 +206,9 @@ module fv_hm_ingress
   logic                 init_ok;
 
   assign slot = u_dut.u_arbiter.slot_r;
-  assign init_ok = (init_busy != init_done) && (init_done || desc_ready == '0);
+  assign init_ok = (init_busy != init_done) && (init_done || desc_ready == '0)
+      && (u_dut.init_done_r == init_en_r) && (!init_en_r || init_done)
+      && (!ready_en_r || init_en_r) && (!ready_seen_r || ready_en_r);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_fifo_inv
     localparam since_table_t SINCE = since_own(p);
@@ -227,6 +239,7 @@ module fv_hm_ingress
         && (u_dut.g_port[p].u_fifo.nonempty_r == (count != '0))
         && (32'(pending[p]) == 32'(count) + 32'(disp_hit[p]))
         && (pending[p] == '0 || init_done)
+        && (pending[p] == '0 || ready_seen_r)
         && (entry_ok == '1);
     assign port_wait_ok[p] = (since == '0) ? (port_wait_r[p] == '0 || disp_hit[p])
                                            : (port_wait_r[p] <= since);
@@ -259,8 +272,9 @@ module fv_hm_ingress
       f_scrub_kind : assert (!other_gnt_r[2] || key_kind == OP_SCRUB);
       f_grant_requested : assert ((other_gnt & ~other_req) == '0);
       f_disp_port_range : assert (!disp_valid || 32'(disp_port) < NUM_PORTS);
-      f_ready_until_init : assert (init_seen_r || desc_ready == '0);
-      f_no_grant_until_init : assert (init_done || other_gnt == '0);
+      f_ready_until_init : assert (ready_en_r || desc_ready == '0);
+      f_ready_at_init : assert (!ready_en_r || ready_seen_r || desc_ready == '1);
+      f_no_grant_until_init : assert (init_en_r || other_gnt == '0);
       f_init_state : assert (init_ok);
       f_fifo_state : assert (fifo_ok == '1);
       f_port_wait_state : assert (port_wait_ok == '1);
@@ -300,7 +314,7 @@ module fv_hm_ingress
   // COVERS
   always_comb begin
     if (rst_n_r && !first_r) begin
-      c_full_fifo : cover (init_seen_r && pending[4] == TAG_W'(FIFO_DEPTH) && !desc_ready[4]);
+      c_full_fifo : cover (ready_en_r && pending[4] == TAG_W'(FIFO_DEPTH) && !desc_ready[4]);
       c_port_wait_full : cover (32'(port_wait_r[4]) == WAIT_LIMIT && disp_hit[4]);
       c_back_to_back : cover (disp_hit[0] && dispatched_r[0] == TAG_W'(FIFO_DEPTH + 1));
       c_host_after_port : cover (other_gnt_r[0] && pending[0] != '0);
@@ -324,9 +338,12 @@ module fv_hm_ingress
   assert property (@(posedge i_clk) disable iff (!rst_n_r)
     disp_valid |-> 32'(disp_port) < NUM_PORTS);
   a_ready_until_init :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) !init_seen_r |-> desc_ready == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) !ready_en_r |-> desc_ready == '0);
+  a_ready_at_init :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+    (ready_en_r && !ready_seen_r) |-> desc_ready == '1);
   a_no_grant_until_init :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) !init_done |-> other_gnt == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) !init_en_r |-> other_gnt == '0);
 `ifdef FV_RESET_READY
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_next_n |=> desc_ready == '0);
@@ -349,7 +366,7 @@ module fv_hm_ingress
   for (genvar r = 0; r < NUM_OTHER; r++) begin : g_other_sva
     a_other_progress :
     assert property (@(posedge i_clk) disable iff (!rst_n_r)
-      (init_done && other_req[r] && !other_gnt[r]) [* WAIT_LIMIT] |-> 1'b0);
+      (init_en_r && other_req[r] && !other_gnt[r]) [* WAIT_LIMIT] |-> 1'b0);
   end
 `endif
 

@@ -5,6 +5,53 @@ localparam longint signed FIRST_STEP_NS = 64'sd1_000_000;
 
 bit reset_host_run;
 
+// READY AFTER INITIALIZATION
+// Every port's ready first rises READY_AFTER_STATUS cycles after the first
+// cycle in which STATUS bit 0 holds 1, the first cycle in which a read of
+// STATUS samples 1 (interface.rst, Reset and initialization). A read samples
+// its register two cycles before its RVALID.
+localparam int unsigned READY_AFTER_STATUS = 2;
+
+// Cycles from the cycle in which the idle bus takes a read to the cycle in
+// which the read samples its register
+task automatic read_sample_lag(output int unsigned lag);
+  logic [31:0] data;
+  logic [ 1:0] resp;
+  axi_read(REG_ID, data, resp);
+  run_cycles(1);
+  lag = bus_r_cycle - 2 - bus_ar_cycle;
+endtask
+
+// Reads STATUS so that the read samples it in cycle at after reset (the
+// first cycle after it is 0), and checks bit 0 against expected. The caller
+// has spent elapsed cycles since to_first_cycle() returned, the bus is idle
+// and lag is that of read_sample_lag. ready is the cycle after reset in
+// which ready rose in the last initialization, for the message. Returns
+// bit 0 in done.
+task automatic status_read_at(longint unsigned elapsed, longint unsigned at, int unsigned lag,
+                              bit expected, longint unsigned ready, output bit done);
+  logic [31:0] status;
+  logic [ 1:0] resp;
+  check(at >= elapsed + lag, $sformatf("STATUS read for cycle +%0d placed too late", at));
+  run_cycles(at - lag - elapsed);
+  axi_read(REG_STATUS, status, resp);
+  run_cycles(1);
+  check(bus_ar_cycle == reset_end_cycle + at - lag && bus_r_cycle - 2 == reset_end_cycle + at,
+        $sformatf("STATUS read meant to sample in cycle +%0d taken in +%0d and sampled in +%0d", at,
+                  bus_ar_cycle - reset_end_cycle, bus_r_cycle - 2 - reset_end_cycle));
+  check(status[0] == expected, $sformatf(
+        "STATUS bit 0 read %0d in cycle +%0d, %0d cycles before ready rose at +%0d (expected %0d)",
+        status[0], at, ready - at, ready, expected));
+  done = status[0];
+endtask
+
+// Checks the cycle of ready after an initialization against the one before
+function automatic void init_ready_same(longint unsigned ready, string what);
+  check(init_end_cycle - reset_end_cycle == ready, $sformatf(
+        "%s: ready rose in cycle +%0d after reset, in +%0d after the reset before",
+        what, init_end_cycle - reset_end_cycle, ready));
+endfunction
+
 // Streams 0 to 11 on ports 0 to 11, each with its own meter
 task automatic reset_setup_streams(bit meters);
   for (int s = 0; s < 12; s++) begin
@@ -111,7 +158,11 @@ task automatic test_reset_first_cycle();
   logic            [31:0] status;
   longint unsigned        status_low;  // last cycle sampled with STATUS 0
   longint unsigned        status_high;  // first cycle sampled with STATUS 1
+  longint unsigned        init_ready;  // cycle after reset in which ready rose
+  int unsigned            lag;
+  bit                     done;
   start_block();
+  init_ready = init_end_cycle - reset_end_cycle;
   reset_setup_streams(1);
   for (int p = 0; p < NUM_PORTS; p++) traffic_on(p, p, 1, 1, MIN_FRAME, 600, 100);
   run_cycles(2_000);
@@ -176,11 +227,14 @@ task automatic test_reset_first_cycle();
   end
   check(status_high != 0, "initialization did not end");
 
-  // Ready rises on every port when initialization ends, in the cycle in
-  // which STATUS is set or the next, and each port has held its descriptor
-  // since the first cycle
+  // Ready rises on every port READY_AFTER_STATUS cycles after the first
+  // cycle with STATUS 1, which lies after the last poll that read 0 and at
+  // or before the first that read 1, and each port has held its descriptor
+  // since the first cycle. Initialization takes as long as after the reset
+  // of start_block. The placed reads below pin the cycle of STATUS.
   for (int p = 0; p < NUM_PORTS; p++) begin
-    check(first_accept_cycle[p] > status_low && first_accept_cycle[p] <= status_high + 1, $sformatf(
+    check(first_accept_cycle[p] > status_low + READY_AFTER_STATUS &&
+          first_accept_cycle[p] <= status_high + READY_AFTER_STATUS, $sformatf(
           "port %0d took its descriptor in cycle +%0d, STATUS read 0 in +%0d and 1 in +%0d",
           p,
           first_accept_cycle[p] - reset_end_cycle,
@@ -206,19 +260,49 @@ task automatic test_reset_first_cycle();
   reg_expect(REG_RANGE_COUNT, model.range_count, "RANGE_COUNT");
   reg_expect(REG_INT_ENABLE, 32'(1 << IRQ_PTP_STEP), "INT_ENABLE written in the first cycle");
   check(dispatched == results && results >= NUM_PORTS, "descriptors of the first cycle lost");
+  init_ready_same(init_ready, "first-cycle reset");
+  check(first_accept_cycle[0] == init_end_cycle, $sformatf(
+        "port 0 took its descriptor in cycle +%0d, ready rose in +%0d",
+        first_accept_cycle[0] - reset_end_cycle, init_end_cycle - reset_end_cycle));
+
+  // STATUS bit 0 is 0 in the cycle READY_AFTER_STATUS + 1 before ready rises
+  // and 1 in the next, each read placed alone after a reset of its own
+  read_sample_lag(lag);
+  for (int round = 0; round < 2; round++) begin
+    rst_n <= 0;
+    run_cycles(RESET_LONG);
+    rst_n <= 1;
+    to_first_cycle();
+    status_read_at(0, init_ready - READY_AFTER_STATUS - 1 + round, lag, round == 1, init_ready,
+                   done);
+    $display("MEASURE %s round=%0d status_sample=%0d status=%0d", test_name, round,
+             bus_r_cycle - 2 - reset_end_cycle, done);
+    wait_init();
+    init_ready_same(init_ready, $sformatf("reset %0d with a placed STATUS read", round + 1));
+  end
+  $display("MEASURE %s ready=%0d status_set=%0d", test_name, init_ready,
+           init_ready - READY_AFTER_STATUS);
 endtask
 
 // ONE-CYCLE RESET
 // A reset pulse of one cycle under traffic, then one of PULSE_LONG cycles,
 // each after the host has left registers and tables non-zero. Each must give
 // an internal reset of its own length three cycles later, seen on the bus
-// readies, and the same initialization and state after it.
+// readies, and the same initialization and state after it. A STATUS read
+// placed after each finds bit 0 still 0 READY_AFTER_STATUS + 1 cycles before
+// ready rises after the short reset, and already 1 READY_AFTER_STATUS cycles
+// before it after the long one.
 task automatic test_reset_pulse();
   longint unsigned init_length[2];
+  longint unsigned init_ready;
   int unsigned     length;
+  int unsigned     lag;
+  bit              done;
   logic     [31:0] data;
   logic [DATA_W-1:0] rdata;
   start_block();
+  init_ready = init_end_cycle - reset_end_cycle;
+  read_sample_lag(lag);
   for (int round = 0; round < 2; round++) begin
     length = round == 0 ? 1 : PULSE_LONG;
     reset_setup_streams(1);
@@ -245,8 +329,11 @@ task automatic test_reset_pulse();
     check(reset_end_cycle == rst_n_low_cycle + 3 + length, "internal reset of the testbench");
     check(delay_accepted > 0, "no descriptor taken in the cycles before the internal reset");
 
+    status_read_at(2, init_ready - READY_AFTER_STATUS - 1 + round, lag, round == 1, init_ready,
+                   done);
     wait_init();
     init_length[round] = init_end_cycle - reset_end_cycle;
+    init_ready_same(init_ready, $sformatf("reset of %0d cycles", length));
 
     // Causes of held descriptors dispatched at the end of initialization
     // settle first
