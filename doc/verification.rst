@@ -18,6 +18,15 @@ statistics and the forwarding of the meter and of the gate's octet counts
 (``make formal``). Planted one-line faults check that
 the tests can fail (``make mutants``, table ``dv/mutants.tsv``).
 
+Assertions and reset: each RTL module with concurrent assertions declares
+``default disable iff ($sampled(assert_off))``, where ``assert_off`` is high
+while the module's copy of the internal reset is low and in the cycle after
+it, so that no implication whose cycles touch a reset cycle is checked
+whatever the reset's length, every check is on from the second cycle after
+reset, and both simulators agree (the simulator takes a disable condition at
+its current value, Verilator at its sampled one); only the checks of the
+reset itself carry ``disable iff (1'b0)`` instead.
+
 In ``make ci`` each top-level test of ``dv/tests_top.list`` runs once, in the
 coverage build with assertions on, and that run gives both its verdict and
 its coverage. The simulator runs the unit and tiled lists there, and every

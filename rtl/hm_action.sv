@@ -189,45 +189,53 @@ module hm_action
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (ST_ACT_OUT == ST_MTR_OUT + 1 && ST_SEQ_OUT > ST_ACT_OUT && LATENCY == ST_SEQ_OUT + 1)
     else $error("hm_action: stage numbers do not fit the merge registers");
   end
 
   a_result_for_descriptor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_result.valid == (o_op.valid && (o_op.kind == OP_DESC)));
   a_stats_with_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stats.valid == o_result.valid);
+  assert property (@(posedge i_clk) o_stats.valid == o_result.valid);
   a_op_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && i_op.valid) |-> ##DEPTH o_op.valid);
+  assert property (@(posedge i_clk)
+    i_op.valid |-> ##DEPTH o_op.valid);
   a_pass_means_none :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_result.valid |-> (o_result.pass == (o_result.reason == REASON_NONE)));
   a_meter_needs_filter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_stats.meter_valid |-> (o_stats.filter_valid && (o_stats.color != 2'd3)));
   a_one_pass_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     !(o_stats.filter_inc[FCNT_PASS] && o_stats.filter_inc[FCNT_NOT_PASS])
         && !(o_stats.filter_inc[FCNT_SDU_PASS] && o_stats.filter_inc[FCNT_SDU_FAIL]));
   a_result_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_result.valid |-> (o_result == '0));
+  assert property (@(posedge i_clk) !o_result.valid |-> (o_result == '0));
   a_act_pass_is_descriptor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_act_pass |-> (o_op_act.valid && (o_op_act.kind == OP_DESC)));
   a_recovery_drops_a_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_seq.drop |-> (valid_r[ST_SEQ_OUT] && result_r[ST_SEQ_OUT].pass));
   a_recovery_reason :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_seq.drop |-> (i_seq.reason inside {REASON_ECC, REASON_DUPLICATE, REASON_ROGUE,
         REASON_TAGLESS}));
   a_recovered_passes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result.recovered |-> o_result.pass);
+  assert property (@(posedge i_clk) o_result.recovered |-> o_result.pass);
   a_recovery_update_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_stats.seq.valid |-> (o_op.valid && (o_op.kind inside {OP_DESC, OP_SWEEP})));
 `endif
 

@@ -95,6 +95,14 @@ module hm_arbiter
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     for (int s = 0; s < SLOTS; s++) begin
       assert (32'(CALENDAR[s]) < REQS)
@@ -102,15 +110,15 @@ module hm_arbiter
     end
   end
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
+  assert property (@(posedge i_clk) $onehot0(o_gnt));
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~req) == '0);
+  assert property (@(posedge i_clk) (o_gnt & ~req) == '0);
   a_work_conserving :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req != '0) |-> o_gnt_valid);
+  assert property (@(posedge i_clk) (req != '0) |-> o_gnt_valid);
   a_owner_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_req |-> (o_gnt_idx == owner));
+  assert property (@(posedge i_clk) owner_req |-> (o_gnt_idx == owner));
   a_ptr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rr_ptr_r) < REQS);
+  assert property (@(posedge i_clk) 32'(rr_ptr_r) < REQS);
 `endif
 
 endmodule

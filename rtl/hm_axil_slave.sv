@@ -180,6 +180,14 @@ module hm_axil_slave #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   // Transaction counts for the response checks
   logic [7:0] aw_count_r;
   logic [7:0] w_count_r;
@@ -205,32 +213,32 @@ module hm_axil_slave #(
 
   // Master side
   a_aw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_axi_awvalid && !o_axi_awready |=> i_axi_awvalid && $stable(
       i_axi_awaddr
   ));
   a_w_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_axi_wvalid && !o_axi_wready |=> i_axi_wvalid && $stable(
       i_axi_wdata
   ) && $stable(
       i_axi_wstrb
   ));
   a_ar_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_axi_arvalid && !o_axi_arready |=> i_axi_arvalid && $stable(
       i_axi_araddr
   ));
 
   // Slave side
   a_b_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && o_axi_bvalid && !i_axi_bready |=> o_axi_bvalid && $stable(
+  assert property (@(posedge i_clk)
+    o_axi_bvalid && !i_axi_bready |=> o_axi_bvalid && $stable(
       o_axi_bresp
   ));
   a_r_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && o_axi_rvalid && !i_axi_rready |=> o_axi_rvalid && $stable(
+  assert property (@(posedge i_clk)
+    o_axi_rvalid && !i_axi_rready |=> o_axi_rvalid && $stable(
       o_axi_rdata
   ) && $stable(
       o_axi_rresp
@@ -238,19 +246,21 @@ module hm_axil_slave #(
 
   // Every response has its request
   a_b_has_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_axi_bvalid |-> (aw_count_r != b_count_r) && (w_count_r != b_count_r));
   a_r_has_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_axi_rvalid |-> ar_count_r != r_count_r);
   a_write_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (8'(aw_count_r - b_count_r) <= 8'd2) && (8'(w_count_r - b_count_r) <= 8'd2));
   a_read_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 8'(ar_count_r - r_count_r) <= 8'd2);
+  assert property (@(posedge i_clk) 8'(ar_count_r - r_count_r) <= 8'd2);
 
+  // A check of the reset itself, never disabled
   a_ready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_axi_awready && !o_axi_wready && !o_axi_arready);
+  assert property (@(posedge i_clk) disable iff (1'b0)
+    !i_rst_n |=> !o_axi_awready && !o_axi_wready && !o_axi_arready);
 `endif
 
 endmodule

@@ -71,24 +71,33 @@ module hm_axil_slice #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   // The held payload is compared with a copy, as $stable in a |=> consequent
   // is sampled a cycle early in Verilator.
   logic [WIDTH-1:0] data_last_r;
 
   always_ff @(posedge i_clk) data_last_r <= data_r;
 
+  // Checks of the reset itself, never disabled
   a_ready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_next_n |=> !o_ready);
+  assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_next_n |=> !o_ready);
   a_valid_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_next_n |=> !o_valid);
+  assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_next_n |=> !o_valid);
   a_ready_after_reset :
-  assert property (@(posedge i_clk) (!i_rst_n && i_rst_next_n) |=> o_ready);
+  assert property (@(posedge i_clk) disable iff (1'b0)
+    (!i_rst_n && i_rst_next_n) |=> o_ready);
   a_skid_only_when_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && skid_r) |-> (valid_r && !ready_r));
+  assert property (@(posedge i_clk)
+    skid_r |-> (valid_r && !ready_r));
   a_valid_held :
-  assert property (@(posedge i_clk) (i_rst_n && i_rst_next_n && valid_r && !i_ready)
-    |=> (valid_r && data_r == data_last_r));
+  assert property (@(posedge i_clk) (valid_r && !i_ready) |=> (valid_r && data_r == data_last_r));
 `endif
 
 endmodule

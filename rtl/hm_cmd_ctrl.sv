@@ -311,6 +311,14 @@ module hm_cmd_ctrl
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   localparam int unsigned RSP_TIMEOUT = 1024;
 
   logic               cmd_live;
@@ -337,31 +345,31 @@ module hm_cmd_ctrl
   end
 
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == CS_IDLE);
+  assert property (@(posedge i_clk) i_start |-> state_r == CS_IDLE);
   a_open_at_most_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count_r <= 2'd1);
+  assert property (@(posedge i_clk) open_count_r <= 2'd1);
   a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && cmd_live && !rsp_any.valid |=> $stable(
+  assert property (@(posedge i_clk) cmd_live && !rsp_any.valid |=> $stable(
       o_cmd
   ));
   a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     rsp_any.valid |-> state_r == CS_WAIT_RSP);
   a_rsp_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsp_valid));
+  assert property (@(posedge i_clk) $onehot0(rsp_valid));
   a_rsp_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_count_r < 11'(RSP_TIMEOUT));
+  assert property (@(posedge i_clk) wait_count_r < 11'(RSP_TIMEOUT));
   a_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && o_host_req && !i_host_gnt |=> o_host_req);
+  assert property (@(posedge i_clk)
+    o_host_req && !i_host_gnt |=> o_host_req);
   a_direct_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_direct |=> !o_cmd_direct);
+  assert property (@(posedge i_clk) o_cmd_direct |=> !o_cmd_direct);
   a_direct_or_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_cmd_direct && o_host_req));
+  assert property (@(posedge i_clk) !(o_cmd_direct && o_host_req));
   a_issue_after_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_init_done);
+  assert property (@(posedge i_clk) issue |-> i_init_done);
   a_init_stays_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && i_init_done) |=> i_init_done);
+  assert property (@(posedge i_clk) i_init_done |=> i_init_done);
 `endif
 
 endmodule

@@ -553,15 +553,23 @@ module hm_csr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_read_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid |-> $onehot0(rd_sel));
+  assert property (@(posedge i_clk) rd_valid |-> $onehot0(rd_sel));
   a_write_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid |-> $onehot0(wr_sel));
+  assert property (@(posedge i_clk) wr_valid |-> $onehot0(wr_sel));
   a_no_write_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     cmd_busy |-> !(wr_fire && (wr_sel[SEL_CMD] || wr_sel[SEL_CMD_INDEX] || wr_sel[SEL_DATA])));
   a_load_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_load |-> cmd_busy);
+  assert property (@(posedge i_clk) cmd_load |-> cmd_busy);
 `endif
 
 endmodule

@@ -43,16 +43,24 @@ module hm_ecc_join
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_no_count_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     ({1'b0, i_evt_a.corr} + {1'b0, i_evt_b.corr} <= (ECC_COUNT_W + 1)'(2 ** ECC_COUNT_W - 1))
     && ({1'b0, i_evt_a.uncorr} + {1'b0, i_evt_b.uncorr}
         <= (ECC_COUNT_W + 1)'(2 ** ECC_COUNT_W - 1)));
   a_last_with_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (o_evt.corr != '0 || o_evt.uncorr != '0) == (o_evt.last.corr || o_evt.last.uncorr));
   c_both_report :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) a_valid && b_valid);
+  cover property (@(posedge i_clk) a_valid && b_valid);
 `endif
 
 endmodule

@@ -59,11 +59,19 @@ module hm_ecc_log
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_last_is_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (last_r == '0) || last_r.corr || last_r.uncorr);
   a_last_is_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(last_r.corr && last_r.uncorr));
+  assert property (@(posedge i_clk) !(last_r.corr && last_r.uncorr));
 `endif
 
 endmodule

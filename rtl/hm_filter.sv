@@ -278,6 +278,14 @@ module hm_filter
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   logic host_in_flight;
 
   always_comb begin
@@ -293,31 +301,31 @@ module hm_filter
   end
 
   a_no_op_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_op.valid);
+  assert property (@(posedge i_clk) i_init_busy |-> !i_op.valid);
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (cmd_idx || cmd_cfg) |-> !host_in_flight);
   a_rsp_per_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && (cmd_idx || cmd_cfg)) |-> ##DEPTH o_rsp.valid);
+  assert property (@(posedge i_clk)
+    (cmd_idx || cmd_cfg) |-> ##DEPTH o_rsp.valid);
   a_rsp_only_for_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> $past(
+  assert property (@(posedge i_clk) o_rsp.valid |-> $past(
       cmd_idx || cmd_cfg, DEPTH
   ));
   a_rsp_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
   a_op_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && i_op.valid) |-> ##DEPTH o_op.valid);
+  assert property (@(posedge i_clk)
+    i_op.valid |-> ##DEPTH o_op.valid);
   a_blocked_needs_filter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (o_flt.blocked || o_flt.sdu_fail || o_flt.gate_valid || o_flt.meter_valid)
         |-> o_flt.filter_valid);
   a_block_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_evt_blocked |-> (o_flt.sdu_fail && !o_flt.blocked && !o_flt.ecc_err));
   a_clear_only_filter_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     block_clear |-> (valid_r[S_SDU] && (op_r[S_SDU].kind == OP_HOST)));
 `endif
 

@@ -275,47 +275,41 @@ module hm_filter_cfg
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (S_CFG == S_IDX + 3 && S_SDU == S_CFG + 1)
     else $error("hm_filter_cfg: stage plan does not fit the RAM latency");
   end
 
   a_ram_single_user :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cfg_re && cfg_we));
+  assert property (@(posedge i_clk) !(cfg_re && cfg_we));
   a_one_write_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_busy |-> $onehot0(
+  assert property (@(posedge i_clk) !i_init_busy |-> $onehot0(
       {i_host_write, cfg_drain}
   ));
   a_one_read_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) $onehot0(
       {idx_hit, cfg_scrub, i_host_read}
   ));
   a_set_or_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(block_set && i_clear));
+  assert property (@(posedge i_clk) !(block_set && i_clear));
   a_latch_one_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> ($countones(
-      blocked_r ^ $past(blocked_r)
-  ) <= 1));
+  assert property (@(posedge i_clk) $countones(blocked_r ^ $past(blocked_r)) <= 1);
   a_latch_rises_on_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
-      i_rst_n
-  ) && ((blocked_r & ~$past(
-      blocked_r
-  )) != '0)) |-> $past(
-      block_set
-  ));
+  assert property (@(posedge i_clk)
+    ((blocked_r & ~$past(blocked_r)) != '0) |-> $past(block_set));
   a_latch_falls_on_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
-      i_rst_n
-  ) && (($past(
-      blocked_r
-  ) & ~blocked_r) != '0)) |-> $past(
-      i_clear
-  ));
+  assert property (@(posedge i_clk)
+    (($past(blocked_r) & ~blocked_r) != '0) |-> $past(i_clear));
   a_sdu_needs_filter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sdu_fail_r |-> fvalid_r[S_SDU]);
+  assert property (@(posedge i_clk) sdu_fail_r |-> fvalid_r[S_SDU]);
 `endif
 
 endmodule

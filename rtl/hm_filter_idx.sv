@@ -216,23 +216,31 @@ module hm_filter_idx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (S_IDX == S_IN + 3)
     else $error("hm_filter_idx: the entry is decoded three cycles after the read");
   end
 
   a_ram_single_user :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(idx_re && idx_we));
+  assert property (@(posedge i_clk) !(idx_re && idx_we));
   a_one_write_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_busy |-> $onehot0(
+  assert property (@(posedge i_clk) !i_init_busy |-> $onehot0(
       {i_host_write, idx_drain}
   ));
   a_one_read_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) $onehot0(
       {i_lookup, idx_scrub, i_host_read}
   ));
   a_event_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(idx_evt_r.corr && idx_evt_r.uncorr));
+  assert property (@(posedge i_clk) !(idx_evt_r.corr && idx_evt_r.uncorr));
 `endif
 
 endmodule

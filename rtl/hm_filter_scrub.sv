@@ -155,10 +155,18 @@ module hm_filter_scrub
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_read && o_write));
+  assert property (@(posedge i_clk) !(o_read && o_write));
   a_host_not_with_scrub :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_scrub && i_host_write));
+  assert property (@(posedge i_clk) !(i_scrub && i_host_write));
 `endif
 
 endmodule

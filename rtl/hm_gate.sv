@@ -364,6 +364,14 @@ module hm_gate
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   // Window boundaries ahead of the local time, kept beside the RAM. A step
   // marks every slot stale, because a backward step leaves old boundaries
   // ahead of the new local time. At most six ahead leaves four behind.
@@ -447,16 +455,16 @@ module hm_gate
   end
 
   a_boundary_reach :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     !i_ptp_step |-> ((running & ~has_reach) == '0));
   a_at_most_six_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |=> (ahead_count <= AHEAD_MAX));
+  assert property (@(posedge i_clk) push |=> (ahead_count <= AHEAD_MAX));
   a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(host_rsp.valid && clear_rsp.valid));
+  assert property (@(posedge i_clk) !(host_rsp.valid && clear_rsp.valid));
   a_rsp_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
   a_bank_single_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     ((host_list_re | host_list_we) & (eng_list_re | eng_list_we)) == 2'b00);
 `endif
 

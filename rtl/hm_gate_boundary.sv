@@ -460,14 +460,22 @@ module hm_gate_boundary
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_end_base :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     mode_run_r |-> (end_base == ws_r.st.cycle_start + TIME_W'(ws_r.oper.cycle_time)));
   a_chg_rel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (mode_run_r && chg_known) |-> (sums_r.chg_rel == ws_r.st.chg_time - ws_r.st.cycle_start));
   a_bank_one_user :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     !(o_list_re[0] && o_list_we[0]) && !(o_list_re[1] && o_list_we[1]));
   // Each compare of the visit sums equals the one on the visit's result
   // wherever it is used
@@ -478,56 +486,56 @@ module hm_gate_boundary
   end
 
   a_chg_near :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     chg_known |-> (sums_r.chg_near == !not_before(
       ws_r.st.chg_time, horizon_prev_r
   )));
   a_start_near :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (ws_r.st.sync == SYNC_KNOWN)
         |-> (sums_r.start_near == !not_before(
       ws_r.st.cycle_start, horizon_prev_r
   )));
   a_start_at_ref :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     ((ws_r.st.sync == SYNC_KNOWN) && (ws_r.st.chg inside {CHG_REQ, CHG_DIV}))
         |-> (sums_r.start_at_ref == not_before(
       ws_r.st.cycle_start, ws_r.st.chg_time
   )));
   a_next_at_ref :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (ws_r.st.chg inside {CHG_REQ, CHG_DIV})
         |-> (sums_r.next_at_ref == not_before(
       ws_r.st.next_start, ws_r.st.chg_time
   )));
   a_no_yield_twice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_yield |-> !wr_r.st.copy_yielded);
+  assert property (@(posedge i_clk) copy_yield |-> !wr_r.st.copy_yielded);
   a_no_copy_while_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_act_valid && wr_r.st.copying) |-> (wr_r.st.chg == CHG_NONE));
   a_flush_only_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_list_valid && push_flush_nxt) |-> (kv == B_HOLD));
   a_zero_entry_no_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_list_valid && (kv == B_ENTRY) && list_end) |-> !push_nxt);
   a_zero_cycle_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_list_valid && (kv == B_END) && list_end)
         |-> (push_nxt && (push_state_nxt == cycle_hold) && (push_octet_nxt == '0)));
   a_parked_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_list_valid && list_end) |-> (32'(st_new.idx) >= LIST_LEN));
   // Every appended boundary lies ahead of the local time, except the hold
   // boundary, which is placed at it
   a_push_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (push_nxt && i_list_valid && (kv != B_HOLD)) |-> not_before(
       push_time_nxt, i_local
   ));
   // A running gate has its next boundary ahead of the local time at every visit
   a_next_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_act_valid && run_r && (wr_r.st.chg == CHG_NONE) && !wr_r.host_mod
         && (wr_r.epoch == i_epoch))
         |-> (entry_open_r ? !not_before(

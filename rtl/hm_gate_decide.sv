@@ -625,6 +625,14 @@ module hm_gate_decide
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   // Reference count of every run, kept from the decisions and the zero
   // write-backs of the scrub
   logic [OCTET_W-1:0] model_count_r[GATES][SLOTS];
@@ -660,35 +668,35 @@ module hm_gate_decide
   end
 
   a_count_forwarded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (dec.decide && found_r && !count_bad && !ecc_drop)
         |-> (count == model_count_r[dec.gate][slot_r]));
   a_clear_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pipe_in.decide && pipe_in.clear));
+  assert property (@(posedge i_clk) !(pipe_in.decide && pipe_in.clear));
   a_scrub_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     pipe_in.scrub |-> !(pipe_in.decide || pipe_in.clear));
   a_scrub_pointer_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (32'(scrub_gate_r) < GATES) && (32'(scrub_slot_r) < SLOTS));
   a_oldest_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     pipe_r[S_SEL].decide |-> (32'(oldest_r) < SLOTS));
   a_count_write_one_user :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     fix_we |-> !(hist_r[1].valid || i_init_busy));
   a_rsp_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
   a_pass_or_reason :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_gate.pass == (o_gate.reason == REASON_NONE));
   // An op in the first cycle after init meets the last cycle of the
   // registered init. Its row is written already or forwarded by the RAM.
   a_no_read_ahead_of_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_init_busy && pipe_in.decide) |-> (32'(pipe_in.gate) <= 32'(i_init_idx)));
   a_no_count_read_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_init_busy && pipe_r[S_CNT].decide) |-> (32'(pipe_r[S_CNT].gate) <= 32'(i_init_idx)));
 `endif
 

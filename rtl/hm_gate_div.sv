@@ -164,22 +164,30 @@ module hm_gate_div
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   logic [TIME_W-1:0] early;
 
   assign early = time_r - ref_r;
 
   a_cycle_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (state_r == DS_ITER) |-> (cycle_r != '0));
   a_rem_below_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (state_r == DS_ITER) |-> (rem_next < cycle_r));
   a_result_not_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !early[TIME_W-1]);
+  assert property (@(posedge i_clk) o_valid |-> !early[TIME_W-1]);
   a_take_only_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid);
+  assert property (@(posedge i_clk) i_take |-> o_valid);
   a_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (state_r == DS_CHECK) |-> ##[1:DIGITS + 4] (state_r == DS_DONE));
 `endif
 

@@ -647,6 +647,14 @@ module hm_gate_engine
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert ((PERIOD > V_WB) && (V_SUM == V_DEC + 1) && (V_ACT == V_SUM + 1))
     else $error("hm_gate_engine: visit stages do not fit the visit period");
@@ -662,22 +670,22 @@ module hm_gate_engine
     else $error("hm_gate_engine: the engine state is sized for at most hm_pkg::LIST_LEN entries");
   end
   a_state_written_every_visit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     vw.valid |-> (st_we && (st_waddr == vw.gate)));
   a_decode_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     vd.valid |-> ((dec_corr_r & dec_uncorr_r) == '0));
   a_no_visit_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !visit_in.valid);
+  assert property (@(posedge i_clk) i_init_busy |-> !visit_in.valid);
   a_flush_is_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push_flush |-> o_push);
+  assert property (@(posedge i_clk) o_push_flush |-> o_push);
   // Visits of one gate never overlap, so a flag set at decode and a
   // write-back of the same gate never meet
   a_flags_one_gate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (vd.valid && vw.valid) |-> (vd.gate != vw.gate));
   a_one_host_visit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     visit_in.host |=> !visit_in.host [* V_WB]);
 `endif
 

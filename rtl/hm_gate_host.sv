@@ -222,19 +222,27 @@ module hm_gate_host
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_direct_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_direct |-> (state_r == HS_IDLE));
+  assert property (@(posedge i_clk) i_cmd_direct |-> (state_r == HS_IDLE));
   a_engine_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_engine_rsp.valid |-> (state_r == HS_ENGINE));
   a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_r.valid && i_engine_rsp.valid));
+  assert property (@(posedge i_clk) !(rsp_r.valid && i_engine_rsp.valid));
   a_engine_taken_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_engine_taken |-> (state_r == HS_ENGINE));
   a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && (state_r != HS_IDLE) && !o_rsp.valid) |=> $stable(
+  assert property (@(posedge i_clk)
+    ((state_r != HS_IDLE) && !o_rsp.valid) |=> $stable(
       i_cmd
   ));
 `endif

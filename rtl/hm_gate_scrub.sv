@@ -182,15 +182,23 @@ module hm_gate_scrub
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_free_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((o_re | o_we) & i_busy) == 2'b00);
+  assert property (@(posedge i_clk) ((o_re | o_we) & i_busy) == 2'b00);
   a_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_re, o_we}));
+  assert property (@(posedge i_clk) $onehot0({o_re, o_we}));
   a_write_back_clean :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (o_we != 2'b00) |-> !(dirty_r || row_written));
   a_event_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ecc.corr && o_ecc.uncorr));
+  assert property (@(posedge i_clk) !(o_ecc.corr && o_ecc.uncorr));
 `endif
 
 endmodule

@@ -428,8 +428,16 @@ module hm_gate_sequence
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_div_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
+  assert property (@(posedge i_clk) div_start |-> !div_busy);
   // At most one result of each kind per gate, which the early pick relies on
   logic [RESULTS-1:0] same_kind;
 
@@ -440,11 +448,11 @@ module hm_gate_sequence
   end
 
   a_one_result_each :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_take |-> (same_kind == '0));
+  assert property (@(posedge i_clk) div_take |-> (same_kind == '0));
   a_pick_in_visit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (res_pick != '0) |-> i_visit_valid);
+  assert property (@(posedge i_clk) (res_pick != '0) |-> i_visit_valid);
   a_restart_in_visit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> i_visit_valid);
+  assert property (@(posedge i_clk) i_restart |-> i_visit_valid);
 `endif
 
 endmodule

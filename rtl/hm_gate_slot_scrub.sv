@@ -114,16 +114,24 @@ module hm_gate_slot_scrub
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_write_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_we |-> !i_port_busy);
+  assert property (@(posedge i_clk) o_we |-> !i_port_busy);
   a_owner_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_owner_write |-> i_port_busy);
+  assert property (@(posedge i_clk) i_owner_write |-> i_port_busy);
   a_check_gate_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check |-> (32'(i_gate) < GATES));
+  assert property (@(posedge i_clk) i_check |-> (32'(i_gate) < GATES));
   a_write_gate_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_we |-> (32'(o_gate) < GATES));
+  assert property (@(posedge i_clk) o_we |-> (32'(o_gate) < GATES));
   a_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(corr && uncorr));
+  assert property (@(posedge i_clk) !(corr && uncorr));
 `endif
 
 endmodule

@@ -366,26 +366,34 @@ module hm_gate_window
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_no_push_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_push);
+  assert property (@(posedge i_clk) i_init_busy |-> !i_push);
   // Init runs one cycle late here, so a read can meet its last cycle. The
   // row is then written already or forwarded from the same cycle's write.
   a_no_read_ahead_of_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_init_busy && i_read) |-> (32'(i_read_gate) <= 32'(i_init_idx)));
   a_pointer_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_push || i_read) |-> ((32'(o_push_slot) < SLOTS) && (32'(ptr_read) < SLOTS)));
   a_push_gate_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (32'(i_push_gate) < GATES));
+  assert property (@(posedge i_clk) i_push |-> (32'(i_push_gate) < GATES));
   a_scrub_without_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub |-> !i_read);
+  assert property (@(posedge i_clk) i_scrub |-> !i_read);
   a_no_scrub_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_scrub);
+  assert property (@(posedge i_clk) i_init_busy |-> !i_scrub);
   a_flush_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |=> !bad_r[$past(i_push_gate)]);
+  assert property (@(posedge i_clk) flush |=> !bad_r[$past(i_push_gate)]);
   a_scrub_write_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_we |-> !(i_push || i_init_busy));
+  assert property (@(posedge i_clk) fix_we |-> !(i_push || i_init_busy));
 `endif
 
 endmodule

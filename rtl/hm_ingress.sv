@@ -347,6 +347,14 @@ module hm_ingress
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assume
     // The port holds a descriptor until it is taken. This is written with
     // explicit registers because Verilator 5.052 samples $stable in a |=>
@@ -357,45 +365,46 @@ module hm_ingress
     assign desc_bits = i_desc[p];
     always_ff @(posedge i_clk) begin
       desc_prev_r <= desc_bits;
-      held_r <= i_rst_n && i_desc_valid[p] && !o_desc_ready[p];
+      held_r <= i_desc_valid[p] && !o_desc_ready[p];
     end
     m_valid_held :
-    assume property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && held_r) |-> i_desc_valid[p]);
+    assume property (@(posedge i_clk) held_r |-> i_desc_valid[p]);
     m_desc_stable :
-    assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rst_n && held_r) |-> (desc_bits == desc_prev_r));
+    assume property (@(posedge i_clk)
+      held_r |-> (desc_bits == desc_prev_r));
   end
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(gnt));
+  assert property (@(posedge i_clk) $onehot0(gnt));
   a_no_ready_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> (o_desc_ready == '0));
+  assert property (@(posedge i_clk) !i_init_done |-> (o_desc_ready == '0));
   a_no_op_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !gnt_valid);
+  assert property (@(posedge i_clk) !i_init_done |-> !gnt_valid);
   a_host_gnt_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_gnt |-> i_host_req);
+  assert property (@(posedge i_clk) o_host_gnt |-> i_host_req);
   a_sweep_gnt_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sweep_gnt |-> i_sweep_req);
+  assert property (@(posedge i_clk) o_sweep_gnt |-> i_sweep_req);
   a_scrub_gnt_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_scrub_gnt |-> i_scrub_req);
+  assert property (@(posedge i_clk) o_scrub_gnt |-> i_scrub_req);
   a_pop_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (gnt[NUM_PORTS-1:0] & ~fifo_nonempty) == '0);
   a_disp_op_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     s0_op_r == (s0_valid_r && s0_kind_r != OP_DESC));
+  // A check of the reset itself, never disabled
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_next_n |=> (o_desc_ready == '0));
+  assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_next_n |=> (o_desc_ready == '0));
   a_disp_is_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     s0_disp_r |-> (s0_valid_r && s0_kind_r == OP_DESC));
   a_disp_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_disp_valid && o_disp_op_valid));
+  assert property (@(posedge i_clk) !(o_disp_valid && o_disp_op_valid));
   a_events_with_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (o_evt_malformed || o_evt_range) |-> (o_op.valid && o_op.kind == OP_DESC));
   a_events_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_evt_malformed && o_evt_range));
+  assert property (@(posedge i_clk) !(o_evt_malformed && o_evt_range));
 `endif
 
 endmodule

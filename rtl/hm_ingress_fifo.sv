@@ -92,23 +92,31 @@ module hm_ingress_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (32'(count_r) < DEPTH));
+  assert property (@(posedge i_clk) push |-> (32'(count_r) < DEPTH));
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (count_r != '0));
+  assert property (@(posedge i_clk) i_pop |-> (count_r != '0));
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
+  assert property (@(posedge i_clk) 32'(count_r) <= DEPTH);
   a_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) nonempty_r == (count_r != '0));
+  assert property (@(posedge i_clk) nonempty_r == (count_r != '0));
   a_no_ready_when_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |=> !o_ready);
+  assert property (@(posedge i_clk) !i_en |=> !o_ready);
   a_no_ready_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> (32'(count_r) < DEPTH));
+  assert property (@(posedge i_clk) o_ready |-> (32'(count_r) < DEPTH));
   a_load_at_write_pointer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     load_r == (ready_r ? (DEPTH'(1) << wr_ptr_r) : '0));
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_next_n |=> !o_ready);
+  assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_next_n |=> !o_ready);
 `endif
 
 endmodule

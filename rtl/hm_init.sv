@@ -39,16 +39,24 @@ module hm_init
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (ROWS >= 1 && ROWS <= (1 << INDEX_W))
     else $error("hm_init: ROWS out of range");
   end
   a_busy_done_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(busy_r && done_r));
+  assert property (@(posedge i_clk) !(busy_r && done_r));
   a_idx_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> (32'(idx_r) < ROWS));
+  assert property (@(posedge i_clk) busy_r |-> (32'(idx_r) < ROWS));
   a_done_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && done_r) |=> done_r);
+  assert property (@(posedge i_clk) done_r |=> done_r);
 `endif
 
 endmodule

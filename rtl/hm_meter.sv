@@ -478,6 +478,14 @@ module hm_meter
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   // Reference copies of what each meter last wrote, kept beside the pipeline
   // to check that every recurrence sees exactly its older ops.
   logic       [  TIME_W-1:0] ref_t    [METERS];
@@ -515,17 +523,17 @@ module hm_meter
   assign expect_e = (wb_st && (wb_meter == meter_r[S_BKT])) ? wb_e : ref_e[meter_r[S_BKT]];
 
   a_time_sees_older :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (st_op_r[S_TIME] && !reinit[S_TIME]) |-> (used_t == expect_t));
   a_bucket_sees_older :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (st_op_r[S_BKT] && !reinit[S_BKT])
         |-> ((64'(u_bucket.x) == 64'(expect_c)) && (64'(u_bucket.y) == 64'(expect_e))));
   a_cfg_sees_commits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (cfg_op_r[S_TIME] && !cfg_bad) |-> (cfg_r == ref_cfg[meter_r[S_TIME]]));
   a_no_init_overlap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !(wb_st || i_op.valid));
+  assert property (@(posedge i_clk) i_init_busy |-> !(wb_st || i_op.valid));
 
   // A lost state row restarts at the local time of the op plus the range ahead
   logic [TIME_W-1:0] local_time_q[S_RD+1:S_TIME+1];
@@ -538,21 +546,21 @@ module hm_meter
   end
 
   a_reinit_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     reinit[S_TIME] |=> (t_step == local_time_q[S_TIME+1] + (TIME_W'(1) << RANGE_AHEAD_LOG2)));
   a_lost_cfg_keeps_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (cfg_bad && !commit_r[S_TIME] && !reinit[S_TIME]) |=> (elapsed == '0));
 
   c_time_feedback :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) hit);
+  cover property (@(posedge i_clk) hit);
   c_bucket_feedback :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk)
     st_op_r[S_BKT] && wb_st && (wb_meter == meter_r[S_BKT]));
   c_reinit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) reinit[S_TIME]);
+  cover property (@(posedge i_clk) reinit[S_TIME]);
   c_commit_lost_cfg :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cfg_bad && commit_r[S_TIME]);
+  cover property (@(posedge i_clk) cfg_bad && commit_r[S_TIME]);
 `endif
 
 endmodule

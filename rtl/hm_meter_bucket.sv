@@ -320,6 +320,14 @@ module hm_meter_bucket
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   logic [SW-1:0] limit_c;
   logic [SW-1:0] limit_e;
 
@@ -327,25 +335,25 @@ module hm_meter_bucket
   assign limit_e = commit_r ? thr_e_r : ebs_r;
 
   a_c_within_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     valid_r |-> (!c_fin[SW-1] && (c_fin <= limit_c)));
   a_e_within_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     valid_r |-> (!e_fin[SW-1] && (e_fin <= limit_e)));
   a_c_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     valid_r |-> (c_fin < (SW'(1) << BUCKET_W)));
   a_e_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     valid_r |-> (e_fin < (SW'(1) << BUCKET_W)));
   a_one_color :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) colored_r |-> $onehot(
+  assert property (@(posedge i_clk) colored_r |-> $onehot(
       {green, yellow, red}
   ));
   a_commit_not_colored :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_r && colored_r));
+  assert property (@(posedge i_clk) !(commit_r && colored_r));
   a_latch_set_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) latch_set |-> !latch);
+  assert property (@(posedge i_clk) latch_set |-> !latch);
 `endif
 
 endmodule

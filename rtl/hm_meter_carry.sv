@@ -120,11 +120,19 @@ module hm_meter_carry
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_fresh_starts_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_reinit[S_TIME] |=> ((snap_c_r[S_MUL] == '0) && (snap_e_r[S_MUL] == '0)));
   a_fresh_stays_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_st_op[S_PRE] && i_reinit[S_PRE]) |-> ((o_c == '0) && (o_e == '0)));
 `endif
 

@@ -183,19 +183,27 @@ module hm_meter_ecc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_st_op |-> !(src_corr && src_uncorr));
+  assert property (@(posedge i_clk) i_st_op |-> !(src_corr && src_uncorr));
   a_reinit_reported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reinit |=> st_evt_r.uncorr);
+  assert property (@(posedge i_clk) reinit |=> st_evt_r.uncorr);
   a_inj_host_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inj_r[S_RD+1] |-> (inject_r != 2'b00));
+  assert property (@(posedge i_clk) inj_r[S_RD+1] |-> (inject_r != 2'b00));
   a_st_evt_with_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     !i_st_op |=> !(st_evt_r.corr || st_evt_r.uncorr));
   a_cfg_bad_reported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_bad_r |-> cfg_evt_r.uncorr);
+  assert property (@(posedge i_clk) cfg_bad_r |-> cfg_evt_r.uncorr);
   a_fix_only_corrected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fix_cfg |-> !cfg_bad_r);
+  assert property (@(posedge i_clk) o_fix_cfg |-> !cfg_bad_r);
 `endif
 
 endmodule

@@ -165,6 +165,14 @@ module hm_meter_fwd
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   logic [OLDER:0] commit_any;
   logic [OLDER:0] commit_here;
 
@@ -179,23 +187,23 @@ module hm_meter_fwd
 
   // One register holds the command, so one commit at most may be in flight
   a_one_commit_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(commit_any));
+  assert property (@(posedge i_clk) $onehot0(commit_any));
   a_cfg_from_one_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_new |-> $onehot(commit_here));
+  assert property (@(posedge i_clk) cfg_new |-> $onehot(commit_here));
   a_commit_writes_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_older_commit[WB] |-> i_older_st_op[WB]);
   a_inj_is_state_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_older_inj[0] |-> i_older_st_op[0]) and (i_older_inj[WB] |-> i_older_st_op[WB]));
   a_state_reads_cfg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_rd_st_op |-> i_rd_cfg_op) and (i_st_op |-> i_cfg_op));
 
   c_snoop_and_ovr :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) snoop && ovr_st_r);
+  cover property (@(posedge i_clk) snoop && ovr_st_r);
   c_two_time_sources :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) !$onehot0(t_match));
+  cover property (@(posedge i_clk) !$onehot0(t_match));
 `endif
 
 endmodule

@@ -307,30 +307,38 @@ module hm_meter_stage
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_one_class :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) $onehot0(
       {desc_use, sweep_use, scrub_use, host_mine}
   ));
   a_host_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) $onehot0(
       {rd_commit, rd_clear, rd_cfg_read, rd_st_read}
   ));
   a_accepted_no_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (rd_commit || rd_clear || rd_cfg_read || rd_st_read) |-> (host_err == CERR_NONE));
   a_meter_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_cfg_op |-> (32'(rd_meter) < METERS));
+  assert property (@(posedge i_clk) rd_cfg_op |-> (32'(rd_meter) < METERS));
   a_step_uses_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_step |-> rd_st_op);
+  assert property (@(posedge i_clk) rd_step |-> rd_st_op);
   a_colored_is_desc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_colorable |-> desc_use);
+  assert property (@(posedge i_clk) rd_colorable |-> desc_use);
   a_state_reads_cfg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_st_op |-> rd_cfg_op);
+  assert property (@(posedge i_clk) rd_st_op |-> rd_cfg_op);
   a_out_of_range_no_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (desc_use && !i_op.in_range) |-> !rd_step);
   a_flags_follow_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_cfg_op || host_mine) |-> i_op.valid);
+  assert property (@(posedge i_clk) (rd_cfg_op || host_mine) |-> i_op.valid);
 `endif
 
 endmodule

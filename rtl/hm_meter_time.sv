@@ -61,6 +61,14 @@ module hm_meter_time
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   localparam logic [TIME_W-1:0] ELAPSED_MAX = TIME_W'((64'd1 << ELAPSED_W) - 1);
 
   logic [TIME_W-1:0] prev_q;
@@ -87,29 +95,29 @@ module hm_meter_time
   assign retreat = prev_q - t_last_r;
 
   a_elapsed_is_advance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (elapsed_r != '0) |-> ((t_last_r > prev_q) && ((advance == TIME_W'(elapsed_r))
         || ((advance > ELAPSED_MAX) && (TIME_W'(elapsed_r) == ELAPSED_MAX)))));
   a_forward_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (step_q && !no_refill_q && !reinit_q && (t_last_r > prev_q)) |-> (elapsed_r != '0));
   a_backward_by_rebase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (t_last_r < prev_q) |-> (reinit_q || (step_q && (retreat > TIME_W'(REBASE)))));
   a_small_backward_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (step_q && !reinit_q && (time_q < prev_q) && (prev_q - time_q <= TIME_W'(REBASE)))
         |-> (t_last_r == prev_q));
   a_no_step_no_elapsed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !step_q |-> (elapsed_r == '0));
+  assert property (@(posedge i_clk) !step_q |-> (elapsed_r == '0));
   a_no_step_keeps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (st_op_q && !step_q && !reinit_q) |-> (t_last_r == prev_q));
   a_reinit_restarts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     reinit_q |-> ((t_last_r == restart_q) && (elapsed_r == '0)));
   a_no_refill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) no_refill_q |-> (elapsed_r == '0));
+  assert property (@(posedge i_clk) no_refill_q |-> (elapsed_r == '0));
 `endif
 
 endmodule

@@ -215,6 +215,14 @@ module hm_meter_wb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   logic [       1:0] host_open;
   logic [ADDR_W-1:0] meter_q;
 
@@ -231,27 +239,27 @@ module hm_meter_wb
   end
 
   a_one_host_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) host_open <= 2'd1);
+  assert property (@(posedge i_clk) host_open <= 2'd1);
   a_rsp_for_host_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> (host_open == 2'd1));
+  assert property (@(posedge i_clk) o_rsp.valid |-> (host_open == 2'd1));
   a_rsp_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |=> !o_rsp.valid);
+  assert property (@(posedge i_clk) o_rsp.valid |=> !o_rsp.valid);
   a_rsp_zero_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
   a_latch_stored :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_latch_set |=> latch_q[$past(i_meter)]);
+  assert property (@(posedge i_clk) i_latch_set |=> latch_q[$past(i_meter)]);
   a_latch_set_needs_red :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_latch_set |-> (i_metered && (i_color == COLOR_RED) && i_latch));
   a_metered_is_desc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_metered |-> desc_r[S_WB]);
+  assert property (@(posedge i_clk) i_metered |-> desc_r[S_WB]);
   a_one_cfg_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({init_wr, i_commit, cfg_fix}));
+  assert property (@(posedge i_clk) $onehot0({init_wr, i_commit, cfg_fix}));
   a_commit_writes_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> i_st_op);
+  assert property (@(posedge i_clk) i_commit |-> i_st_op);
 
   c_commit_then_frame :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk)
     i_commit ##1 (desc_r[S_WB] && (i_meter == meter_q)));
 `endif
 

@@ -488,14 +488,25 @@ module hm_psfp
 
   assign rst_n = unit_rst_n[RST_CSR];
 
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= rst_n;
+  assign assert_off = !(rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
+  // Checks of the reset itself, never disabled
   a_reset_copies_equal :
-  assert property (@(posedge i_clk) 1'b1 |=> (unit_rst_n == '0 || unit_rst_n == '1));
+  assert property (@(posedge i_clk) disable iff (1'b0)
+    1'b1 |=> (unit_rst_n == '0 || unit_rst_n == '1));
 
   // No transfer on any port while the internal reset is low. Checked from the
   // early reset, so that the random start state of a simulation is left out.
   a_no_transfer_in_reset :
-  assert property (@(posedge i_clk) !rst_next_n |=> (!rst_n && o_desc_ready == '0
-    && !o_axi_awready && !o_axi_wready && !o_axi_arready && !o_axi_bvalid && !o_axi_rvalid));
+  assert property (@(posedge i_clk) disable iff (1'b0)
+    !rst_next_n |=> (!rst_n && o_desc_ready == '0 && !o_axi_awready && !o_axi_wready
+      && !o_axi_arready && !o_axi_bvalid && !o_axi_rvalid));
 
   // Dispatch delayed by L, which the result must match
   always_ff @(posedge i_clk) begin
@@ -515,14 +526,14 @@ module hm_psfp
   end
 
   a_result_after_latency :
-  assert property (@(posedge i_clk) disable iff (!rst_n) o_res_valid == check_valid_r[LATENCY]);
+  assert property (@(posedge i_clk) o_res_valid == check_valid_r[LATENCY]);
   a_result_port :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk)
     o_res_valid |-> (o_res_port == check_port_r[LATENCY]));
   a_dispatch_kinds_exclusive :
-  assert property (@(posedge i_clk) disable iff (!rst_n) !(o_disp_valid && o_disp_op_valid));
+  assert property (@(posedge i_clk) !(o_disp_valid && o_disp_op_valid));
   a_dispatch_port_range :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk)
     o_disp_valid |-> (o_disp_port < PORT_W'(NUM_PORTS)));
 
   // Descriptor ports: valid and descriptor held until ready
@@ -536,32 +547,32 @@ module hm_psfp
     always_ff @(posedge i_clk) desc_last <= desc;
 
     a_desc_valid_held :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
-      (rst_n && i_desc_valid[p] && !o_desc_ready[p]) |=> i_desc_valid[p]);
+    assert property (@(posedge i_clk)
+      (i_desc_valid[p] && !o_desc_ready[p]) |=> i_desc_valid[p]);
     a_desc_stable :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
-      (rst_n && i_desc_valid[p] && !o_desc_ready[p]) |=> (desc == desc_last));
+    assert property (@(posedge i_clk)
+      (i_desc_valid[p] && !o_desc_ready[p]) |=> (desc == desc_last));
   end
 
   // AXI4-Lite: every channel holds valid and payload until ready
   a_axi_aw_held :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-    (rst_n && i_axi_awvalid && !o_axi_awready) |=> (i_axi_awvalid && $stable(i_axi_awaddr)
+  assert property (@(posedge i_clk)
+    (i_axi_awvalid && !o_axi_awready) |=> (i_axi_awvalid && $stable(i_axi_awaddr)
       && $stable(i_axi_awprot)));
   a_axi_w_held :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-    (rst_n && i_axi_wvalid && !o_axi_wready) |=> (i_axi_wvalid && $stable(i_axi_wdata)
+  assert property (@(posedge i_clk)
+    (i_axi_wvalid && !o_axi_wready) |=> (i_axi_wvalid && $stable(i_axi_wdata)
       && $stable(i_axi_wstrb)));
   a_axi_ar_held :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-    (rst_n && i_axi_arvalid && !o_axi_arready) |=> (i_axi_arvalid && $stable(i_axi_araddr)
+  assert property (@(posedge i_clk)
+    (i_axi_arvalid && !o_axi_arready) |=> (i_axi_arvalid && $stable(i_axi_araddr)
       && $stable(i_axi_arprot)));
   a_axi_b_held :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-    (rst_n && o_axi_bvalid && !i_axi_bready) |=> (o_axi_bvalid && $stable(o_axi_bresp)));
+  assert property (@(posedge i_clk)
+    (o_axi_bvalid && !i_axi_bready) |=> (o_axi_bvalid && $stable(o_axi_bresp)));
   a_axi_r_held :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-    (rst_n && o_axi_rvalid && !i_axi_rready) |=> (o_axi_rvalid && $stable(o_axi_rdata)
+  assert property (@(posedge i_clk)
+    (o_axi_rvalid && !i_axi_rready) |=> (o_axi_rvalid && $stable(o_axi_rdata)
       && $stable(o_axi_rresp)));
 `endif
 

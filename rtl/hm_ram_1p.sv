@@ -153,10 +153,18 @@ module hm_ram_1p #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_no_read_and_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_re && i_we));
+  assert property (@(posedge i_clk) !(i_re && i_we));
   a_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_re || i_we) |-> (32'(i_addr) < DEPTH));
+  assert property (@(posedge i_clk) (i_re || i_we) |-> (32'(i_addr) < DEPTH));
 `endif
 
 endmodule

@@ -189,10 +189,18 @@ module hm_ram_2p #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_raddr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_re |-> (32'(i_raddr) < DEPTH));
+  assert property (@(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH));
   a_waddr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> (32'(i_waddr) < DEPTH));
+  assert property (@(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH));
 `endif
 
 endmodule

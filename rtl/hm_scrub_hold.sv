@@ -94,13 +94,21 @@ module hm_scrub_hold #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (LAG >= 2)
     else $error("hm_scrub_hold: LAG must be at least two");
   end
 
   a_no_write_with_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_drain && i_write));
+  assert property (@(posedge i_clk) !(o_drain && i_write));
 `endif
 
 endmodule

@@ -634,6 +634,14 @@ module hm_seqrec
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   localparam int unsigned DEPTH = S_WB - S_MAP;
 
   logic host_in_flight;
@@ -661,43 +669,43 @@ module hm_seqrec
   end
 
   a_no_op_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_init_busy |-> !(i_op_sid.valid || i_op_act.valid || wb_we_r));
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) host_mine |-> !host_in_flight);
+  assert property (@(posedge i_clk) host_mine |-> !host_in_flight);
   a_rsp_per_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid == host_q[DEPTH]);
+  assert property (@(posedge i_clk) o_rsp.valid == host_q[DEPTH]);
   a_rsp_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
   a_seq_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     !(o_seq.drop || o_seq.recovered || o_seq.upd.valid) |-> (o_seq == '0));
   a_seq_drop_reason :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_seq.drop == (o_seq.reason != REASON_NONE));
   a_seq_update_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_seq.upd.valid == (o_seq.upd.inc != '0));
   a_seq_lost_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_seq.upd.inc[SCNT_LOST] == (o_seq.upd.lost != '0));
   a_latent_with_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_latent |-> $past(
+  assert property (@(posedge i_clk) o_evt_latent |-> $past(
       step_frame || step_visit
   ));
 
   // The late op is the same op, and a frame reaches recovery only with a pass
   a_late_op_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (dec_kind != SEQ_KIND_NONE) |-> (i_op_act.valid && (i_op_act.kind == (
         ((dec_kind == SEQ_KIND_FRAME) ? OP_DESC
         : (dec_kind == SEQ_KIND_VISIT) ? OP_SWEEP
         : (dec_kind == SEQ_KIND_SCRUB) ? OP_SCRUB : OP_HOST)))));
   a_pass_is_descriptor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_act_pass |-> (i_op_act.valid && (i_op_act.kind == OP_DESC)));
   a_late_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     ((dec_kind == SEQ_KIND_VISIT) || (dec_kind == SEQ_KIND_SCRUB))
         |-> (SEQ_FN_W'(i_op_act.index) == func_r[S_DEC]));
 
@@ -718,19 +726,19 @@ module hm_seqrec
       : ref_state[ADDR_W'(step_func)];
 
   a_step_sees_older :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     ((step_kind != SEQ_KIND_NONE) && !step_st_uncorr) |-> (step_state == expect_state));
   a_lost_row_rewritten :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (step_steps_r && step_st_uncorr) |=> (wb_we_r && (wb_inject_r == '0 || $past(
       step_reset || step_clear
   ))));
 
   c_frame_on_frame :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk)
     step_frame && wb_we_r && (wb_func_r == step_func));
   c_lost_state :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_steps_r && step_st_uncorr);
+  cover property (@(posedge i_clk) step_steps_r && step_st_uncorr);
 `endif
 
 endmodule

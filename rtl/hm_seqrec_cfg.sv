@@ -173,19 +173,27 @@ module hm_seqrec_cfg
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (S_CFG_OUT == S_CFG + 4)
     else $error("hm_seqrec_cfg: the row is registered four cycles after the read");
   end
 
   a_ram_single_user :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(re && we));
+  assert property (@(posedge i_clk) !(re && we));
   a_read_or_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_read && i_write));
+  assert property (@(posedge i_clk) !(i_read && i_write));
   a_drain_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain |-> !(i_read || i_write));
+  assert property (@(posedge i_clk) drain |-> !(i_read || i_write));
   a_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(corr_r && uncorr_r));
+  assert property (@(posedge i_clk) !(corr_r && uncorr_r));
 
   // Reference copy of the last row written, kept beside the RAM
   seq_cfg_t ref_cfg    [            FUNCS];
@@ -213,13 +221,13 @@ module hm_seqrec_cfg
   end
 
   a_read_sees_writes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (was_read_r && !uncorr_r) |-> (cfg_r == read_q[S_CFG_OUT]));
 
   c_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) drain);
+  cover property (@(posedge i_clk) drain);
   c_capture :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_out_scrub && corr_r);
+  cover property (@(posedge i_clk) i_out_scrub && corr_r);
 `endif
 
 endmodule

@@ -135,6 +135,14 @@ module hm_seqrec_fwd
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   logic hit_r;
 
   always_ff @(posedge i_clk) begin
@@ -146,19 +154,19 @@ module hm_seqrec_fwd
   end
 
   a_hit_writes_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_r |-> i_wb_we);
+  assert property (@(posedge i_clk) hit_r |-> i_wb_we);
   a_inject_is_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     ((i_wb_inject != '0) |-> i_wb_we) and ((i_step_inject != '0) |-> i_step_writes));
   a_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_corr && o_uncorr));
+  assert property (@(posedge i_clk) !(o_corr && o_uncorr));
 
   c_snoop_and_ovr :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) snoop && ovr_r);
+  cover property (@(posedge i_clk) snoop && ovr_r);
   c_hit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) hit);
+  cover property (@(posedge i_clk) hit);
   c_all_sources :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) hit && snoop && ovr_r);
+  cover property (@(posedge i_clk) hit && snoop && ovr_r);
 `endif
 
 endmodule

@@ -208,26 +208,34 @@ module hm_seqrec_map
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (S_MAP_OUT == S_MAP_DEC + 1 && S_MAP_DEC == S_MAP + 2)
     else $error("hm_seqrec_map: the row is decoded two cycles after the read");
   end
 
   a_ram_single_user :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(re && we));
+  assert property (@(posedge i_clk) !(re && we));
   a_one_user :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) $onehot0(
       {i_lookup, i_host_read, i_host_write}
   ));
   a_no_scrub_with_host :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_scrub |-> !(i_lookup || i_host_read || i_host_write));
   a_drain_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain |-> !(busy || scrub_read));
+  assert property (@(posedge i_clk) drain |-> !(busy || scrub_read));
   a_event_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(evt_r.corr && evt_r.uncorr));
+  assert property (@(posedge i_clk) !(evt_r.corr && evt_r.uncorr));
   c_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) drain);
+  cover property (@(posedge i_clk) drain);
 `endif
 
 endmodule

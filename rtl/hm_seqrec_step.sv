@@ -281,27 +281,35 @@ module hm_seqrec_step
   logic unused_clock;
   assign unused_clock = i_clk ^ i_rst_n;
 `else
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_one_verdict :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({accept, duplicate, rogue}));
+  assert property (@(posedge i_clk) $onehot0({accept, duplicate, rogue}));
   a_verdict_needs_number :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (accept || duplicate || rogue) |-> (i_frame && i_seq_valid));
   a_one_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) $onehot0(
       {i_frame, i_visit, i_arm, i_reset, i_clear}
   ));
   a_history_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (accept && (i_cfg.alg == SEQ_ALG_VECTOR)) |-> ((o_state.history & ~hist_mask) == '0));
   a_lost_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead |-> (32'(lost) < 32'(hist_len)));
+  assert property (@(posedge i_clk) ahead |-> (32'(lost) < 32'(hist_len)));
   a_frame_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame |-> (o_inc != '0));
+  assert property (@(posedge i_clk) i_frame |-> (o_inc != '0));
   a_visit_counts_resets :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_visit |-> ((o_inc & ~NUM_SEQ_CNT'((1 << SCNT_RESETS) | (1 << SCNT_LATENT_RESETS))) == '0));
   a_acc_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (run && (SUM_W'(i_state.lat_acc) >= ACC_MIN)) |-> (SUM_W'(o_state.lat_acc) >= ACC_MIN));
 `endif
 

@@ -50,6 +50,14 @@ module hm_seqrec_tick
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (LAG >= 2)
     else $error("hm_seqrec_tick: LAG must be at least two");
@@ -74,12 +82,12 @@ module hm_seqrec_tick
   end
 
   a_late_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (cycles_r >= LAG) |-> (o_tick_late == tick_q[LAG]));
   a_early_copy_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cycles_r < LAG) |-> (o_tick_late == '0));
+  assert property (@(posedge i_clk) (cycles_r < LAG) |-> (o_tick_late == '0));
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tick_div == $past(
+  assert property (@(posedge i_clk) (i_tick_div == $past(
       i_tick_div
   )) |-> (count_r <= i_tick_div));
 `endif

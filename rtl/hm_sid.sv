@@ -473,6 +473,14 @@ module hm_sid
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (ROWS >= 2 && ROWS == (1 << ROW_W))
     else $error("hm_sid: ROWS must be a power of two");
@@ -483,18 +491,18 @@ module hm_sid
   end
 
   a_one_op_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({op_desc, op_host, op_scrub}));
+  assert property (@(posedge i_clk) $onehot0({op_desc, op_host, op_scrub}));
   a_no_op_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !i_op.valid);
+  assert property (@(posedge i_clk) i_init_busy |-> !i_op.valid);
   a_sid_only_desc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (o_sid != '0) |-> (o_op.valid && o_op.kind == OP_DESC && !o_op.malformed));
   a_multi_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_multi_hit == o_sid.multi_hit);
+  assert property (@(posedge i_clk) o_evt_multi_hit == o_sid.multi_hit);
   a_no_handle_on_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sid.ecc_err |-> !o_sid.handle_valid);
+  assert property (@(posedge i_clk) o_sid.ecc_err |-> !o_sid.handle_valid);
   a_lookup_on_every_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) look_r[S_ECC] |-> (read_r[S_ECC] == '1));
+  assert property (@(posedge i_clk) look_r[S_ECC] |-> (read_r[S_ECC] == '1));
 `endif
 
 endmodule

@@ -142,16 +142,24 @@ module hm_sid_cam
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (DEPTH == (1 << IDX_W))
     else $error("hm_sid_cam: DEPTH must be a power of two");
   end
   a_first_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) $onehot0(
       first
   ) && ((first != '0) == (match_r != '0)));
   a_first_lowest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     hit_nxt |-> match_r[index_nxt] && ((match_r & ((DEPTH'(1) << index_nxt) - DEPTH'(1))) == '0));
 `endif
 

@@ -104,31 +104,33 @@ module hm_sid_ecc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (SID_WAYS < (1 << ECC_COUNT_W))
     else $error("hm_sid_ecc: ECC_COUNT_W too narrow for every way");
   end
 
   a_count_corr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> (o_ecc.corr == ECC_COUNT_W'($countones(
-      $past(i_corr)
-  ))));
+  assert property (@(posedge i_clk)
+    o_ecc.corr == ECC_COUNT_W'($countones($past(i_corr))));
   a_count_uncorr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> (o_ecc.uncorr == ECC_COUNT_W'($countones(
-      $past(i_uncorr)
-  ))));
+  assert property (@(posedge i_clk)
+    o_ecc.uncorr == ECC_COUNT_W'($countones($past(i_uncorr))));
   a_logged_with_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     ((o_ecc.corr != '0) || (o_ecc.uncorr != '0)) == (o_ecc.last.corr || o_ecc.last.uncorr));
   a_logged_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_ecc.last.corr |-> (o_ecc.uncorr == '0));
   a_capture_corrected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_capture |-> i_corr[fix_way]);
+  assert property (@(posedge i_clk) fix_capture |-> i_corr[fix_way]);
 `endif
 
 endmodule

@@ -140,6 +140,14 @@ module hm_sid_host
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (S_READ < S_ECC && S_ECC < S_SEL)
     else $error("hm_sid_host: stage order");
@@ -160,25 +168,25 @@ module hm_sid_host
   end
 
   a_one_cmd_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_host |-> !outstanding_r);
+  assert property (@(posedge i_clk) o_op_host |-> !outstanding_r);
   a_rsp_follows_cmd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> outstanding_r);
+  assert property (@(posedge i_clk) o_rsp.valid |-> outstanding_r);
   a_rsp_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_op_host |-> ##(S_SEL + 1 - S_READ) o_rsp.valid);
   a_rsp_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
   a_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (outstanding_r && !o_rsp.valid) |-> $stable(
       i_cmd
   ));
   a_one_decode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) $onehot0(
       {o_way_read, o_way_write, o_lookup, cam_read, o_cam_write}
   ));
   a_refused_changes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (host_err != CERR_NONE) |-> !(o_way_write || o_cam_write));
 `endif
 

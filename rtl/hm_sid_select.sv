@@ -134,19 +134,27 @@ module hm_sid_select
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   // A pair reports its even way, so an odd way comes only from a narrow match
   a_odd_way_narrow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (sel_hit && !sel_in_cam && sel_loc[ROW_W]) |-> ((narrow_r & ODD_WAYS) != '0));
   a_cam_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     sel_in_cam |-> (i_cam_hit && (cand_hit == '0)));
   a_multi_needs_two :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_multi |-> (($countones(
+  assert property (@(posedge i_clk) sel_multi |-> (($countones(
       cand_hit
   ) + 32'(i_cam_hit) >= 2) || ((i_cam_ones & i_cam_zeros) != '0)));
   a_hit_when_any :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     sel_hit == ((cand_hit != '0) || i_cam_hit));
 `endif
 

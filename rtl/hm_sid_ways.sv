@@ -139,19 +139,27 @@ module hm_sid_ways
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_way_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ram_re & ram_we) == '0);
+  assert property (@(posedge i_clk) (ram_re & ram_we) == '0);
   a_one_write_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) $onehot0(
       {init_write, i_host_write, i_drain}
   ));
   a_one_way_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_write |-> $onehot0(ram_we));
+  assert property (@(posedge i_clk) !init_write |-> $onehot0(ram_we));
   a_lookup_reads_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_lookup && !init_write) |-> (ram_re == '1));
   a_flag_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (corr_r & uncorr_r) == '0);
+  assert property (@(posedge i_clk) (corr_r & uncorr_r) == '0);
 `endif
 
 endmodule

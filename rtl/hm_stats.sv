@@ -373,6 +373,14 @@ module hm_stats
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   logic cmd_in_flight;
 
   always_comb begin
@@ -384,34 +392,34 @@ module hm_stats
   end
 
   a_no_op_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_init_busy |-> !i_op.valid && !i_upd.valid && !i_upd.seq.valid);
   a_update_is_descriptor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_upd.valid |-> (i_op.valid && (i_op.kind == OP_DESC)));
   a_seq_update_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_upd.seq.valid |-> (i_op.valid && (i_op.kind inside {OP_DESC, OP_SWEEP})));
   a_seq_update_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_upd.seq.valid |-> (32'(i_upd.seq.func) < SEQ_FUNCS));
   a_update_ids :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_upd.valid |-> (!i_upd.filter_valid || (32'(i_upd.filter_id) < FILTERS))
         && (!i_upd.meter_valid || ((32'(i_upd.meter_id) < METERS)
         && (32'(i_upd.color) < NUM_METER_CNT))));
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (cmd_filter || cmd_meter || cmd_seq) |-> !cmd_in_flight);
   a_rsp_per_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rst_n && (cmd_filter || cmd_meter || cmd_seq)) |-> ##(RSP_STAGE + 1) o_rsp.valid);
+  assert property (@(posedge i_clk)
+    (cmd_filter || cmd_meter || cmd_seq) |-> ##(RSP_STAGE + 1) o_rsp.valid);
   a_rsp_only_for_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |-> $past(
+  assert property (@(posedge i_clk) o_rsp.valid |-> $past(
       cmd_filter || cmd_meter || cmd_seq, RSP_STAGE + 1
   ));
   a_rsp_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
 `endif
 
 endmodule

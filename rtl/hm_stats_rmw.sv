@@ -229,25 +229,33 @@ module hm_stats_rmw
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (COUNTERS >= 1 && (1 << SEL_W) >= COUNTERS && ADD_SLOT <= COUNTERS)
     else $error("hm_stats_rmw: bad COUNTERS or ADD_SLOT");
   end
 
   a_no_op_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_init_busy |-> !i_valid && !valid_r[S_WR]);
   a_row_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_valid |-> (32'(i_row) < ROWS) && (32'(i_sel) < COUNTERS));
 
   // Every older op on the row that has not yet written must be forwarded
   for (genvar s = S_WR; s <= S_LAST; s++) begin : g_fwd_check
     a_forward_hazard :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk)
       (valid_r[S_ECC] && valid_r[s] && (row_r[s] == row_r[S_ECC])) |-> fwd_r[s]);
     a_forward_real :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk)
       fwd_r[s] |-> (valid_r[S_ECC] && valid_r[s] && (row_r[s] == row_r[S_ECC])));
   end
 `endif

@@ -74,14 +74,22 @@ module hm_sweep
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   a_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req && !i_gnt) |=> (o_req && $stable(
+  assert property (@(posedge i_clk) (o_req && !i_gnt) |=> (o_req && $stable(
       o_index
   )));
   a_index_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> (32'(o_index) < ROWS));
+  assert property (@(posedge i_clk) o_req |-> (32'(o_index) < ROWS));
   a_idle_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !o_req);
+  assert property (@(posedge i_clk) !i_init_done |-> !o_req);
 `endif
 
 endmodule
