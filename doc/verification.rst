@@ -252,6 +252,16 @@ lines.
        before the internal reset and must return, and a read and then a write
        is due in its first cycle and must be lost. Descriptors taken in the
        delay are lost with the FIFOs.
+   * - ``reset_short_pulses``
+     - Resets of 1, 2, 3 and 4 cycles, each in mid-traffic with minimum-size
+       frames on all twelve ports and the host writing the 16 ``DATA`` words
+       back to back at the full rate of the bus through it, with every
+       assertion on. Each gives an internal reset of its own length three
+       cycles later with no transfer in it, and the burst written after it
+       reads back. The tables are set up again under the same load, an
+       ``INT_ENABLE`` write reads back, and the traffic is drained and every
+       counter read back, so that every descriptor taken after the reset has
+       its result from the model and none is lost.
    * - ``meter_cases``
      - A gate-closed frame between two frames of one meter (the second must
        be green), frames exactly equal to the bucket in both modes, CIR

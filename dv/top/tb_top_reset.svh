@@ -374,3 +374,123 @@ task automatic test_reset_delay();
   drain();
   check_all_counters(12, 12);
 endtask
+
+// SHORT RESET PULSES
+// Resets of one to four cycles on rst_n, each in mid-traffic with
+// minimum-size frames on all twelve ports and the host writing the DATA
+// words back to back at the full rate of the bus through it, with every
+// assertion on. Each must give an internal reset of its own length three
+// cycles later, with no transfer in it. The last burst, written after the
+// reset, must read back. The tables are set up again under the same load,
+// and every descriptor taken after the reset must come back with the
+// model's result and be counted.
+localparam int unsigned SHORT_PULSES = 4;
+
+bit          reset_burst_run;
+bit          reset_burst_done;
+int unsigned reset_bursts;
+int unsigned reset_bursts_lost;
+int unsigned reset_bursts_ok;
+logic [31:0] reset_burst_data[DATA_WORDS];  // the last burst that was not lost
+
+// Writes every DATA word in bursts at the full rate of the bus, with new
+// values in each, until stopped. No command runs meanwhile, so the words
+// keep what the last burst wrote.
+task automatic reset_host_bursts();
+  logic [15:0] addr[$];
+  logic [31:0] data[$];
+  logic [ 1:0] resp[$];
+  bit          lost;
+  while (reset_burst_run) begin
+    addr.delete();
+    data.delete();
+    for (int w = 0; w < DATA_WORDS; w++) begin
+      addr.push_back(REG_DATA + 16'(4 * w));
+      data.push_back(scramble(reset_bursts, w));
+    end
+    axi_write_burst(addr, data, resp, lost);
+    reset_bursts++;
+    // A burst cut by a reset drops its valids at this edge, so the next one
+    // starts one cycle later, as in the host driver
+    if (lost) begin
+      reset_bursts_lost++;
+      @(posedge clk);
+      continue;
+    end
+    foreach (resp[i]) begin
+      check(resp[i] == RESP_OKAY, $sformatf("DATA[%0d] write answered %0d", i, resp[i]));
+    end
+    foreach (data[i]) reset_burst_data[i] = data[i];
+    reset_bursts_ok++;
+  end
+  reset_burst_done = 1;
+endtask
+
+task automatic test_reset_short_pulses();
+  longint unsigned count_after;
+  int unsigned     resets;
+  int unsigned     bursts;
+  int unsigned     bursts_ok;
+  start_block();
+  reset_setup_streams(1);
+  for (int length = 1; length <= SHORT_PULSES; length++) begin
+    for (int p = 0; p < NUM_PORTS; p++) traffic_on(p, p, 1, 1, MIN_FRAME, MIN_FRAME, 0);
+    run_cycles(1_000);
+
+    // The host is idle but for the bursts, which run through the reset
+    reset_counts_clear();
+    resets = resets_seen;
+    bursts = reset_bursts;
+    reset_burst_run  = 1;
+    reset_burst_done = 0;
+    fork
+      reset_host_bursts();
+    join_none
+    run_cycles(200);
+    reset_at_offer(length);
+    to_first_cycle();
+
+    // A burst that is not lost and ends after the reset wrote every word
+    // after it. The bursts stop after the first of them.
+    bursts_ok = reset_bursts_ok;
+    wait (reset_bursts_ok > bursts_ok);
+    reset_burst_run = 0;
+    wait (reset_burst_done);
+    check(resets_seen == resets + 1, $sformatf("reset of %0d cycles not seen", length));
+    check(reset_first_cycle == rst_n_low_cycle + 3 &&
+          reset_end_cycle == rst_n_low_cycle + 3 + length, $sformatf(
+          "reset of %0d cycles: internal reset from +%0d to +%0d",
+          length,
+          reset_first_cycle - rst_n_low_cycle,
+          reset_end_cycle - rst_n_low_cycle
+          ));
+    check(reset_bursts > bursts + 2, $sformatf("reset of %0d cycles: %0d bursts", length,
+                                               reset_bursts - bursts));
+    check(lost_in_reset > 0, "no descriptor in flight at the internal reset");
+    for (int w = 0; w < DATA_WORDS; w++) begin
+      reg_expect(REG_DATA + 16'(4 * w), reset_burst_data[w],
+                 $sformatf("DATA[%0d] after the reset", w));
+    end
+
+    // Set up again under the same load
+    wait_init();
+    count_after = results;
+    reset_ports_default();
+    reset_setup_streams(1);
+    reg_write(REG_INT_ENABLE, 32'(12'hA5A + length));
+    reg_expect(REG_INT_ENABLE, 32'(12'hA5A + length), "INT_ENABLE after the reset");
+    run_cycles(2_000);
+    check(results > count_after + 1_000, $sformatf("reset of %0d cycles: %0d results after it",
+                                                  length, results - count_after));
+    $display("MEASURE %s reset_cycles=%0d bursts=%0d delay_accepted=%0d lost_in_reset=%0d",
+             test_name, length, reset_bursts - bursts, delay_accepted, lost_in_reset);
+    $display("MEASURE %s reset_cycles=%0d results_after=%0d", test_name, length,
+             results - count_after);
+
+    // Every descriptor taken since the reset is answered and counted
+    drain();
+    check_all_counters(12, 12);
+  end
+  check(reset_transfers == 0, "transfers during internal reset");
+  check(reset_bursts_lost > 0, "no burst was cut by a reset");
+endtask

@@ -64,6 +64,7 @@
 `define TB_TEST_reset_first_cycle
 `define TB_TEST_reset_pulse
 `define TB_TEST_reset_delay
+`define TB_TEST_reset_short_pulses
 `endif
 // Each test runs as a process of its own, so that Verilator builds it as a
 // coroutine of its own instead of inlining every test into one.
@@ -177,6 +178,9 @@ task automatic run_test(string name);
     `endif
     `ifdef TB_TEST_reset_delay
     "reset_delay":                fork test_reset_delay(); join
+    `endif
+    `ifdef TB_TEST_reset_short_pulses
+    "reset_short_pulses":         fork test_reset_short_pulses(); join
     `endif
     default:                      order_test(name);
   endcase
