@@ -18,6 +18,15 @@ statistics and the forwarding of the meter and of the gate's octet counts
 (``make formal``). Planted one-line faults check that
 the tests can fail (``make mutants``, table ``dv/mutants.tsv``).
 
+Assertions and reset: each RTL module with concurrent assertions declares
+``default disable iff ($sampled(assert_off))``, where ``assert_off`` is high
+while the module's copy of the internal reset is low and in the cycle after
+it, so that no implication whose cycles touch a reset cycle is checked
+whatever the reset's length, every check is on from the second cycle after
+reset, and both simulators agree (the simulator takes a disable condition at
+its current value, Verilator at its sampled one); only the checks of the
+reset itself carry ``disable iff (1'b0)`` instead.
+
 In ``make ci`` each top-level test of ``dv/tests_top.list`` runs once, in the
 coverage build with assertions on, and that run gives both its verdict and
 its coverage. The simulator runs the unit and tiled lists there, and every
@@ -248,6 +257,16 @@ lines.
        before the internal reset and must return, and a read and then a write
        is due in its first cycle and must be lost. Descriptors taken in the
        delay are lost with the FIFOs.
+   * - ``reset_short_pulses``
+     - Resets of 1, 2, 3 and 4 cycles, each in mid-traffic with minimum-size
+       frames on all twelve ports and the host writing the 16 ``DATA`` words
+       back to back at the full rate of the bus through it, with every
+       assertion on. Each gives an internal reset of its own length three
+       cycles later with no transfer in it, and the burst written after it
+       reads back. The tables are set up again under the same load, an
+       ``INT_ENABLE`` write reads back, and the traffic is drained and every
+       counter read back, so that every descriptor taken after the reset has
+       its result from the model and none is lost.
    * - ``meter_cases``
      - A gate-closed frame between two frames of one meter (the second must
        be green), frames exactly equal to the bucket in both modes, CIR
