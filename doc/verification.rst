@@ -18,6 +18,15 @@ statistics and the forwarding of the meter and of the gate's octet counts
 (``make formal``). Planted one-line faults check that
 the tests can fail (``make mutants``, table ``dv/mutants.tsv``).
 
+Assertions and reset: each RTL module with concurrent assertions declares
+``default disable iff ($sampled(assert_off))``, where ``assert_off`` is high
+while the module's copy of the internal reset is low and in the cycle after
+it, so that no implication whose cycles touch a reset cycle is checked
+whatever the reset's length, every check is on from the second cycle after
+reset, and both simulators agree (the simulator takes a disable condition at
+its current value, Verilator at its sampled one); only the checks of the
+reset itself carry ``disable iff (1'b0)`` instead.
+
 In ``make ci`` each top-level test of ``dv/tests_top.list`` runs once, in the
 coverage build with assertions on, and that run gives both its verdict and
 its coverage. The simulator runs the unit and tiled lists there, and every
@@ -76,9 +85,10 @@ The monitor takes every reset from its copy of the internal reset. In the
 first cycle of internal reset it still checks a result due in that cycle,
 then resets the model and drops every accepted descriptor, every expected
 result, the command in flight and every open bus transaction. Tests time the
-first cycle after reset from the internal reset. The specification does not
-tie the rise of ready to the cycle in which ``STATUS`` bit 0 is set, so we
-accept that cycle or the next. The testbench cannot see when a command is dispatched, so tests change
+first cycle after reset from the internal reset. Ready must rise exactly two
+cycles after the first cycle in which ``STATUS`` bit 0 holds 1, and the tests
+find that cycle with ``STATUS`` reads placed to sample in it and in the cycle
+before it. The testbench cannot see when a command is dispatched, so tests change
 a table only while no traffic depends on the row, or check the effect on
 descriptors dispatched after completion, or use the order rules of the
 specification:
@@ -228,14 +238,18 @@ lines.
        ``ID`` and a PTP step strobe, all in the first cycle after the
        internal reset. Both accesses must be taken in that cycle and answer
        ``OKAY`` (``ID`` with its value), and no sooner than two cycles later.
-       Every port takes its descriptor in the same cycle, after the last
-       ``STATUS`` read of 0 and by the cycle after the first read of 1. The
-       step raises its cause and the interrupt line.
+       Every port takes its descriptor in the same cycle, as long after
+       reset as in the initialization before. The step raises its cause and
+       the interrupt line. Two more resets, each with one ``STATUS`` read
+       placed by the latency of the idle bus, must read bit 0 as 0 three
+       cycles before ready rises and as 1 two cycles before it.
    * - ``reset_pulse``
      - A reset of one cycle under traffic, then one of 40 cycles. The AXI
        readies must be low in exactly as many cycles, starting three cycles
        after ``i_rst_n`` falls. Initialization must take as long after both,
-       and the register map, table rows, a counter, a meter state and
+       a placed ``STATUS`` read must find bit 0 clear three cycles before
+       ready rises after the first and set two cycles before it after the
+       second, and the register map, table rows, a counter, a meter state and
        ``SEQ_TICK_COUNT`` read back their reset values after each.
    * - ``reset_delay``
      - Four resets under traffic on all ports. Placed by the latency measured
@@ -243,6 +257,16 @@ lines.
        before the internal reset and must return, and a read and then a write
        is due in its first cycle and must be lost. Descriptors taken in the
        delay are lost with the FIFOs.
+   * - ``reset_short_pulses``
+     - Resets of 1, 2, 3 and 4 cycles, each in mid-traffic with minimum-size
+       frames on all twelve ports and the host writing the 16 ``DATA`` words
+       back to back at the full rate of the bus through it, with every
+       assertion on. Each gives an internal reset of its own length three
+       cycles later with no transfer in it, and the burst written after it
+       reads back. The tables are set up again under the same load, an
+       ``INT_ENABLE`` write reads back, and the traffic is drained and every
+       counter read back, so that every descriptor taken after the reset has
+       its result from the model and none is lost.
    * - ``meter_cases``
      - A gate-closed frame between two frames of one meter (the second must
        be green), frames exactly equal to the bucket in both modes, CIR

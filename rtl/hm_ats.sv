@@ -778,6 +778,14 @@ module hm_ats
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   localparam int unsigned DEPTH = S_WB - S_CFG;
 
   logic host_in_flight;
@@ -805,57 +813,57 @@ module hm_ats
   end
 
   a_no_op_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_init_busy |-> !(i_op_lin.valid || i_op_flt.valid || i_op_act.valid));
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) host_mine |-> !host_in_flight);
+  assert property (@(posedge i_clk) host_mine |-> !host_in_flight);
   a_rsp_per_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid == host_q[DEPTH]);
+  assert property (@(posedge i_clk) o_rsp.valid == host_q[DEPTH]);
   a_rsp_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rsp.valid |-> (o_rsp == '0));
+  assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
   a_ats_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     !(o_ats.drop || o_ats.elig_valid || o_ats.upd.valid) |-> (o_ats == '0));
   a_ats_drop_reason :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_ats.drop == (o_ats.reason != REASON_NONE));
   a_ats_pass_or_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ats.drop && o_ats.elig_valid));
+  assert property (@(posedge i_clk) !(o_ats.drop && o_ats.elig_valid));
   a_ats_update_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ats.upd.valid == $onehot(
+  assert property (@(posedge i_clk) o_ats.upd.valid == $onehot(
       o_ats.upd.inc
   ));
   a_discard_is_residence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     o_evt_discard == (o_ats.reason == REASON_RESIDENCE));
 
   // The late op is the same op, and a frame reaches ATS only with a pass
   a_late_op_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (dec_kind != ATS_KIND_NONE) |-> (i_op_act.valid && (i_op_act.kind == (
         ((dec_kind == ATS_KIND_FRAME) ? OP_DESC
         : (dec_kind == ATS_KIND_VISIT) ? OP_SWEEP
         : (dec_kind == ATS_KIND_SCRUB) ? OP_SCRUB : OP_HOST)))));
   a_pass_is_descriptor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     i_act_pass |-> (i_op_act.valid && (i_op_act.kind == OP_DESC)));
   a_late_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     ((dec_kind == ATS_KIND_VISIT) || (dec_kind == ATS_KIND_SCRUB))
         |-> (ROW_W'(i_op_act.index) == row_r[S_DEC]));
   a_state_rows_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (rd_s_r[S_STEP] |-> (32'(step_sched) == 32'(row_r[S_STEP])))
     and (rd_g_r[S_STEP] |-> (step_group == group_r[S_STEP])));
 
   c_frame_on_frame :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_frame && $past(
+  cover property (@(posedge i_clk) step_frame && $past(
       step_frame
   ) && ($past(
       step_sched
   ) == step_sched));
   c_group_on_group :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_frame && $past(
+  cover property (@(posedge i_clk) step_frame && $past(
       step_frame
   ) && ($past(
       step_group
@@ -863,7 +871,7 @@ module hm_ats
       step_sched
   ) != step_sched));
   c_residence :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_frame && residence);
+  cover property (@(posedge i_clk) step_frame && residence);
 `endif
 
 endmodule

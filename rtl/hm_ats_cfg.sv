@@ -198,19 +198,27 @@ module hm_ats_cfg
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (RAM_W >= ROW_W)
     else $error("hm_ats_cfg: RAM_W is narrower than the row and its code");
   end
 
   a_read_or_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_read && i_write));
+  assert property (@(posedge i_clk) !(i_read && i_write));
   a_drain_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain |-> !(i_read || i_write));
+  assert property (@(posedge i_clk) drain |-> !(i_read || i_write));
   a_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(corr_r && uncorr_r));
+  assert property (@(posedge i_clk) !(corr_r && uncorr_r));
   a_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (i_read || i_write) |-> (32'(i_addr) < DEPTH));
 
   // Reference copy of the last row written, kept beside the RAM
@@ -239,13 +247,13 @@ module hm_ats_cfg
   end
 
   a_read_sees_writes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (was_read_r && !uncorr_r) |-> (data_r == read_q[LAG]));
 
   c_drain :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) drain);
+  cover property (@(posedge i_clk) drain);
   c_capture :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_out_scrub && corr_r);
+  cover property (@(posedge i_clk) i_out_scrub && corr_r);
 `endif
 
 endmodule

@@ -223,6 +223,14 @@ module hm_ats_state
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   logic hit_r;
 
   always_ff @(posedge i_clk) begin
@@ -234,11 +242,11 @@ module hm_ats_state
   end
 
   a_no_read_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_busy |-> !(i_read || wb_we_r));
+  assert property (@(posedge i_clk) i_init_busy |-> !(i_read || wb_we_r));
   a_hit_writes_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_r |-> wb_we_r);
+  assert property (@(posedge i_clk) hit_r |-> wb_we_r);
   a_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_corr && o_uncorr));
+  assert property (@(posedge i_clk) !(o_corr && o_uncorr));
 
   // Reference copy of what each row last had written, kept beside the RAM,
   // to check that the step sees exactly its older ops
@@ -271,13 +279,13 @@ module hm_ats_state
   assign expect_time = (wb_we_r && (wb_addr_r == addr_r[3])) ? wb_time_r : ref_time[addr_r[3]];
 
   a_step_sees_older :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (step_read_r && !o_uncorr && !expect_lost) |-> (o_time == expect_time));
 
   c_hit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) hit);
+  cover property (@(posedge i_clk) hit);
   c_snoop_and_ovr :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) snoop && ovr_r);
+  cover property (@(posedge i_clk) snoop && ovr_r);
 `endif
 
 endmodule

@@ -89,6 +89,14 @@ module hm_ats_time
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every concurrent assertion here is off while the reset is low and in the
+  // cycle after it, see doc/verification.rst (Assertions and reset)
+  logic assert_rst_q_n;
+  logic assert_off;
+  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
+  assign assert_off = !(i_rst_n && assert_rst_q_n);
+  default disable iff ($sampled(assert_off));
+
   initial begin
     assert (LATE >= 1)
     else $error("hm_ats_time: the linearization stage comes after dispatch");
@@ -111,13 +119,13 @@ module hm_ats_time
   end
 
   a_late_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (cycles_r >= LATE) |-> (o_disp_time == ref_q[LATE]));
   a_window_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
     (o_disp_window && !opens) |-> (since < (ATS_TIME_W'(1) << ATS_STEP_WIN_LOG2)));
   c_window_closes :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) active_r && !open);
+  cover property (@(posedge i_clk) active_r && !open);
 `endif
 
 endmodule

@@ -64,6 +64,7 @@
 `define TB_TEST_reset_first_cycle
 `define TB_TEST_reset_pulse
 `define TB_TEST_reset_delay
+`define TB_TEST_reset_short_pulses
 `define TB_TEST_ats_smoke
 `define TB_TEST_line_rate_ats
 `define TB_TEST_ats_back_to_back
@@ -192,6 +193,9 @@ task automatic run_test(string name);
     `endif
     `ifdef TB_TEST_reset_delay
     "reset_delay":                fork test_reset_delay(); join
+    `endif
+    `ifdef TB_TEST_reset_short_pulses
+    "reset_short_pulses":         fork test_reset_short_pulses(); join
     `endif
     `ifdef TB_TEST_ats_smoke
     "ats_smoke":                  fork test_ats_smoke(); join
