@@ -387,8 +387,8 @@ Review of the ATS plan
 ----------------------
 
 The plan for IEEE 802.1Qcr asynchronous traffic shaping was read the same
-way before its design, against the block as built and the ATS clause of the
-standard. Five cases held, and the specification was changed for each.
+way before its design, against the block as built. Five failing cases were
+shown, and the plan and the specification were changed for each.
 
 .. list-table::
    :header-rows: 1
@@ -398,60 +398,58 @@ standard. Five cases held, and the specification was changed for each.
      - Severity
      - Fix
      - Covered by
-   * - A scheduler at 10 Gb/s with a CBS of 6,088 octets stays idle for
-       several sweep passes, and each visit raises BucketEmptyTime to a
-       floor one full bucket behind the visit. The host then lowers the rate to
-       100 Mb/s, which makes the full bucket 100 times longer, and the next
-       1,522-octet frame waits about 117 us. A frame longer than the CBS
-       right after a visit waits for its excess over the CBS in the same
-       way. Without the visit neither waits, so the outcome depends on where
-       the sweep came.
+   * - An idle scheduler at 1 Gb/s with a CBS of 1,500 octets in a group
+       with a MaxResidenceTime of 50 us. The sweep raises BucketEmptyTime to
+       the oldest arrival less the full bucket (12 us). The host then lowers
+       the rate to 100 Mb/s (a full bucket of 120 us), and the next 1,500-octet
+       frame is discarded with ``E - a`` of 97.8 us, where the standard
+       passes it at ``E = a``. A frame longer than the CBS also left 3.3 us
+       late after a visit.
      - serious
      - The floor lies ``2^33 + D`` units behind the op, with the constant
-       ``D`` = 2^67 at least every full bucket and every frame duration in
-       the accepted ranges. A raise then never removes a token that a later
-       frame could use, whatever the configuration becomes.
+       ``D`` = 2^67 at least every full bucket and every frame duration of
+       the accepted ranges, and a host read returns the stored time raised
+       to the same floor. A raise then changes no later outcome, whatever
+       the configuration becomes.
      - ``tb_top.ats_review_sweep`` (the same bursts on a scheduler visited
        just before and one visited half a pass before)
-   * - Recovery ahead of ATS accepts the copy of a number on path A, and ATS
-       then discards it because its group is held past MaxResidenceTime.
-       The copy on path B is a duplicate by then, so the frame is lost
-       although path B delivered it in time.
+   * - With recovery ahead of ATS, copy A of number 100 is accepted by
+       recovery and then discarded by ATS for residence time. Copy B on the
+       other path is then a duplicate, so neither copy is delivered.
      - serious
      - ATS runs on frames that passed the filter, gate and meter, and
-       recovery only on frames that ATS passed. A copy that ATS passed and
-       recovery drops has taken its tokens and counts as passed.
+       recovery only on frames that ATS passed, as in the standard. A copy
+       that ATS passed and recovery drops has taken its tokens.
      - ``tb_top.ats_review_recovery``, ``ats_recovery``
-   * - Arrivals taken from the local PTP time move with every step. After
-       a step of +2 s the next frame finds its bucket refilled and the
-       following frames are released early, and after -2 s every frame
-       waits 2 s and is discarded for its residence time. A frame stamped
-       before a step of +7 us looks 7 us older than it is.
+   * - A PTP step of +7 us. A frame stamped before the step still looks in
+       range, is given an arrival 7 us early and is discarded for residence
+       time where it should pass.
      - serious
-     - The ATS time is a free-running count that a step does not move. An
-       arrival is the dispatch ATS time less the frame's age, and the
-       dispatch ATS time itself for an out-of-range frame and for 2^13 ns
-       after a step or a load, which can only make an arrival later.
+     - The ATS time is a count that a step does not move. For 2^13 ns of ATS
+       time after a step strobe (or a load of the ATS time) every descriptor
+       takes its dispatch time as arrival, which can only make an arrival
+       later.
      - ``tb_top.ats_review_ptp`` (steps of +7 us, -5 us, +2 s and -2 s
        under traffic)
-   * - A state row lost in the middle of a burst and rewritten with its
-       floor gives the scheduler a full bucket. The next CBS of frames is
-       then eligible at once, ahead of frames of the same group that got
-       later eligibility times before the error.
+   * - A scheduler state row lost at the fifth frame of a 1,500-octet burst
+       at 1 Gb/s and rewritten as the arrival gives ``E`` = 48 us instead of
+       60 us, so 3,000 octets become eligible at one instant against a CBS
+       of 1,500. A lost group row rewritten the same way reorders the group.
      - serious
      - The op that finds a lost state row rewrites it with the latest value
        it could have held, ``τ + 2^53 + D`` for BucketEmptyTime and
-       ``τ + 2^53`` for GroupEligibilityTime. Later frames of that scheduler
-       or group are discarded until the host resets the row.
+       ``τ + 2^53`` for GroupEligibilityTime, and its frame is dropped with
+       ``REASON_ECC``. No later frame of the scheduler or group is released
+       early or out of order.
      - ``tb_top.ats_review_ecc``, ``ats_ecc``
-   * - The model's check of the eligibility times bounded the octets
-       eligible in a window by the CBS plus the rate times the window. A
-       frame longer than the CBS breaks that bound on a correct design, and
-       at 40 Gb/s with 64-octet frames of 12.8 ns a check at the nominal
-       rate on whole-ns times fails it too, because the octet time and the
-       result are both rounded up.
+   * - The model's checks fail a correct design. A frame longer than the CBS
+       breaks a bound of the CBS plus the rate times the window, and the
+       rounding to whole nanoseconds breaks both that bound and the
+       residence bound by up to 1 ns.
      - minor
-     - The model checks its exact times with the programmed octet time,
-       bounds a window by the larger of the full bucket and the last
-       frame's duration, and checks the rounding of each result apart.
-     - ``tb_top.ats_review_checks``
+     - The model bounds the octets of a window by the larger of the CBS and
+       the longest frame plus the programmed rate times the window, checks
+       it and the residence bound on its exact times in units of 2^-20 ns,
+       and checks the rounding of each result on its own.
+     - ``tb_top.ats_review_checks`` (a frame longer than the CBS, and
+       64-octet frames at 40 Gb/s)
