@@ -28,6 +28,8 @@ FORMAL_SIM_FWD_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv_fwd.f --top 
   --two-state=random:1
 FORMAL_SIM_SEQREC_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv_seqrec.f --top tb_fv_seqrec --seed 1 \
   +seed=1 --two-state=random:1 --two-state-module hm_seqrec
+FORMAL_SIM_ATS_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv_ats.f --top tb_fv_ats --seed 1 +seed=1 \
+  --two-state=random:1 --two-state-module hm_ats
 
 # Elaboration check: no latch, loop, undriven or multiply driven net. The
 # macro models are trusted and stay black boxes.
