@@ -78,10 +78,12 @@ FORMAL_TASKS += hm_meter.prove hm_meter.bmc hm_meter.full hm_meter.cover
 FORMAL_TASKS += hm_gate_octets.prove hm_gate_octets.bmc hm_gate_octets.result hm_gate_octets.cover
 FORMAL_TASKS += hm_ecc.prove
 FORMAL_TASKS += hm_seqrec.prove hm_seqrec.step hm_seqrec.fwd hm_seqrec.bmc hm_seqrec.cover
+FORMAL_TASKS += hm_ats.fwd hm_ats.time hm_ats.step hm_ats.lemmas_max hm_ats.lemmas_bound hm_ats.lemmas_floor \
+  hm_ats.lemmas_res hm_ats.lemmas_ceil hm_ats.cover
 
 # The slowest tasks start first, so that none of them is left to run alone
 # at the end of make ci
-FORMAL_FIRST := hm_stats.rows2_bmc hm_gate_octets.bmc hm_gate_octets.prove
+FORMAL_FIRST := hm_stats.rows2_bmc hm_ats.fwd hm_gate_octets.bmc hm_gate_octets.prove
 formal: $(addprefix formal-,$(FORMAL_FIRST) $(FORMAL_TASKS)) formal-sim
 
 # ABC hangs with a long TMPDIR. A task past the time limit fails like one
@@ -104,6 +106,7 @@ formal-sim:
 	$(FORMAL_SIM_FWD_CMD)
 	$(FORMAL_SIM_CMD)
 	$(FORMAL_SIM_SEQREC_CMD)
+	$(FORMAL_SIM_ATS_CMD)
 
 # Line and branch coverage of the RTL over the unit and top-level tests. A
 # unit named here must meet the targets by itself as well. The tiled
