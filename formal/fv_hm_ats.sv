@@ -553,7 +553,7 @@ module fv_hm_ats
   logic [    W-1:0] time_hist   [           S_DEC];
   logic [    W-1:0] late_dut    [        1:S_TIME];
   logic [    W-1:0] tau_dut     [  S_TIME+1:S_DEC];
-  logic [AGE_W-1:0] age_dut     [S_TIME+1:S_DEC-1];
+  logic [AGE_W-1:0] age_dut     [S_TIME+1:S_MUL-1];
   logic             tau_ok;
   logic             tau_line_ok;
 
@@ -567,7 +567,7 @@ module fv_hm_ats
   assign age_dut  = u_dut.age_r;
 
   always_comb begin
-    tau_ok = (32'(since_r) < S_DEC) || ((dec_tau == time_hist[S_DEC-1]) && (u_dut.a_r == dec_tau));
+    tau_ok = (32'(since_r) < S_DEC) || ((dec_tau == time_hist[S_DEC-1]) && (u_dut.pre_a_r == dec_tau));
     tau_line_ok = 1'b1;
     for (int j = 1; j <= S_TIME; j++) begin
       tau_line_ok &= (32'(since_r) < j) || (late_dut[j] == time_hist[j-1]);
@@ -575,9 +575,10 @@ module fv_hm_ats
     for (int j = S_TIME + 1; j <= S_DEC; j++) begin
       tau_line_ok &= (32'(since_r) < j) || (tau_dut[j] == time_hist[j-1]);
     end
-    for (int j = S_TIME + 1; j < S_DEC; j++) begin
+    for (int j = S_TIME + 1; j < S_MUL; j++) begin
       tau_line_ok &= (32'(since_r) < j) || (age_dut[j] == '0);
     end
+    tau_line_ok &= (32'(since_r) < S_MUL) || (u_dut.a_r == tau_dut[S_MUL]);
   end
 
   // CHECKS
@@ -635,7 +636,7 @@ module fv_hm_ats
         (step_a_ceil == step_a + CEIL_OFS) &&
         (step_a_d == step_a - step_d) && (step_a_f == step_a - step_f) &&
         (step_a_fd == step_a - step_f + step_d) && (step_fd == step_f - step_d) &&
-        (step_f2d == step_f - (step_d << 1)) && (step_f_ge_d == (step_f >= step_d)) &&
+        (step_f2d == step_f - step_d - step_d) && (step_f_ge_d == (step_f >= step_d)) &&
         (step_ar == step_a + dec_res_r) && (step_ar_d == step_a - step_d + dec_res_r));
     if (at_step.raise_s || at_step.reset_s) begin
       terms_ok = terms_ok && (step_floor_s == step_tau_r + BET_FLOOR_OFS);
