@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import shutil
 import sys
 import time
 
@@ -41,15 +42,20 @@ VERILATOR_OPT = []
 BUILD_TIMEOUT = 7200
 
 # Verilator inlines every test that the test selection of tb_top reaches into
-# one model, and its time and memory grow much faster than the number of
-# tests, fastest with the recovery tests (14 tests 30 s and 0.5 GB, the 15
-# recovery tests 298 s and 4.6 GB, 29 tests with those 15 past 650 s and
-# 9.4 GB, all 57 over 17 minutes and 18 GB). A top-level testbench is
-# therefore built once per group of at most this many tests, each build
-# selecting only its own group. The C++ takes most of a group build (311 of
-# 341 CPU seconds for tb_top.g1) and grows little with the number of tests,
-# so the groups are no smaller than they must be.
-GROUP_TESTS = 15
+# one model, and its time and memory grow faster than the number of tests,
+# fastest when the recovery tests share a build with the others. Measured on
+# the coverage build (Verilator 5.052, user CPU and peak memory of the
+# verilation): one test 30 s and 0.4 GB, the 47 tests other than recovery
+# 115 s and 7.1 GB, the 15 recovery tests 72 s and 4.7 GB, the recovery
+# tests with 14 others past 650 s and 9.4 GB, all 62 past 12 GB. The C++ of
+# the three instances of the design is half of a group build (50 MB of C++
+# for one test, 81 MB for the 47) and every group compiles it again.
+# A top-level testbench is therefore built in two kinds of groups: the
+# recovery tests (a name with "seq" as a word) apart, and every other test,
+# each kind in as few groups of at most GROUP_TESTS tests as it needs. A new
+# test joins its kind's group, and a kind past GROUP_TESTS is split in two.
+GROUP_TESTS = 56
+APART = re.compile(r"(^|_)seq(_|$)")
 
 # Builds that run at once, each on one slot. The verilation of the group of
 # recovery tests reaches 4.6 GB and the compiler on a unit testbench 2.4 GB.
@@ -67,8 +73,9 @@ def builds_of(rows):
     """Builds in the order they start: the top-level testbenches, which take
     longest and run the longest tests, first, then the unit testbenches by
     their number of tests. A top-level testbench has one build per group of
-    its tests, in list order, the groups differing in size by one at most,
-    and its larger groups start first."""
+    its tests: the tests of each kind (APART or not) in list order, in groups
+    of at most GROUP_TESTS that differ in size by one at most. Its larger
+    groups start first."""
     names = []
     for tb, _test, _seed in rows:
         if tb not in names:
@@ -84,10 +91,14 @@ def builds_of(rows):
         for row_tb, test, _seed in rows:
             if row_tb == tb and test not in tests:
                 tests.append(test)
-        groups = -(-len(tests) // GROUP_TESTS)
+        kinds = [[t for t in tests if not APART.search(t)], [t for t in tests if APART.search(t)]]
+        group_tests = []
+        for kind in kinds:
+            groups = -(-len(kind) // GROUP_TESTS)
+            group_tests += [kind[index * len(kind) // groups:(index + 1) * len(kind) // groups]
+                            for index in range(groups)]
         group_builds = []
-        for index in range(groups):
-            chosen = tests[index * len(tests) // groups:(index + 1) * len(tests) // groups]
+        for index, chosen in enumerate(group_tests):
             defines = ["+define+TB_SELECT"] + [f"+define+TB_TEST_{test}" for test in chosen]
             group_builds.append(Build(f"{tb}.g{index + 1}", tb, tuple(chosen), tuple(defines)))
         builds += sorted(group_builds, key=lambda build: -len(build.tests))
@@ -123,18 +134,19 @@ def verilator_command(tb, rtl_f, obj_dir, control, extra_args=(), sram_models=""
 
 
 def class_lists(obj_dir, prefix):
-    """The fast and slow class files of a verilated build, as its make file lists them."""
-    lists = {"FAST": [], "SLOW": []}
+    """The file lists of a verilated build's make file, by name: FAST and SLOW
+    for the class files, GLOBAL_FAST and GLOBAL_SLOW for the runtime."""
+    lists = collections.defaultdict(list)
     current = None
     for line in (obj_dir / f"{prefix}_classes.mk").read_text().splitlines():
-        match = re.match(r"VM_CLASSES_(FAST|SLOW) \+= \\$", line)
+        match = re.match(r"VM_(CLASSES_|)(\w+) \+= \\$", line)
         if match:
-            current = lists[match.group(1)]
+            current = lists[match.group(2)]
         elif current is not None and line.startswith("  "):
             current.append(line.strip().rstrip("\\").strip())
         else:
             current = None
-    return lists["FAST"], lists["SLOW"]
+    return lists
 
 
 def longest_function(path):
@@ -151,25 +163,33 @@ def longest_function(path):
 
 def compile_command(tb, obj_dir, slots, jobs, cxx_opt=CXX_OPT):
     """The C++ build of a verilated testbench, the environment it runs in, and
-    the class files moved to the slow list."""
+    the class files moved to the slow list. With ccache, the runtime library,
+    the same in every build of one step, is compiled first through it, in a
+    cache beside the builds, so that only the first build compiles it."""
     prefix = f"V{top_of(tb)}"
-    fast, slow = class_lists(obj_dir, prefix)
+    lists = class_lists(obj_dir, prefix)
+    fast, slow = lists["FAST"], lists["SLOW"]
     moved = [name for name in fast
              if longest_function(obj_dir / f"{name}.cpp") > LONG_FUNCTION_LINES]
     fast = [name for name in fast if name not in moved]
-    cmd = ["make", "-C", str(obj_dir), "-f", f"{prefix}.mk",
-           f"OPT_FAST={cxx_opt}", f"OPT_SLOW={SLOW_OPT}", f"OPT_GLOBAL={RUNTIME_OPT}"]
+    make = ["make", "-C", str(obj_dir), "-f", f"{prefix}.mk",
+            f"OPT_FAST={cxx_opt}", f"OPT_SLOW={SLOW_OPT}", f"OPT_GLOBAL={RUNTIME_OPT}"]
     if moved:
-        cmd += [f"VM_CLASSES_FAST={' '.join(fast)}", f"VM_CLASSES_SLOW={' '.join(slow + moved)}"]
+        make += [f"VM_CLASSES_FAST={' '.join(fast)}", f"VM_CLASSES_SLOW={' '.join(slow + moved)}"]
     env = dict(os.environ)
     if slots.shared():
         env["MAKEFLAGS"] = slots.sub_make_flags()
     else:
         env.pop("MAKEFLAGS", None)
-        cmd += ["-j", str(jobs)]
+        make += ["-j", str(jobs)]
     env.pop("MFLAGS", None)
     env.pop("MAKELEVEL", None)
-    return cmd, env, moved
+    commands = [make]
+    if shutil.which("ccache"):
+        env["CCACHE_DIR"] = str(obj_dir.parent.resolve() / "ccache")
+        runtime = [f"{name}.o" for name in lists["GLOBAL_FAST"] + lists["GLOBAL_SLOW"]]
+        commands.insert(0, make + ["OBJCACHE=ccache", *runtime])
+    return commands, env, moved
 
 
 def build(unit, rtl_f, out_dir, control, slots, jobs, extra_args=(), cxx_opt=CXX_OPT,
@@ -194,16 +214,19 @@ def build(unit, rtl_f, out_dir, control, slots, jobs, extra_args=(), cxx_opt=CXX
         code, text, seconds, cpu = run_command(verilate, BUILD_TIMEOUT)
     text = " ".join(verilate) + "\n" + text
     if code == 0:
-        compile_cmd, compile_env, moved = compile_command(tb, obj_dir, slots, jobs, cxx_opt)
+        commands, compile_env, moved = compile_command(tb, obj_dir, slots, jobs, cxx_opt)
         if moved:
             text += f"compiled at {SLOW_OPT} for a function past {LONG_FUNCTION_LINES} lines: "
             text += " ".join(moved) + "\n"
-        with slots.slot():
-            code, compiled, compile_seconds, compile_cpu = run_command(
-                compile_cmd, BUILD_TIMEOUT, env=compile_env)
-        text += " ".join(compile_cmd) + "\n" + compiled
-        seconds += compile_seconds
-        cpu += compile_cpu
+        for compile_cmd in commands:
+            if code != 0:
+                break
+            with slots.slot():
+                code, compiled, compile_seconds, compile_cpu = run_command(
+                    compile_cmd, BUILD_TIMEOUT, env=compile_env)
+            text += " ".join(compile_cmd) + "\n" + compiled
+            seconds += compile_seconds
+            cpu += compile_cpu
     log.write_text(text)
     ok = code == 0 and binary.exists()
     return ok, seconds, cpu, log, binary, text
