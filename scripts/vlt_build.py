@@ -33,6 +33,14 @@ RUNTIME_OPT = "-O2"
 # code that runs once.
 LONG_FUNCTION_LINES = 50000
 
+# The processes of a testbench with timing controls, its tests above all
+# (functions that Verilator names __Vtiming and __Vfork), take a third of the
+# C++ time of a top-level build at -O1 but little of the run time. In the
+# build of the recovery tests their 13 files took 298 CPU s at -O1 and 93 s
+# at -O0, and line_rate_seq ran in 46.0 CPU s against 41.7 s. A file whose
+# lines are mostly such processes is compiled like the code that runs once.
+PROCESS_NAMES = re.compile(r"__Vtiming__|__Vfork_")
+
 # Verilator's gate optimization stays on. It takes most of the verilation
 # time of the top-level testbench, but without it that verilation needed
 # about 20 GB and was stopped for want of memory on a 24 GB machine.
@@ -149,16 +157,25 @@ def class_lists(obj_dir, prefix):
     return lists
 
 
-def longest_function(path):
-    longest = 0
+def file_profile(path):
+    """The longest function of a C++ file, in lines, and the share of the
+    file's lines in functions of testbench processes."""
+    longest = process_lines = 0
     start = None
-    for number, line in enumerate(path.read_text(errors="replace").splitlines()):
+    lines = path.read_text(errors="replace").splitlines()
+    for number, line in enumerate(lines):
         if line.endswith(") {") and line[:1].isalpha():
-            start = number
+            start, process = number, PROCESS_NAMES.search(line) is not None
         elif line == "}" and start is not None:
             longest = max(longest, number - start)
+            process_lines += (number - start) if process else 0
             start = None
-    return longest
+    return longest, process_lines / max(1, len(lines))
+
+
+def runs_little(path):
+    longest, process_share = file_profile(path)
+    return longest > LONG_FUNCTION_LINES or process_share > 0.5
 
 
 def compile_command(tb, obj_dir, slots, jobs, cxx_opt=CXX_OPT):
@@ -169,8 +186,7 @@ def compile_command(tb, obj_dir, slots, jobs, cxx_opt=CXX_OPT):
     prefix = f"V{top_of(tb)}"
     lists = class_lists(obj_dir, prefix)
     fast, slow = lists["FAST"], lists["SLOW"]
-    moved = [name for name in fast
-             if longest_function(obj_dir / f"{name}.cpp") > LONG_FUNCTION_LINES]
+    moved = [name for name in fast if runs_little(obj_dir / f"{name}.cpp")]
     fast = [name for name in fast if name not in moved]
     make = ["make", "-C", str(obj_dir), "-f", f"{prefix}.mk",
             f"OPT_FAST={cxx_opt}", f"OPT_SLOW={SLOW_OPT}", f"OPT_GLOBAL={RUNTIME_OPT}"]
@@ -216,7 +232,8 @@ def build(unit, rtl_f, out_dir, control, slots, jobs, extra_args=(), cxx_opt=CXX
     if code == 0:
         commands, compile_env, moved = compile_command(tb, obj_dir, slots, jobs, cxx_opt)
         if moved:
-            text += f"compiled at {SLOW_OPT} for a function past {LONG_FUNCTION_LINES} lines: "
+            text += (f"compiled at {SLOW_OPT} for testbench processes or a function past "
+                     f"{LONG_FUNCTION_LINES} lines: ")
             text += " ".join(moved) + "\n"
         for compile_cmd in commands:
             if code != 0:
