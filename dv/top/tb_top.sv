@@ -668,6 +668,7 @@ module tb_top;
     reset_first_cycle = cycle;
     lost_in_reset = expected.size();
     foreach (accepted[p]) lost_in_reset += accepted[p].size();
+    ats_harvest();
     model.reset();
     bus_aw.delete();
     bus_w.delete();
@@ -690,6 +691,7 @@ module tb_top;
       bus_ready_low.push_back(cycle);
     end
     seq_tick_reset();
+    ats_time_reset();
     foreach (accepted[p]) accepted[p].delete();
     foreach (current[p]) current[p].check_bound = 0;
     expected.delete();
@@ -760,6 +762,7 @@ module tb_top;
         addr = bus_aw.pop_front();
         data = bus_w.pop_front();
         if (addr == REG_SEQ_TICK) seq_tick_written(data[TICK_DIV_W-1:0]);
+        ats_reg_written(addr, data);
         if (addr == REG_CMD) begin
           cmd_b_cycle  = cycle;
           cmd_ref_wait = !init_seen;
@@ -794,11 +797,13 @@ module tb_top;
     if (init_seen) ports_muted = 0;
     bus_step();
     seq_tick_begin();
+    ats_time_begin();
 
     // A step acts one cycle after its strobe, and a descriptor dispatched in
     // that cycle already sees the new local time.
     if (ptp_step_local) begin
       model.gate.step(ptp_now());
+      ats_ptp_step();
       order_step(ptp_now());
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int i = 0; i < accepted[p].size(); i++) accepted[p][i].check_bound = 0;
@@ -853,6 +858,7 @@ module tb_top;
     end
     seq_cover_step();
     seq_tick_end();
+    ats_time_end();
   endtask
 
   function automatic void compare_result(tb_expect_t entry);
@@ -983,6 +989,7 @@ module tb_top;
 
   // HOST, ENVIRONMENT AND TESTS
   `include "tb_top_order.svh"
+  `include "tb_top_ats.svh"
   `include "tb_top_host.svh"
   `include "tb_top_env.svh"
   `include "tb_top_tests.svh"
@@ -996,6 +1003,8 @@ module tb_top;
   `include "tb_top_seqrec_tests.svh"
   `include "tb_top_seqrec_tests2.svh"
   `include "tb_top_seqrec_scrub.svh"
+  `include "tb_top_ats_tests.svh"
+  `include "tb_top_ats_tests2.svh"
 
   // The scrubber and sweep tests run on the builds with the short periods
   initial begin
