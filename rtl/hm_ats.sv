@@ -864,6 +864,68 @@ module hm_ats
   ) != step_sched));
   c_residence :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) step_frame && residence);
+
+  // Step outcomes
+  logic step_on_frame;
+  logic step_passes;
+
+  assign step_on_frame = (step_kind == ATS_KIND_FRAME) && step_reach_r;
+  assign step_passes = step_frame && !residence;
+
+  c_pass_at_arrival :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_passes && u_step.sel_a);
+  c_pass_at_group :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_passes && u_step.sel_g);
+  c_pass_at_bucket :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_passes && u_step.sel_t);
+  c_pass_disabled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_on_frame && !cfg_uncorr_r[S_STEP] && !enabled_r[S_STEP]);
+  c_drop_lost_cfg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_on_frame && cfg_uncorr_r[S_STEP]);
+  c_drop_lost_group_cfg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_on_frame && enabled_r[S_STEP] && step_gcfg_bad);
+  c_drop_lost_state :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_on_frame && enabled_r[S_STEP] && st_s_uncorr);
+  c_drop_lost_group_state :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_on_frame && enabled_r[S_STEP] && st_g_uncorr);
+
+  // Counters
+  c_count_passed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ats_nxt.upd.inc[ACNT_PASSED]);
+  c_count_residence :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ats_nxt.upd.inc[ACNT_RESIDENCE]);
+
+  // Lost state rows rewritten by each kind of op
+  logic step_lost;
+
+  assign step_lost = (rd_s_r[S_STEP] && st_s_uncorr) || (rd_g_r[S_STEP] && st_g_uncorr);
+
+  c_lost_by_visit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_lost && (step_kind == ATS_KIND_VISIT));
+  c_lost_by_scrub :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_lost && (step_kind == ATS_KIND_SCRUB));
+  c_lost_by_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_lost && (step_kind inside {ATS_KIND_ST_READ, ATS_KIND_GST_READ}));
+  c_lost_by_reset :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_lost && (step_kind inside {ATS_KIND_ST_RESET, ATS_KIND_GST_RESET}));
+
+  // Corrected rows of each table
+  c_corr_cfg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) evt_nxt[0].corr);
+  c_corr_group_cfg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) evt_nxt[1].corr);
+  c_corr_state :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) evt_nxt[2].corr);
+  c_corr_group_state :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) evt_nxt[3].corr);
 `endif
 
 endmodule
