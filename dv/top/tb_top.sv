@@ -547,9 +547,108 @@ module tb_top;
     x_table_kind: cross cp_table, cp_uncorr;
   endgroup
 
-  cg_result  result_cover = new();
-  cg_command command_cover = new();
-  cg_ecc     ecc_cover = new();
+  // ATS commands by table, op, counter and error
+  typedef enum int unsigned {
+    ACMD_CFG_READ,
+    ACMD_CFG_WRITE,
+    ACMD_ST_READ,
+    ACMD_ST_RESET,
+    ACMD_GCFG_READ,
+    ACMD_GCFG_WRITE,
+    ACMD_GST_READ,
+    ACMD_GST_RESET,
+    ACMD_PASSED_READ,
+    ACMD_PASSED_CLEAR,
+    ACMD_RESIDENCE_READ,
+    ACMD_RESIDENCE_CLEAR,
+    ACMD_CFG_OP,
+    ACMD_CFG_INDEX,
+    ACMD_CFG_RANGE,
+    ACMD_ST_OP,
+    ACMD_ST_INDEX,
+    ACMD_GCFG_OP,
+    ACMD_GCFG_INDEX,
+    ACMD_GST_OP,
+    ACMD_GST_INDEX,
+    ACMD_CNT_OP,
+    ACMD_CNT_INDEX,
+    ACMD_TABLE,
+    ACMD_OTHER
+  } ats_cmd_case_e;
+
+  function automatic ats_cmd_case_e ats_cmd_case(cmd_op_e op, table_e tbl, int unsigned index,
+                                                 cmd_err_e err);
+    if (err == CERR_TABLE) return ACMD_TABLE;
+    case (tbl)
+      TBL_ATS_CFG: begin
+        if (err == CERR_OP) return ACMD_CFG_OP;
+        if (err == CERR_INDEX) return ACMD_CFG_INDEX;
+        if (err == CERR_RANGE) return ACMD_CFG_RANGE;
+        if (err == CERR_NONE) return op == CMD_WRITE ? ACMD_CFG_WRITE : ACMD_CFG_READ;
+      end
+      TBL_ATS_ST: begin
+        if (err == CERR_OP) return ACMD_ST_OP;
+        if (err == CERR_INDEX) return ACMD_ST_INDEX;
+        if (err == CERR_NONE) return op == CMD_RESET ? ACMD_ST_RESET : ACMD_ST_READ;
+      end
+      TBL_ATS_GRP_CFG: begin
+        if (err == CERR_OP) return ACMD_GCFG_OP;
+        if (err == CERR_INDEX) return ACMD_GCFG_INDEX;
+        if (err == CERR_NONE) return op == CMD_WRITE ? ACMD_GCFG_WRITE : ACMD_GCFG_READ;
+      end
+      TBL_ATS_GRP_ST: begin
+        if (err == CERR_OP) return ACMD_GST_OP;
+        if (err == CERR_INDEX) return ACMD_GST_INDEX;
+        if (err == CERR_NONE) return op == CMD_RESET ? ACMD_GST_RESET : ACMD_GST_READ;
+      end
+      TBL_ATS_CNT: begin
+        if (err == CERR_OP) return ACMD_CNT_OP;
+        if (err == CERR_INDEX) return ACMD_CNT_INDEX;
+        if (err == CERR_NONE && index % NUM_ATS_CNT == ACNT_PASSED) begin
+          return op == CMD_READ_CLEAR ? ACMD_PASSED_CLEAR : ACMD_PASSED_READ;
+        end
+        if (err == CERR_NONE) begin
+          return op == CMD_READ_CLEAR ? ACMD_RESIDENCE_CLEAR : ACMD_RESIDENCE_READ;
+        end
+      end
+      default: ;
+    endcase
+    return ACMD_OTHER;
+  endfunction
+
+  covergroup cg_ats_command with function sample (ats_cmd_case_e kind);
+    cp_case: coverpoint kind {
+      bins cfg_read = {ACMD_CFG_READ};
+      bins cfg_write = {ACMD_CFG_WRITE};
+      bins st_read = {ACMD_ST_READ};
+      bins st_reset = {ACMD_ST_RESET};
+      bins gcfg_read = {ACMD_GCFG_READ};
+      bins gcfg_write = {ACMD_GCFG_WRITE};
+      bins gst_read = {ACMD_GST_READ};
+      bins gst_reset = {ACMD_GST_RESET};
+      bins passed_read = {ACMD_PASSED_READ};
+      bins passed_clear = {ACMD_PASSED_CLEAR};
+      bins residence_read = {ACMD_RESIDENCE_READ};
+      bins residence_clear = {ACMD_RESIDENCE_CLEAR};
+      bins cfg_op_err = {ACMD_CFG_OP};
+      bins cfg_index_err = {ACMD_CFG_INDEX};
+      bins cfg_range_err = {ACMD_CFG_RANGE};
+      bins st_op_err = {ACMD_ST_OP};
+      bins st_index_err = {ACMD_ST_INDEX};
+      bins gcfg_op_err = {ACMD_GCFG_OP};
+      bins gcfg_index_err = {ACMD_GCFG_INDEX};
+      bins gst_op_err = {ACMD_GST_OP};
+      bins gst_index_err = {ACMD_GST_INDEX};
+      bins cnt_op_err = {ACMD_CNT_OP};
+      bins cnt_index_err = {ACMD_CNT_INDEX};
+      bins table_err = {ACMD_TABLE};
+    }
+  endgroup
+
+  cg_result      result_cover = new();
+  cg_command     command_cover = new();
+  cg_ecc         ecc_cover = new();
+  cg_ats_command ats_command_cover = new();
 
   // CLOCK
   initial begin
