@@ -691,6 +691,23 @@ frame of its scheduler there, a frame of another scheduler of its group
 there), and the port class is covered apart. The disabled and recovery
 outcomes are not crossed.
 
+``cg_ats_command`` covers every command on tables 19 to 23 that the host
+completes, sampled where ``cg_command`` is. Its bins are a read and a write
+of both configuration tables, a read and a reset of both state tables, a
+read and a read-and-clear of the passed and of the residence counter, and
+every error these tables can give: ``CERR_OP`` and ``CERR_INDEX`` on each
+table, ``CERR_RANGE`` on a scheduler configuration write, and
+``CERR_TABLE`` on table 24.
+
+The ATS step outcomes are covered by cover properties at the end of
+``hm_ats``, where the term that sets E is visible. They count a frame passed
+with E = a, with E = GET and with E = T, a residence discard, a frame on a
+disabled scheduler, a frame dropped for each of the four rows it uses
+(scheduler and group configuration, scheduler and group state), an update
+of each counter, a lost state row rewritten by a sweep visit, a scrub, a
+host read and a host reset, and a corrected row in each of the four tables.
+The unit tests reach them as well as the top-level ones.
+
 All groups are read from the simulator's coverage data, not from the
 testbench.
 
@@ -2390,5 +2407,65 @@ caught by the recovery tests. m34 survived every test until
 bits of the last command to the scrub write-back of a corrected map row. In
 no other test does the scrubber reach a map row while the last command is a
 map write with ``ECC_INJECT`` set.
-The last run gave 34 caught, 2 proved and 2 waived (``make mutants``).
+
+Rows m40 to m49 are on the ATS unit and its wiring. The script drew them
+with its fixed seed and operator list: eight from ``rtl/hm_ats*.sv``
+(``scripts/mutants.py draw --count 8``, four control and four data lines),
+and two from line ranges that hold the ATS lines of ``hm_action``,
+``hm_cmd_ctrl``, ``hm_csr``, ``hm_stats`` and ``hm_filter`` (``--count 2``),
+which fell on the result merge in ``hm_action``. The rows were committed with
+the default test before any run. We then ran each ATS row against all 13
+``tb_hm_ats`` runs and each ``hm_action`` row against all 15 top-level ATS
+tests (``make mutants-try``), and took the fastest test that fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Caught by
+   * - m40
+     - GET set to a whenever a is the largest term, for every op
+     - ``tb_hm_ats.step``
+   * - m41
+     - E taken from T when T is above only one of a and GET
+     - ``tb_hm_ats.step``
+   * - m42
+     - A residence discard leaves the drop flag clear
+     - ``tb_hm_ats.step``
+   * - m43
+     - The unit's own op, index and range checks skipped on the
+       configuration tables
+     - ``tb_hm_ats.cmd_errors``
+   * - m44
+     - Reset value of the first read flag of a state table
+     - ``tb_hm_ats.step``, through the assertion ``a_step_sees_older``
+   * - m45
+     - Inverted compare of T with a - (f - d) for the new BET
+     - ``tb_hm_ats.step``
+   * - m46
+     - Write-back forwarded to a read of another row
+     - ``tb_hm_ats.step``
+   * - m47
+     - A residence discard raised on every op that is not a frame
+     - ``tb_hm_ats.step``
+   * - m48
+     - An ATS drop keeps the frame's pass
+     - ``tb_top.ats_residence``
+   * - m49
+     - A frame dropped by recovery keeps its eligibility time
+     - ``tb_top.ats_review_recovery``
+
+Every row was caught by a test that already existed, so none was written for
+them. A ``tb_hm_ats`` run takes about 2 s. m44 makes a state table read a
+row right after reset. In ``step`` the first failure is the assertion of
+``hm_ats_state`` that the step sees the row its older ops left, not a result
+that the testbench compares.
+
+The ATS registers and command checks moved two older lines whose text is not
+unique in their files, so m12 (``hm_csr``) and m16 (``hm_cmd_ctrl``) were
+set to the new line numbers of the same statements, and both are still
+caught by their tests.
+
+The last run gave 44 caught, 2 proved and 2 waived (``make mutants``).
 

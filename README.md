@@ -109,7 +109,7 @@ versions, are listed in `tools/README.rst`.
 | Routed netlist equal to its RTL | proved per unit | proved for all ten units on the current RTL (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care) | `make pnr` |
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,169 descriptors, 0 lost, 0 mismatches, latency 30, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
-| Planted one-line faults | 30 caught, at most two waived | 34 caught, 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
+| Planted one-line faults | 30 caught, at most two waived | 44 caught (10 of them in the ATS unit and its wiring), 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 30, statistics with the recovery counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick unbounded; meter, gate and recovery forwarding bounded (30, 16 and 31 cycles) | `make formal` |
 | Line and branch coverage of the RTL | 90% each, also for the recovery unit alone, every cover point | 99.2% of lines (3,684 of 3,713) and 98.3% of branches (1,427 of 1,451); recovery unit 100% of both; 286 of 286 cover group bins hit (20 waived) and 16 of 16 RTL cover properties | `make coverage` |
 | CI time on a 2-core machine | within 60 minutes | 46.8 minutes and 93 CPU minutes for a full run of `.ci/run` on a clean clone, pinned to two cores of the shared 8-core machine while a layout ran beside it | `make ci` |
