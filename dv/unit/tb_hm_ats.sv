@@ -419,7 +419,7 @@ module tb_hm_ats;
         end
       end
       TBL_ATS_ST: begin
-        void'(use_bet(i, s.tau));
+        if (use_bet(i, s.tau) && c.op == CMD_RESET) count("lost row reset by the host");
         if (c.op == CMD_RESET) begin
           bet_row[i]   = bet_floor(s.tau);
           bet_flips[i] = c.inject;
@@ -429,7 +429,7 @@ module tb_hm_ats;
         end
       end
       default: begin
-        void'(use_get(i, s.tau));
+        if (use_get(i, s.tau) && c.op == CMD_RESET) count("lost row reset by the host");
         if (c.op == CMD_RESET) begin
           get_row[i]   = get_floor(s.tau);
           get_flips[i] = c.inject;
@@ -1091,9 +1091,19 @@ module tb_hm_ats;
     frame(6, 100);
     idle(10);
     host_cmd(CMD_READ, TBL_ATS_ST, 6);
+    // A reset that finds a lost row
+    inject_cmd(2'b11, CMD_RESET, TBL_ATS_ST, 2);
+    idle(10);
+    host_cmd(CMD_RESET, TBL_ATS_ST, 2);
+    frame(2, 100);
+    inject_cmd(2'b11, CMD_RESET, TBL_ATS_GRP_ST, 2);
+    idle(10);
+    host_cmd(CMD_RESET, TBL_ATS_GRP_ST, 2);
+    frame(2, 100);
     required = '{
         "lost scheduler row rewritten",
         "lost group row rewritten",
+        "lost row reset by the host",
         "frame on a lost configuration row",
         "frame dropped for a lost row"
     };
