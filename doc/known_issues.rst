@@ -19,6 +19,10 @@ Failing tests
 Layout and sign-off
 -------------------
 
+- The full-size layout (``make pnr-top``) was not run again with the ATS
+  unit. Layout sign-off is per unit, and ``hm_ats`` meets every target at
+  full size (``make pnr-block-hm_ats``).
+
 - The full-size layout on the current RTL (``make pnr-top``) is not routed.
   Three runs stopped at global route with congestion between the SRAM
   macros, where above a macro only Metal5 is open to signals, and a fourth
@@ -144,12 +148,40 @@ Verification
   Longer distances and every error path are checked in simulation only
   (``tb_hm_seqrec``, ``make formal-sim``).
 
+- The ATS forwarding proof (``hm_ats.fwd``, ``make formal``) is bounded, to
+  21 cycles. It starts from rows of 8 bits, cuts the products ``n x P`` and
+  ``cbs x P`` free, drives every arrival at its dispatch time, skips
+  initialization and runs one host command per trace. k-induction and PDR
+  did not close it. The step itself is proved complete at full width, and
+  the products, arrival ages and longer traces are checked in simulation
+  only (``tb_hm_ats``, ``tb_top.ats_*``, ``make formal-sim``).
+- The top-level model cannot replay a frame or command dispatched in the
+  cycle in which a load of the ATS time takes hold, and stops the test with
+  that message. No test has met it. It does not model ``ECC_CORR_COUNT``,
+  ``ECC_LAST`` or the write-back of corrected ATS configuration rows, so the
+  single-bit cases of ``tb_top.ats_ecc`` check a range of counts, and the
+  exact counts rest on ``tb_hm_ats``.
+- ATS range errors for a scheduler or group index beyond the tables cannot
+  be reached at the default sizes, where every index of the field exists.
+  They are checked by ``tb_hm_ats`` at its reduced sizes only.
+- ``tb_top.scrub_seq_ecc`` accepts one error count per sweep visit or scrub
+  that reads a lost recovery row in the window between the rewrites of the
+  map and the configuration row, which the longer pipeline of L = 32 moved a
+  visit into. It demanded zero before.
+- ``hm_reset`` and ``hm_sync`` have no planted-fault rows. The draw script's
+  fixed operator list finds no line in either file that it can change, so
+  ``make mutants-draw`` drew nothing there. The AXI register slice has two
+  rows (m40, m41).
+- ``tb_top.reset_short_pulses`` (resets of 1 to 4 cycles under full
+  traffic) also passes with the reset condition of the assertions as it was
+  before. The difference between the two conditions shows only on single
+  assertions, not in this test.
+
 Design
 ------
 
-- The full-size synthesis estimate meets 96 MHz by 0.311 ns, on the
-  forwarding of the recovery state, with the meter bucket step and the
-  ingress op time close behind (``make synth``). Synthesis gives up spare
+- The full-size synthesis estimate meets 96 MHz by 0.554 ns, on the meter
+  bucket step (``make synth``). Synthesis gives up spare
   time for area up to the period, so shorter logic alone widens this margin
   little.
 - A corrected row of the recovery configuration table is written back in the
@@ -180,3 +212,11 @@ Design
   operational half runs correctly.
 - A lost meter state row restarts at ``T_local + 2^10``. After a backward PTP
   step that bound can lie below a time that an op used before the step.
+- A lost ATS state row is rewritten with the latest time it could have held,
+  2^33 ns after the op for a group and ``D`` (about 39 hours) beyond that for
+  a scheduler. Every later frame of that group or scheduler is then
+  discarded for its residence time until the host resets the row, which the
+  uncorrectable-error interrupt asks for.
+- ``hm_ats`` carries the 72-bit ATS time of every op from dispatch to the
+  step, about 1,800 of its 6,974 flip-flops. A delayed copy of the time
+  counter, as the recovery tick uses, would save most of them.

@@ -4,8 +4,9 @@ Homam-PSFP is an IEEE 802.1Qci per-stream filtering and policing subsystem
 for the ingress of a 12-port TSN bridge (four 10GbE and eight 1GbE ports). It
 identifies the stream of every frame descriptor, selects its stream filter,
 checks the stream gate at the frame's own timestamp, meters the frame
-exactly and runs IEEE 802.1CB sequence recovery on the frames that pass,
-returning one decision per descriptor a fixed 32 cycles after dispatch. It is
+exactly, gives it an IEEE 802.1Qcr ATS eligibility time and runs IEEE 802.1CB
+sequence recovery on the frames that pass, returning one decision per
+descriptor a fixed 32 cycles after dispatch. It is
 written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
 
 ```
@@ -13,9 +14,10 @@ written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
  (valid/ready)   FIFOs,         hashed    │    filter      │       ▲          ▲  │
                  calendar,      ways, CAM │    index, SDU, └─► hm_gate ─┘     │  └──► hm_stats
                  linearize                │    block latch                    │
-                                          └──► hm_seqrec (map, then the step after the meter)
+                                          ├──► hm_ats (schedulers and groups, the step after the meter)
+                                          └──► hm_seqrec (map, then the step after ATS)
  host AXI4-Lite ──► hm_csr ──► table commands (pipeline ops or direct to hm_gate)
- hm_sweep ──► meter refreshes and recovery visits   scrubber ──► scrub ops   SECDED on every table
+ hm_sweep ──► meter refreshes, recovery and ATS visits   scrubber ──► scrub ops   SECDED on every table
 ```
 
 ## Features
@@ -47,8 +49,16 @@ written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
   points. Only frames that pass the filter, gate and meter are judged, and
   two copies of a frame in consecutive cycles are exact through forwarding.
   Sequence generation and tag handling are outside the block.
-- 48-bit per-filter, per-meter and per-recovery-function counters with
-  atomic read-and-clear.
+- IEEE 802.1Qcr ATS eligibility times on 1,024 schedulers in 256 groups,
+  chosen per filter: the scheduler state machine in exact integer time units
+  of 2^-20 ns with the octet time programmed per scheduler, the residence
+  time discard, a free-running ATS time that a PTP step does not move, driven
+  out on `o_ats_time`, and forwarding on both rows so that back-to-back
+  frames on one scheduler or group are exact. Only frames that pass the
+  filter, gate and meter reach ATS, and only frames that ATS passes reach
+  recovery. Transmission selection and the queues are outside the block.
+- 48-bit per-filter, per-meter, per-recovery-function and per-ATS-scheduler
+  counters with atomic read-and-clear.
 - SECDED on every RAM with error counters that count every bad row, a log
   and error injection, a scrubber that visits every RAM and writes corrected
   rows back, and a defined recovery from every uncorrectable row.
@@ -67,8 +77,8 @@ The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the test plan `doc/verification.rst` and the review
 findings with their tests `doc/design_review.rst`.
 
-Release 1.0 plus IEEE 802.1CB sequence recovery and the registered chip
-boundary. Every feature of the
+Release 1.0 plus IEEE 802.1CB sequence recovery, the registered chip
+boundary and IEEE 802.1Qcr ATS eligibility times. Every feature of the
 specification is built and tested at the top level. `doc/known_issues.rst` lists what is not met, with the
 best figure reached, and every other open point.
 
@@ -98,19 +108,20 @@ versions, are listed in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,896 descriptors with 3,311 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,896 descriptors with 2,504 host commands, 0 lost | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`) |
+| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,896 descriptors with 3,311 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,896 descriptors with 2,504 host commands, 0 lost; with every frame on an ATS scheduler, 71.42 Mpps over 75,896 descriptors with 2,495 host commands, 0 lost | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`, `tb_top.line_rate_ats`) |
 | Latency from dispatch | at most 40 cycles, no variation | 32 cycles in every test, min = max, also asserted in the RTL | `make test` (every `tb_top` test) |
 | Sequence recovery results and counters against the model | 0 mismatches | 0 mismatches over two and three paths with loss, reordering within the history, rogue numbers, the wrap from 65535 to 0, history length changes, match recovery, TakeNoSequence, timeouts one tick before and at their tick, latent error points with the sweep shifted, commands under traffic and errors in every recovery table | `make test` (`tb_top.seq_*`, `tb_hm_seqrec.*`) |
+| ATS results, eligibility times, counters and state against the model | 0 mismatches | 0 mismatches with frames back to back on one scheduler and on the schedulers of one group from two ports, frames at BucketFullTime and 1 unit before it, E at a + MaxResidenceTime and 1 unit past it, rates of 1 kb/s and 40 Gb/s, bursts up to 2^24 octets, frames longer than the burst, rewrites and resets in flight, the ATS time across its wrap, PTP steps of +7 us, -5 us and ±2 s, single and double bit errors in every ATS table, and ATS with recovery; the model's own checks (octets of every window within max(CBS, longest frame) plus rate times window, order within a group, the residence bound, the rounding) found no violation over 49,288 eligibility times in `line_rate_ats` | `make test` (`tb_top.ats_*`, `tb_top.line_rate_ats`, `tb_hm_ats.*`) |
 | Bucket and color mismatches against the model | 0 | 0, also across six PTP steps of 1 to 5 s with the sweep running and with host commands applied at their dispatch | `make test` (`tb_hm_meter.*`, `tb_top.*`, `tb_top.sweep_ptp_steps`) |
 | Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes, a cut plus a truncation and frames up to 2^10 ns ahead included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`, `gate_double_short`) |
 | Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); 3,848 with one in two | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
-| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.311 ns on the layout estimate of synthesis (the forwarding of the recovery state), 405,735 cells, 42.75 mm², 170 SRAM macros | `make synth` |
+| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.554 ns on the layout estimate of synthesis, 442,571 cells, 46.22 mm², 183 SRAM macros | `make synth` |
 | Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met in one of ten units: every net routed, no router violation, no negative hold slack and the GDS merged in all ten, and no negative setup slack in nine (`hm_gate` at 16 gates); `hm_filter` misses setup at the slow corner by 0.047 ns (hold repair on its registered outputs). `hm_ingress`, which missed by 0.016 ns, registers `i_init_done` now and meets with setup +0.181 / +0.948 ns and hold +0.423 / +0.154 ns (slow / fast), routed netlist proved equal (`make pnr-block-hm_ingress`); see `syn/README.rst` | `make pnr` |
 | Routed netlist equal to its RTL | proved per unit | proved for all ten units on the current RTL (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care) | `make pnr` |
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
-| Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,169 descriptors, 0 lost, 0 mismatches, latency 30, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
-| Planted one-line faults | 30 caught, at most two waived | 44 caught (10 of them in the ATS unit and its wiring), 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
-| Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 30, statistics with the recovery counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick unbounded; meter, gate and recovery forwarding bounded (30, 16 and 31 cycles) | `make formal` |
+| Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,186 descriptors, 0 lost, 0 mismatches, latency 32, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
+| Planted one-line faults | 30 caught, at most two waived | 46 caught (10 of them in the ATS unit and its wiring, 2 in the AXI register slice), 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
+| Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 32, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (30, 16, 33 and 21 cycles, the ATS depth covering every older op in flight on both rows) | `make formal` |
 | Line and branch coverage of the RTL | 90% each, also for the recovery unit alone, every cover point | 99.2% of lines (3,684 of 3,713) and 98.3% of branches (1,427 of 1,451); recovery unit 100% of both; 286 of 286 cover group bins hit (20 waived) and 16 of 16 RTL cover properties | `make coverage` |
 | CI time on a 2-core machine | within 60 minutes | 46.8 minutes and 93 CPU minutes for a full run of `.ci/run` on a clean clone, pinned to two cores of the shared 8-core machine while a layout ran beside it | `make ci` |
 
