@@ -2432,6 +2432,14 @@ bits of the last command to the scrub write-back of a corrected map row. In
 no other test does the scrubber reach a map row while the last command is a
 map write with ``ECC_INJECT`` set.
 
+Rows m40 and m41 are on the AXI register slice, drawn with
+``make mutants-draw FILES=rtl/hm_axil_slice.sv`` and committed before they
+ran. ``tb_top.basic`` catches both: m40 through the slave's response checks,
+and m41, which loses a transfer taken while the slice output is held, through
+the cycle watchdog. The same draw on ``rtl/hm_reset.sv`` and
+``rtl/hm_sync.sv`` found no line that the fixed operator list can change,
+so those two files have no rows.
+
 Rows m42 to m51 are on the ATS unit and its wiring. The script drew them
 with its fixed seed and operator list: eight from ``rtl/hm_ats*.sv``
 (``scripts/mutants.py draw --count 8``, four control and four data lines),
