@@ -60,11 +60,11 @@ Layout and sign-off
   and the 12-way FIFO head select into ``s0_desc_r``. Registering
   ``init_done`` inside the unit, or gating only the requests, would remove
   it. That changes when ready rises after initialization and was not done.
-- ``hm_filter`` misses setup at the slow corner by 0.047 ns on 10 endpoints
-  (``make pnr``), from ``op_r[16]`` to ``o_op``. Hold repair put 1.23 ns of
-  delay cells on these registered outputs against their output budget of 0
-  at the fast corner. The unit's RTL did not change, and it met in the
-  layout before.
+- ``hm_ingress`` has not been laid out with each unit port budget counted
+  from the port's own flip-flop, as the nine other units now are (``make
+  pnr-block-BLOCK``). Its input ``i_init_done`` keeps the same reference
+  pin, but its outputs and grants count from other registers now, so its
+  figures above come from the constraints before the change.
 - The unit check of ``hm_meter`` in the equivalence of a full-size netlist
   gives no answer in 17 minutes. One check of the whole design with the
   synthesis stages as hints proved the synthesis netlist of the second run

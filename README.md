@@ -105,8 +105,8 @@ versions, are listed in `tools/README.rst`.
 | Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes, a cut plus a truncation and frames up to 2^10 ns ahead included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`, `gate_double_short`) |
 | Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); 3,848 with one in two | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
 | Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.311 ns on the layout estimate of synthesis (the forwarding of the recovery state), 405,735 cells, 42.75 mm², 170 SRAM macros | `make synth` |
-| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met in two of ten units: every net routed, no router violation, no negative hold slack and the GDS merged in all ten, and no negative setup slack in eight (`hm_gate` at 16 gates); `hm_ingress` misses setup at the slow corner by 0.016 ns (`i_init_done` through the arbiter into the stage 0 descriptor) and `hm_filter` by 0.047 ns (hold repair on its registered outputs); see `syn/README.rst` | `make pnr` |
-| Routed netlist equal to its RTL | proved per unit | proved for all ten units on the current RTL (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care) | `make pnr` |
+| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met in one of ten units: every net routed, no router violation, no negative hold slack and the GDS merged in all ten, and no negative setup slack in nine (`hm_gate` at 16 gates); `hm_filter` now meets with +0.420 ns setup at the slow corner, with each unit port budget counted from the port's own flip-flop; `hm_ingress` misses setup at the slow corner by 0.016 ns (`i_init_done` through the arbiter into the stage 0 descriptor) on its layout with one reference pin for the unit; see `syn/README.rst` | `make pnr-block-BLOCK` for each unit (`make pnr`) |
+| Routed netlist equal to its RTL | proved per unit | proved for all ten units on the current RTL (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care) | `make pnr-block-BLOCK` for each unit (`make pnr`) |
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,169 descriptors, 0 lost, 0 mismatches, latency 30, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 34 caught, 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
