@@ -62,9 +62,10 @@ Layout and sign-off
   it. That changes when ready rises after initialization and was not done.
 - ``hm_ingress`` has not been laid out with each unit port budget counted
   from the port's own flip-flop, as the nine other units now are (``make
-  pnr-block-BLOCK``). Its input ``i_init_done`` keeps the same reference
-  pin, but its outputs and grants count from other registers now, so its
-  figures above come from the constraints before the change.
+  pnr-block-BLOCK``). Its input ``i_init_done`` reaches the same reference
+  flip-flop in the RTL, but its outputs and grants count from other
+  registers now, so its figures above come from the constraints before the
+  change.
 - The unit check of ``hm_meter`` in the equivalence of a full-size netlist
   gives no answer in 17 minutes. One check of the whole design with the
   synthesis stages as hints proved the synthesis netlist of the second run
