@@ -1105,6 +1105,20 @@ module tb_top;
   `include "tb_top_ats_tests.svh"
   `include "tb_top_ats_tests2.svh"
 
+  // Every cover group is read once at the end. A Verilator build whose
+  // tests never sample a group drops its handle otherwise, and the bins
+  // are then written from freed memory.
+  final begin
+    void'(result_cover.get_inst_coverage());
+    void'(command_cover.get_inst_coverage());
+    void'(ecc_cover.get_inst_coverage());
+    void'(ats_command_cover.get_inst_coverage());
+    void'(ats_cover.get_inst_coverage());
+    void'(seq_outcome_cover.get_inst_coverage());
+    void'(seq_counter_cover.get_inst_coverage());
+    void'(seq_command_cover.get_inst_coverage());
+  end
+
   // The scrubber and sweep tests run on the builds with the short periods
   initial begin
     string name;
