@@ -527,8 +527,11 @@ def main():
     print(f"cover group bins: {len(groups) - len(missed_bins)} of {len(groups)} hit, {len(waived_bins)} waived")
     for item in missed_bins:
         print(f"    not hit: {item}")
-    missed_users = sum(1 for count in users.values() if count == 0)
-    print(f"RTL cover properties: {len(users) - missed_users} of {len(users)} hit (reported, not checked)")
+    missed_users = [f"{name}:{number} {label}" for (name, number, label), count in sorted(users.items())
+                    if count == 0]
+    print(f"RTL cover properties: {len(users) - len(missed_users)} of {len(users)} hit")
+    for item in missed_users:
+        print(f"    not hit: {item}")
     if waived_hit:
         print(f"{len(waived_hit)} waived points were hit, see {out_dir / 'report.txt'}")
 
@@ -540,6 +543,8 @@ def main():
         problems.append("no cover group data")
     if missed_bins:
         problems.append(f"{len(missed_bins)} cover group bins not hit")
+    if missed_users:
+        problems.append(f"{len(missed_users)} RTL cover properties not hit")
     times = os.times()
     print(f"report {out_dir / 'report.txt'}, annotated sources {out_dir / 'annotated'}, "
           f"{time.time() - start:.0f} s in all, {times.children_user + times.children_system:.0f} s of CPU")
