@@ -87,15 +87,16 @@ Verification
 - The ``cg_ecc`` bins of the meter state depend on which row the design logs
   when an op finds a bad configuration row and a bad state row together. The
   specification leaves this free, and the test accepts either.
-- CI is within 60 minutes on two cores, with little to spare for the next
-  addition. The last full run of ``.ci/run`` on a clean clone, pinned to two
-  cores of the shared 8-core machine, took 46.8 minutes and 5,584 s of CPU
-  (``make ci``, see doc/verification.rst, "Run time"), while a layout shared
-  the machine. Both cores stay busy throughout, so the run is bound by its
-  CPU time, of which the coverage builds take the largest share: each of
-  the five top-level group builds compiles the design's C++ again. A group
-  of all top-level tests but the recovery ones would save about two of
-  these compiles and was not tried.
+- CI within 60 minutes on two cores is not shown for the current tree. A
+  full run of ``.ci/run`` on a clean clone, pinned to two cores with an
+  empty HOME, passed in 67.4 minutes (4,044 s) on the tree before ATS and
+  before the top-level tests were put in two Verilator builds. A run of the
+  current tree pinned to two cores was started and stopped unfinished,
+  because layouts and other runs loaded the shared machine. With the two
+  builds and ccache the coverage step of the tree before ATS took 5,757 s of
+  CPU against 6,144 s, both measured on the loaded machine (``make
+  coverage``). ATS adds 16 top-level tests, 9 formal tasks and 10 planted
+  faults to CI.
 - The formal time limits count wall time: 2,000 s for the gate octet tasks
   and 2,400 s for every task. In the last CI run every task passed, the
   slowest in 164 s (``hm_seqrec.fwd``).
