@@ -2338,7 +2338,7 @@ way:
        response cycles of the bus monitor at the same edge at which its
        driver returned, which Verilator orders the other way. The test now
        reads them one edge later, and passes in both simulators.
-   * - the final tree
+   * - the tree with the registered chip boundary
      - 46.8 min
      - 5,584 s
      - ``275 passed, 0 failed``, exit 0. A full-size layout ran on the other
@@ -2349,6 +2349,12 @@ In the final run the coverage builds took 2,491 s of wall time with their
 runs (the five ``tb_top`` groups 327 to 546 s each), and every formal task
 passed, the slowest ``hm_seqrec.fwd``. No process of the run held more than
 3.1 GB.
+
+Since then the top-level tests run in two Verilator builds, the recovery
+tests apart, with the Verilator runtime library shared through ccache, and
+ATS added 16 top-level tests, 9 formal tasks and 10 planted faults. A full
+two-core run of that tree was started and stopped unfinished on the loaded
+machine, so no two-core figure is given for it (see doc/known_issues.rst).
 
 The coverage builds were the following. Verilator's report gives the
 verilation time and memory, and the build time covers verilation and C++.
