@@ -87,16 +87,17 @@ Verification
 - The ``cg_ecc`` bins of the meter state depend on which row the design logs
   when an op finds a bad configuration row and a bad state row together. The
   specification leaves this free, and the test accepts either.
-- CI within 60 minutes on two cores is not shown for the current tree. A
-  full run of ``.ci/run`` on a clean clone, pinned to two cores with an
-  empty HOME, passed in 67.4 minutes (4,044 s) on the tree before ATS and
-  before the top-level tests were put in two Verilator builds. A run of the
-  current tree pinned to two cores was started and stopped unfinished,
-  because layouts and other runs loaded the shared machine. With the two
-  builds and ccache the coverage step of the tree before ATS took 5,757 s of
-  CPU against 6,144 s, both measured on the loaded machine (``make
-  coverage``). ATS adds 16 top-level tests, 9 formal tasks and 10 planted
-  faults to CI.
+- CI within 60 minutes on two cores is not met. A full run of ``.ci/run``
+  on a clean clone with an empty HOME passed (325 passed, 0 failed) in 48.7
+  minutes pinned to six cores of the 8-core machine while layouts and other
+  runs loaded it, with 8,557 s of CPU (``make ci``). On two cores that CPU
+  time alone takes at least 71 minutes. A run pinned to two cores was
+  started and stopped unfinished. The top-level coverage tests now run in
+  two Verilator builds with the runtime library through ccache, which took
+  the coverage step of the tree before ATS from 6,144 s to 5,757 s of CPU,
+  and ATS added 16 top-level tests, 9 formal tasks and 10 planted faults.
+  The coverage step is still the largest share (5,420 s of CPU in the run
+  above).
 - The formal time limits count wall time: 2,000 s for the gate octet tasks
   and 2,400 s for every task. In the last CI run every task passed, the
   slowest in 164 s (``hm_seqrec.fwd``).

@@ -122,8 +122,8 @@ versions, are listed in `tools/README.rst`.
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,186 descriptors, 0 lost, 0 mismatches, latency 32, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 46 caught (10 of them in the ATS unit and its wiring, 2 in the AXI register slice), 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 32, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (30, 16, 33 and 21 cycles, the ATS depth covering every older op in flight on both rows) | `make formal` |
-| Line and branch coverage of the RTL | 90% each, also for the recovery and ATS units alone, every cover point | 99.3% of lines (4,192 of 4,223) and 98.5% of branches (1,619 of 1,644); recovery unit and ATS unit 100% of both; 357 of 357 cover group bins hit (20 waived) and 42 of 42 RTL cover properties, on the ATS tree before the last merges of the constraint and CI changes | `make coverage` |
-| CI time on a 2-core machine | within 60 minutes | not measured on the current tree: a run of `.ci/run` pinned to two cores was started and stopped unfinished, because the shared machine was loaded by layouts and other runs. On the tree before ATS, with the top-level tests in two Verilator builds instead of five and the runtime library through ccache, the coverage step took 5,757 s of CPU against 6,144 s before, both on the loaded machine; the last full two-core figure, before these changes and before ATS, is 67.4 minutes | `make ci` |
+| Line and branch coverage of the RTL | 90% each, also for the recovery and ATS units alone, every cover point | 99.3% of lines (4,253 of 4,284) and 98.5% of branches (1,621 of 1,646); recovery unit and ATS unit 100% of both; 357 of 357 cover group bins hit (20 waived) and 42 of 42 RTL cover properties | `make coverage` |
+| CI time on a 2-core machine | within 60 minutes | not met: a full run of `.ci/run` on a clean clone with an empty HOME passed (325 passed, 0 failed) in 48.7 minutes pinned to six cores of the loaded 8-core machine, with 8,557 s of CPU, which takes at least 71 minutes on two cores; no two-core run of this tree finished | `make ci` |
 
 ## Known issues
 
