@@ -2354,7 +2354,9 @@ Since then the top-level tests run in two Verilator builds, the recovery
 tests apart, with the Verilator runtime library shared through ccache, and
 ATS added 16 top-level tests, 9 formal tasks and 10 planted faults. A full
 two-core run of that tree was started and stopped unfinished on the loaded
-machine, so no two-core figure is given for it (see doc/known_issues.rst).
+machine, so no two-core figure is given for it. A run pinned to six cores
+passed (``325 passed, 0 failed``) in 48.7 minutes with 8,557 s of CPU, of
+which the coverage step took 5,420 s (see doc/known_issues.rst).
 
 The coverage builds were the following. Verilator's report gives the
 verilation time and memory, and the build time covers verilation and C++.
