@@ -59,12 +59,10 @@ Layout and sign-off
   1,024-word macros removed it in synthesis but added 16 macros and left
   the first full-size run congested, so the ways are back on 2,048-word
   macros and the path is as before.
-- ``hm_ingress`` has not been laid out with each unit port budget counted
-  from the port's own flip-flop, as the nine other units now are (``make
-  pnr-block-BLOCK``). Its input ``i_init_done`` reaches the same reference
-  flip-flop in the RTL, but its outputs and grants count from other
-  registers now, so its figures above come from the constraints before the
-  change.
+- ``hm_ingress`` meets setup at the slow corner by only +0.049 ns (``make
+  pnr-block-hm_ingress``), from the unit input ``i_host_req`` through the
+  arbiter into the stage 0 descriptor register. The input counts as valid
+  2.5 ns after the clock, as every unit input does.
 - The unit check of ``hm_meter`` in the equivalence of a full-size netlist
   gives no answer in 17 minutes. One check of the whole design with the
   synthesis stages as hints proved the synthesis netlist of the second run
