@@ -23,6 +23,9 @@ task automatic ats_test2(string name);
     `ifdef TB_TEST_ats_recovery
     "ats_recovery":        fork test_ats_recovery(); join
     `endif
+    `ifdef TB_TEST_ats_ecc_group
+    "ats_ecc_group":       fork test_ats_ecc_group(); join
+    `endif
     default:               fail($sformatf("unknown test %s", name));
   endcase
   // verilog_format: on
@@ -553,6 +556,53 @@ task automatic test_ats_ecc();
   ats_require(hm_ref_ats::OUT_ECC_GROUP_CFG, "frame on a lost group configuration row");
   ats_require(hm_ref_ats::OUT_ECC_STATE, "frame on a lost state row");
   ats_require(hm_ref_ats::OUT_COUNTERS_LOST, "counter row lost");
+endtask
+
+// Two schedulers of one group on a group configuration row written with
+// both code bits flipped, with frames of both in consecutive cycles. Every
+// frame of either scheduler must be dropped with REASON_ECC.
+task automatic test_ats_ecc_group();
+  int unsigned     scheds  [$];
+  int unsigned     g;
+  longint unsigned start;
+  int unsigned     frames;
+  int unsigned     dropped;
+  ats_start();
+  aecc_used.delete();
+  scheds.push_back(aecc_pick(700, NUM_ATS_SCHEDS - 1, NUM_ATS_CNT));
+  scheds.push_back(aecc_pick(700, NUM_ATS_SCHEDS - 1, NUM_ATS_CNT));
+  g = aecc_pick(120, NUM_ATS_GROUPS - 1, 0);
+  ats_group_write(g, 30_000);
+  foreach (scheds[k]) ats_sched_write(scheds[k], ats_cfg(1, g, 3 * GBPS, 2_000));
+  ats_stream(0, 1, scheds[0]);
+  ats_stream(1, 2, scheds[1]);
+
+  inject(INJECT_DOUBLE);
+  ats_group_write(g, 30_000);
+  start = ats_cmd_cycle + 1;
+  inject(0);
+  traffic_on(0, 0, 1, 1, MIN_FRAME, MIN_FRAME, 0);
+  traffic_on(1, 1, 1, 2, MIN_FRAME, MIN_FRAME, 0);
+  run_cycles(3_000);
+  stop_traffic();
+  drain();
+
+  frames = 0;
+  dropped = 0;
+  foreach (scheds[k]) begin
+    frames += aecc_frames(scheds[k], start);
+    dropped += aecc_reason(scheds[k], start, REASON_ECC);
+  end
+  $display("MEASURE %s frames=%0d ecc_drops=%0d same_group=%0d", test_name, frames, dropped,
+           ats_same_group);
+  check(frames > 100, $sformatf("only %0d frames reached the two schedulers", frames));
+  check(dropped == frames, $sformatf("%0d of %0d frames dropped with REASON_ECC", dropped, frames));
+  check(ats_same_group > 0, "no frames of the two schedulers in consecutive cycles");
+
+  ats_group_write(g, 30_000);
+  ats_check_all(scheds, '{g});
+  ats_report();
+  ats_require(hm_ref_ats::OUT_ECC_GROUP_CFG, "frame on a lost group configuration row");
 endtask
 
 // RECOVERY AND ATS TOGETHER
