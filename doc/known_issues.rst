@@ -96,6 +96,11 @@ Verification
   and ATS added 16 top-level tests, 9 formal tasks and 10 planted faults.
   The coverage step is still the largest share (5,420 s of CPU in the run
   above).
+- The cover group figures of ``make coverage`` before every group was read
+  at the end of a test counted some bins from freed memory in Verilator
+  builds that never sampled the group. The current figure (351 of 351
+  bins) comes from a full run whose last 152 tests were rerun and merged
+  after that run was stopped, not from one uninterrupted run.
 - The formal time limits count wall time: 2,000 s for the gate octet tasks
   and 2,400 s for every task. In the last CI run every task passed, the
   slowest in 164 s (``hm_seqrec.fwd``).
