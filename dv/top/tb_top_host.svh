@@ -264,7 +264,13 @@ task automatic host_request(input host_request_t request, output host_reply_t re
   ticket = host_issued;
   host_issued++;
   host_queue.push_back(request);
-  wait (host_served > ticket);
+  // The same as wait (host_served > ticket). Verilator inlines this task at
+  // every call, and a wait on the local ticket made each copy a trigger of
+  // its own, evaluated at every step: over 1,500 in a build of 47 tests,
+  // which ran the tests two to three times slower and made the verilation of
+  // every test together need more than 12 GB. A wait on host_served alone is
+  // one trigger for all copies.
+  while (host_served <= ticket) @(host_served);
   reply = host_replies[ticket];
   host_replies.delete(ticket);
 endtask
