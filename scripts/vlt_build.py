@@ -50,23 +50,19 @@ VERILATOR_OPT = []
 BUILD_TIMEOUT = 7200
 
 # Verilator inlines every test that the test selection of tb_top reaches into
-# one model, and its time and memory grow faster than the number of tests,
-# fastest when the recovery tests share a build with the others. Measured on
-# the coverage build (Verilator 5.052, user CPU and peak memory of the
-# verilation): one test 30 s and 0.4 GB, the 47 tests other than recovery
-# 115 s and 7.1 GB, the 15 recovery tests 72 s and 4.7 GB, the recovery
-# tests with 14 others past 650 s and 9.4 GB, all 62 past 12 GB. The C++ of
-# the three instances of the design is half of a group build (50 MB of C++
-# for one test, 81 MB for the 47) and every group compiles it again.
-# A top-level testbench is therefore built in two kinds of groups: the
-# recovery tests (a name with "seq" as a word) apart, and every other test,
-# each kind in as few groups of at most GROUP_TESTS tests as it needs. A new
-# test joins its kind's group, and a kind past GROUP_TESTS is split in two.
-GROUP_TESTS = 56
-APART = re.compile(r"(^|_)seq(_|$)")
+# one model. Each inlined copy of a wait on a local variable used to be a
+# trigger of its own, evaluated at every step, which made the verilation of
+# all tests need more than 12 GB and ran a test two to three times slower in
+# a build of 47 tests than in one of 13. With one trigger for all copies
+# (host_request in dv/top/tb_top_host.svh), all 62 tests verilate in 52 CPU s
+# and 0.8 GB. Every build compiles the C++ of the three instances of the
+# design again (50 MB of C++ for one test, 98 MB for all 62), so a top-level
+# testbench is built once for up to GROUP_TESTS of its tests, and in groups
+# of that many at most, in list order, beyond.
+GROUP_TESTS = 120
 
-# Builds that run at once, each on one slot. The verilation of the group of
-# recovery tests reaches 4.6 GB and the compiler on a unit testbench 2.4 GB.
+# Builds that run at once, each on one slot. The verilation of tb_top with
+# every test reaches 0.8 GB and the compiler on a unit testbench 2.4 GB.
 PARALLEL_BUILDS = 3
 
 # Lint waivers for dv/ only, so the RTL keeps every warning. The model and
@@ -81,9 +77,8 @@ def builds_of(rows):
     """Builds in the order they start: the top-level testbenches, which take
     longest and run the longest tests, first, then the unit testbenches by
     their number of tests. A top-level testbench has one build per group of
-    its tests: the tests of each kind (APART or not) in list order, in groups
-    of at most GROUP_TESTS that differ in size by one at most. Its larger
-    groups start first."""
+    its tests, in list order, the groups differing in size by one at most,
+    and its larger groups start first."""
     names = []
     for tb, _test, _seed in rows:
         if tb not in names:
@@ -99,14 +94,10 @@ def builds_of(rows):
         for row_tb, test, _seed in rows:
             if row_tb == tb and test not in tests:
                 tests.append(test)
-        kinds = [[t for t in tests if not APART.search(t)], [t for t in tests if APART.search(t)]]
-        group_tests = []
-        for kind in kinds:
-            groups = -(-len(kind) // GROUP_TESTS)
-            group_tests += [kind[index * len(kind) // groups:(index + 1) * len(kind) // groups]
-                            for index in range(groups)]
+        groups = -(-len(tests) // GROUP_TESTS)
         group_builds = []
-        for index, chosen in enumerate(group_tests):
+        for index in range(groups):
+            chosen = tests[index * len(tests) // groups:(index + 1) * len(tests) // groups]
             defines = ["+define+TB_SELECT"] + [f"+define+TB_TEST_{test}" for test in chosen]
             group_builds.append(Build(f"{tb}.g{index + 1}", tb, tuple(chosen), tuple(defines)))
         builds += sorted(group_builds, key=lambda build: -len(build.tests))
