@@ -37,8 +37,10 @@ LONG_FUNCTION_LINES = 50000
 # (functions that Verilator names __Vtiming and __Vfork), take a third of the
 # C++ time of a top-level build at -O1 but little of the run time. In the
 # build of the recovery tests their 13 files took 298 CPU s at -O1 and 93 s
-# at -O0, and line_rate_seq ran in 46.0 CPU s against 41.7 s. A file whose
-# lines are mostly such processes is compiled like the code that runs once.
+# at -O0, and line_rate_seq ran in 46.0 CPU s against 41.7 s. A file of the
+# top-level testbench whose lines are mostly such processes is compiled like
+# the code that runs once. A unit testbench keeps them at -O1: the tests of
+# tb_hm_gate took 595 CPU s against 347 s with its process file at -O0.
 PROCESS_NAMES = re.compile(r"__Vtiming__|__Vfork_")
 
 # Verilator's gate optimization stays on. It takes most of the verilation
@@ -164,9 +166,9 @@ def file_profile(path):
     return longest, process_lines / max(1, len(lines))
 
 
-def runs_little(path):
+def runs_little(path, top_level):
     longest, process_share = file_profile(path)
-    return longest > LONG_FUNCTION_LINES or process_share > 0.5
+    return longest > LONG_FUNCTION_LINES or (top_level and process_share > 0.5)
 
 
 def compile_command(tb, obj_dir, slots, jobs, cxx_opt=CXX_OPT):
@@ -177,7 +179,8 @@ def compile_command(tb, obj_dir, slots, jobs, cxx_opt=CXX_OPT):
     prefix = f"V{top_of(tb)}"
     lists = class_lists(obj_dir, prefix)
     fast, slow = lists["FAST"], lists["SLOW"]
-    moved = [name for name in fast if runs_little(obj_dir / f"{name}.cpp")]
+    top_level = top_of(tb) == "tb_top"
+    moved = [name for name in fast if runs_little(obj_dir / f"{name}.cpp", top_level)]
     fast = [name for name in fast if name not in moved]
     make = ["make", "-C", str(obj_dir), "-f", f"{prefix}.mk",
             f"OPT_FAST={cxx_opt}", f"OPT_SLOW={SLOW_OPT}", f"OPT_GLOBAL={RUNTIME_OPT}"]
