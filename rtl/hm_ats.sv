@@ -878,7 +878,7 @@ module hm_ats
   logic step_passes;
 
   assign step_on_frame = (step_kind == ATS_KIND_FRAME) && step_reach_r;
-  assign step_passes = step_frame && !residence;
+  assign step_passes   = step_frame && !residence;
 
   c_pass_at_arrival :
   cover property (@(posedge i_clk) step_passes && u_step.sel_a);

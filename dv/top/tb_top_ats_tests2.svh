@@ -587,7 +587,7 @@ task automatic test_ats_ecc_group();
   stop_traffic();
   drain();
 
-  frames = 0;
+  frames  = 0;
   dropped = 0;
   foreach (scheds[k]) begin
     frames += aecc_frames(scheds[k], start);
