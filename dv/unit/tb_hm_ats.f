@@ -1,2 +1,3 @@
++incdir+dv/unit
 dv/unit/ats_ref_pkg.sv
 dv/unit/tb_hm_ats.sv

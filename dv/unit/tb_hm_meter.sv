@@ -57,14 +57,6 @@ module tb_hm_meter;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Two sizes of the unit. The one a test does not use is reset and then
-  // left without a clock, so it costs no simulation time.
-  bit full_size;
-  bit spare_clock_on;
-  logic clk_small;
-  logic clk_full;
-  logic rst_small_n;
-  logic rst_full_n;
   op_t op_small;
   op_t op_full;
   sid_res_t sid_small;
@@ -82,10 +74,8 @@ module tb_hm_meter;
   logic mark_red_small;
   logic mark_red_full;
 
-  assign clk_small = clk & (!full_size || spare_clock_on);
-  assign clk_full = clk & (full_size || spare_clock_on);
-  assign rst_small_n = rst_n && !full_size;
-  assign rst_full_n = rst_n && full_size;
+  `include "tb_unit_sizes.svh"
+
   assign op_out = full_size ? op_full : op_small;
   assign sid_out = full_size ? sid_full : sid_small;
   assign flt_out = full_size ? flt_full : flt_small;
@@ -142,14 +132,13 @@ module tb_hm_meter;
 
   // STATE
   hm_ref_meter model;
-  string test_name;
+
+  `include "tb_unit_report.svh"
+
   int unsigned meters;
   int unsigned init_rows;
   int unsigned reset_left;
   logic [1:0] inject_bits;  // code bits flipped on host writes
-  int unsigned checks;
-  int unsigned errors;
-  longint unsigned cyc;
   longint unsigned now_ns;
 
   slot_t pend;
@@ -188,14 +177,6 @@ module tb_hm_meter;
     if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cyc, what);
   endfunction
 
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cyc, what);
-    end
-  endfunction
-
   // COVERAGE
   covergroup cg_frame with function sample (
       meter_mode_e mode, bit aware, bit coupling, color_e color, bit drop
@@ -213,11 +194,10 @@ module tb_hm_meter;
 
   cg_frame cov_frame = new();
 
-  // ECC EVENTS
-  // Rows written with injected code bits, by table and meter
-  int unsigned inject_kind[string];  // 1 correctable, 2 uncorrectable
-  int unsigned ecc_seen[string];
-  bit cfg_poisoned[];
+  `include "tb_unit_ecc.svh"
+
+  // Meters whose row was last written with two flipped code bits
+  bit cfg_poisoned  [];
   bit state_poisoned[];
 
   function automatic string row_key(table_e tbl, int unsigned index);
@@ -230,24 +210,6 @@ module tb_hm_meter;
     if (cmd.inject != 2'b00) inject_kind[row_key(tbl, m)] = double ? 2 : 1;
     if (tbl == TBL_METER_CFG) cfg_poisoned[m] = double;
     else state_poisoned[m] = double;
-  endfunction
-
-  function automatic void ecc_event();
-    string key;
-    key = row_key(ecc.tbl, ecc.index);
-    if (!inject_kind.exists(key)) begin
-      fail($sformatf("ECC event %0b/%0b on %s, no error injected there", ecc.corr, ecc.uncorr, key
-           ));
-      return;
-    end
-    check(ecc.corr != ecc.uncorr, $sformatf("ECC event on %s sets both kinds", key));
-    if (inject_kind[key] == 1) begin
-      check(ecc.corr, $sformatf("uncorrectable ECC event on %s, one bit injected", key));
-    end else begin
-      check(ecc.uncorr, $sformatf("correctable ECC event on %s, two bits injected", key));
-    end
-    if (!ecc_seen.exists(key)) ecc_seen[key] = 0;
-    ecc_seen[key]++;
   endfunction
 
   // Flipped code bits left in each row by its last write, and the ECC
@@ -502,12 +464,7 @@ module tb_hm_meter;
         spare_clock_on = 1'b0;
       end
     end else if (init_busy) begin
-      if (init_idx + 1 < init_rows) begin
-        init_idx = init_idx + 1;
-      end else begin
-        init_busy = 1'b0;
-        init_idx  = '0;
-      end
+      init_step(init_rows);
     end
   endtask
 
@@ -635,31 +592,25 @@ module tb_hm_meter;
       flt_in = s.valid ? s.flt : '0;
       ring[cyc%RING] = s;
       pend.set_cmd = 1'b0;
-      cyc++;
-      if (cyc > MAX_CYCLES) begin
-        fail("watchdog: test did not finish");
-        finish();
-      end
+      count_cycle();
     end
   end
 
   // STIMULUS HELPERS
-  task automatic next();
-    @(posedge clk);
-  endtask
+  // Sweeps, scrubs and host ops stamped one refresh lag behind the local time
+  function automatic void op_fields(ref slot_t s, input int unsigned index);
+    s.op.time_ns = now_ns - LAG;
+    s.op.local_ns = now_ns;
+    s.op.in_range = 1'b1;
+    s.op.index = index;
+  endfunction
 
-  task automatic idle(int unsigned cycles);
-    repeat (cycles) next();
-  endtask
+  `include "tb_unit_driver.svh"
+  `include "tb_unit_ops.svh"
 
   function automatic bit in_window(longint unsigned t);
     return t + BEHIND >= now_ns && t <= now_ns + AHEAD;
   endfunction
-
-  task automatic issue(slot_t s);
-    pend = s;
-    next();
-  endtask
 
   function automatic slot_t frame_slot(int unsigned m, longint unsigned t, int unsigned length,
                                        bit dei, bit gate_pass);
@@ -693,69 +644,6 @@ module tb_hm_meter;
   task automatic frame(int unsigned m, longint unsigned t, int unsigned length, bit dei = 0,
                        bit gate_pass = 1);
     issue(frame_slot(m, t, length, dei, gate_pass));
-  endtask
-
-  task automatic refresh(int unsigned m);
-    slot_t s;
-    s = empty_slot();
-    s.valid = 1'b1;
-    s.op.valid = 1'b1;
-    s.op.kind = OP_SWEEP;
-    s.op.time_ns = now_ns - LAG;
-    s.op.local_ns = now_ns;
-    s.op.in_range = 1'b1;
-    s.op.index = m;
-    issue(s);
-  endtask
-
-  task automatic scrub(int unsigned m);
-    slot_t s;
-    s = empty_slot();
-    s.valid = 1'b1;
-    s.op.valid = 1'b1;
-    s.op.kind = OP_SCRUB;
-    s.op.time_ns = now_ns - LAG;
-    s.op.local_ns = now_ns;
-    s.op.in_range = 1'b1;
-    s.op.index = m;
-    issue(s);
-  endtask
-
-  task automatic wait_cmd();
-    while (cmd_busy) next();
-  endtask
-
-  // Host command: the bus is set one cycle ahead of its op and held by the
-  // monitor until the response.
-  task automatic start_cmd(cmd_op_e op, table_e tbl, int unsigned index,
-                           logic [DATA_W-1:0] wdata = '0);
-    slot_t s;
-    wait_cmd();
-    s = empty_slot();
-    s.set_cmd = 1'b1;
-    s.cmd.op = op;
-    s.cmd.tbl = tbl;
-    s.cmd.index = index;
-    s.cmd.wdata = wdata;
-    s.cmd.inject = inject_bits;
-    cmd_busy = 1'b1;
-    issue(s);
-
-    s.set_cmd = 1'b0;
-    s.valid = 1'b1;
-    s.op.valid = 1'b1;
-    s.op.kind = OP_HOST;
-    s.op.time_ns = now_ns - LAG;
-    s.op.local_ns = now_ns;
-    s.op.in_range = 1'b1;
-    s.op.index = index;
-    issue(s);
-  endtask
-
-  task automatic host_cmd(cmd_op_e op, table_e tbl, int unsigned index,
-                          logic [DATA_W-1:0] wdata = '0);
-    start_cmd(op, tbl, index, wdata);
-    wait_cmd();
   endtask
 
   task automatic commit(int unsigned m, meter_cfg_t cfg, bit refill);
@@ -855,7 +743,7 @@ module tb_hm_meter;
       length = rand_length();
       now_ns += rate_gap(m, length) / meters_used;
       if (pick < pct_refresh) begin
-        refresh(m);
+        sweep(m);
       end else if (pick < pct_refresh + pct_read && !cmd_busy) begin
         read_state(m);
       end else if (pick < pct_refresh + pct_read + pct_commit && !cmd_busy) begin
@@ -926,7 +814,7 @@ module tb_hm_meter;
       now_ns += $urandom_range(12);
       pick = $urandom_range(99);
       if (pick < 5) begin
-        refresh(0);
+        sweep(0);
       end else if (pick < 8 && !cmd_busy) begin
         read_state(0);
       end else if (pick < 9 && !cmd_busy) begin
@@ -1085,7 +973,7 @@ module tb_hm_meter;
       int unsigned m;
       m = $urandom_range(1);
       now_ns += $urandom_range(30);
-      if (n % 3 == 1) refresh(m);
+      if (n % 3 == 1) sweep(m);
       else
         frame(m, now_ns - $urandom_range(LAG + 100), rand_length() % 200 + 1, 1'b0, $urandom_range(7
               ) != 0);
@@ -1173,7 +1061,7 @@ module tb_hm_meter;
       idle(12);
       for (int n = 0; n < 40; n++) begin
         now_ns += $urandom_range(2_000);
-        if (n % 10 == 5) refresh(m);
+        if (n % 10 == 5) sweep(m);
         else frame(m, now_ns - $urandom_range(300), rand_length(), $urandom_range(1));
       end
       read_state(m);
@@ -1191,7 +1079,7 @@ module tb_hm_meter;
       now_ns += $urandom_range(20_000);
       t = now_ns - $urandom_range(300);
       if (m % 2 == 0) frame(m, t, rand_length());
-      else refresh(m);
+      else sweep(m);
       idle(12);
       // The read comes later than the restart time, so a row lost again
       // restarts at a time that the read shows.
@@ -1306,7 +1194,7 @@ module tb_hm_meter;
       now_ns += $urandom_range(30);
       case (n % 4)
         1: scrub(m);
-        2: if (n % 40 == 2) refresh(m);
+        2: if (n % 40 == 2) sweep(m);
  else scrub($urandom_range(meters - 1));
         3: begin
           if ($urandom_range(19) == 0 && !cmd_busy) commit(m, rand_cfg(), $urandom_range(1));
@@ -1455,7 +1343,7 @@ module tb_hm_meter;
         1: start_cmd(CMD_CLEAR, TBL_METER_ST, m);
         2: commit(m, rand_cfg(), 1'b0);
         3: scrub(m);
-        default: refresh(m);
+        default: sweep(m);
       endcase
 
       for (int n = 0; n < 12; n++) begin
@@ -1530,7 +1418,7 @@ module tb_hm_meter;
       now_ns  = base + 3_200;
       restart = now_ns + AHEAD;
       if (variant == 0) frame(m, base - 500, 64);
-      else refresh(m);
+      else sweep(m);
       now_ns = base + 3_300;
       frame(m, base + 500, variant == 0 ? 125 : 600);
 
@@ -1590,7 +1478,7 @@ module tb_hm_meter;
     // ops on the lost configuration row
     now_ns = t0 + TENTH / 2;
     frame(3, now_ns - 200, 500);
-    refresh(3);
+    sweep(3);
     frame(3, now_ns, 64, 1'b0, 1'b0);
     start_cmd(CMD_READ, TBL_METER_CFG, 3);
     read_state(3);
@@ -1723,17 +1611,6 @@ module tb_hm_meter;
       cover_hit($sformatf("excess overflow offset %0d", offset));
     end
   endtask
-
-  // FINISH
-  function automatic void finish();
-    if (checks > 0 && errors == 0) begin
-      $display("TEST PASSED %s checks=%0d", test_name, checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s errors=%0d", test_name, errors == 0 ? 1 : errors);
-      $fatal(1, "test %s failed", test_name);
-    end
-  endfunction
 
   // MAIN
   initial begin

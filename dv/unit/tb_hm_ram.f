@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/tb_hm_ram.sv
