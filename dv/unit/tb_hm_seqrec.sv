@@ -80,14 +80,8 @@ module tb_hm_seqrec;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Two sizes of the unit. The one a test does not use is reset and then
-  // left without a clock.
-  bit full_size;
-  bit spare_clock_on;
-  logic clk_small;
-  logic clk_full;
-  logic rst_small_n;
-  logic rst_full_n;
+  `include "tb_unit_sizes.svh"
+
   logic [TICK_W-1:0] tick_small;
   logic [TICK_W-1:0] tick_full;
   seq_res_t seq_small;
@@ -99,10 +93,6 @@ module tb_hm_seqrec;
   logic latent_small;
   logic latent_full;
 
-  assign clk_small = clk & (!full_size || spare_clock_on);
-  assign clk_full = clk & (full_size || spare_clock_on);
-  assign rst_small_n = rst_n && !full_size;
-  assign rst_full_n = rst_n && full_size;
   assign tick_out = full_size ? tick_full : tick_small;
   assign seq_out = full_size ? seq_full : seq_small;
   assign rsp = full_size ? rsp_full : rsp_small;
@@ -152,16 +142,14 @@ module tb_hm_seqrec;
   );
 
   // STATE
-  string test_name;
+  `include "tb_unit_report.svh"
+
   int unsigned handles;
   int unsigned funcs;
   int unsigned init_rows;
   int unsigned reset_left;
   logic [1:0] inject_bits;
   logic [TICK_DIV_W-1:0] tick_div_next;
-  int unsigned checks;
-  int unsigned errors;
-  longint unsigned cyc;
 
   // tick count of the current cycle, kept independently of the unit
   int unsigned presc;
@@ -221,11 +209,6 @@ module tb_hm_seqrec;
   function automatic void fail(string what);
     errors++;
     if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cyc, what);
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) fail(what);
   endfunction
 
   // The stimulus broke a rule that keeps the expected outcome unique
@@ -1018,12 +1001,7 @@ module tb_hm_seqrec;
         check(tick_out == '0, $sformatf("o_tick %0d in the first cycle after reset", tick_out));
       end
     end else if (init_busy) begin
-      if (init_idx + 1 < init_rows) begin
-        init_idx = init_idx + 1;
-      end else begin
-        init_busy = 1'b0;
-        init_idx  = '0;
-      end
+      init_step(init_rows);
     end
   endfunction
 
@@ -1206,27 +1184,10 @@ module tb_hm_seqrec;
     end
     ring[cyc%RING] = s;
     last_slot = s;
-    cyc++;
-    if (cyc > MAX_CYCLES) begin
-      fail("watchdog: test did not finish");
-      finish();
-    end
+    count_cycle();
   end
 
   // STIMULUS HELPERS
-  task automatic next();
-    @(posedge clk);
-  endtask
-
-  task automatic idle(int unsigned cycles);
-    repeat (cycles) next();
-  endtask
-
-  task automatic issue(slot_t s);
-    pend = s;
-    next();
-  endtask
-
   // Fields that the unit must not use get random values
   function automatic void scramble(ref slot_t s);
     s.op.port = $urandom_range(NUM_PORTS - 1);
@@ -1246,6 +1207,14 @@ module tb_hm_seqrec;
       s.op.index = $urandom;
     end
   endfunction
+
+  function automatic void op_fields(ref slot_t s, input int unsigned index);
+    scramble(s);
+    s.op.index = index;
+  endfunction
+
+  `include "tb_unit_driver.svh"
+  `include "tb_unit_ops.svh"
 
   function automatic slot_t frame_slot(int unsigned h, bit seq_valid, logic [SEQ_NUM_W-1:0] number,
                                        bit pass);
@@ -1279,60 +1248,6 @@ module tb_hm_seqrec;
     s.sid.handle = $urandom;
     s.sid.ecc_err = $urandom_range(3) == 0;
     issue(s);
-  endtask
-
-  function automatic slot_t other_slot(op_kind_e kind, int unsigned index);
-    slot_t s;
-    s = empty_slot();
-    s.valid = 1'b1;
-    s.op.valid = 1'b1;
-    s.op.kind = kind;
-    scramble(s);
-    s.op.index = index;
-    return s;
-  endfunction
-
-  task automatic sweep(int unsigned f);
-    issue(other_slot(OP_SWEEP, f));
-  endtask
-
-  task automatic scrub(int unsigned r);
-    issue(other_slot(OP_SCRUB, r));
-  endtask
-
-  task automatic wait_cmd();
-    while (cmd_busy) next();
-  endtask
-
-  // Host command: the bus is set one cycle ahead of its op and held by the
-  // driver until the cycle after the response.
-  task automatic start_cmd(cmd_op_e op, table_e tbl, int unsigned index,
-                           logic [DATA_W-1:0] wdata = '0);
-    slot_t s;
-    wait_cmd();
-    s = empty_slot();
-    s.set_cmd = 1'b1;
-    s.cmd.op = op;
-    s.cmd.tbl = tbl;
-    s.cmd.index = index;
-    s.cmd.wdata = wdata;
-    s.cmd.inject = inject_bits;
-    cmd_busy = 1'b1;
-    issue(s);
-
-    s.set_cmd = 1'b0;
-    s.valid = 1'b1;
-    s.op.valid = 1'b1;
-    s.op.kind = OP_HOST;
-    scramble(s);
-    s.op.index = index;
-    issue(s);
-  endtask
-
-  task automatic host_cmd(cmd_op_e op, table_e tbl, int unsigned index,
-                          logic [DATA_W-1:0] wdata = '0);
-    start_cmd(op, tbl, index, wdata);
-    wait_cmd();
   endtask
 
   task automatic write_map(int unsigned h, bit valid, int unsigned f);
@@ -3022,16 +2937,6 @@ module tb_hm_seqrec;
   endtask
 
   // FINISH
-  function automatic void finish();
-    if (checks > 0 && errors == 0) begin
-      $display("TEST PASSED %s checks=%0d", test_name, checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s errors=%0d", test_name, errors == 0 ? 1 : errors);
-      $fatal(1, "test %s failed", test_name);
-    end
-  endfunction
-
   // Final reads of every row in use, once no op is in flight
   task automatic final_reads();
     int unsigned last;
