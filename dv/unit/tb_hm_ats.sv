@@ -97,11 +97,9 @@ module tb_hm_ats;
   );
 
   // STATE
-  string test_name;
+  `include "tb_unit_report.svh"
+
   int unsigned reset_left;
-  int unsigned checks;
-  int unsigned errors;
-  longint unsigned cyc;
   logic [1:0] inject_bits;
 
   // ATS time of the current cycle and of recent cycles, kept by the testbench
@@ -161,11 +159,6 @@ module tb_hm_ats;
   function automatic void fail(string what);
     errors++;
     if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cyc, what);
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) fail(what);
   endfunction
 
   function automatic void count(string name);
@@ -582,12 +575,7 @@ module tb_hm_ats;
         model_init();
       end
     end else if (init_busy) begin
-      if (init_idx + 1 < INIT_ROWS) begin
-        init_idx = init_idx + 1;
-      end else begin
-        init_busy = 1'b0;
-        init_idx  = '0;
-      end
+      init_step(INIT_ROWS);
     end
   endfunction
 
@@ -650,27 +638,10 @@ module tb_hm_ats;
     a_hist[cyc%HIST] = a_now;
     if (rst_n) a_now = ats_load ? ats_load_value : a_now + ats_time_t'(ats_inc);
 
-    cyc++;
-    if (cyc > MAX_CYCLES) begin
-      fail("watchdog: test did not finish");
-      finish();
-    end
+    count_cycle();
   end
 
   // STIMULUS HELPERS
-  task automatic next();
-    @(posedge clk);
-  endtask
-
-  task automatic idle(int unsigned cycles);
-    repeat (cycles) next();
-  endtask
-
-  task automatic issue(slot_t s);
-    pend = s;
-    next();
-  endtask
-
   // Fields that the unit must not use get random values
   function automatic void scramble(ref slot_t s);
     s.op.port = $urandom_range(NUM_PORTS - 1);
@@ -696,6 +667,16 @@ module tb_hm_ats;
     end
   endfunction
 
+  // The unit takes the row of a host command from the command bus, and the
+  // command's op carries index 0
+  function automatic void op_fields(ref slot_t s, input int unsigned index);
+    scramble(s);
+    s.op.index = (s.op.kind == OP_HOST) ? 0 : index;
+  endfunction
+
+  `include "tb_unit_driver.svh"
+  `include "tb_unit_ops.svh"
+
   // A descriptor of n octets on scheduler id, age ns old at its dispatch
   function automatic slot_t frame_slot(int unsigned id, int unsigned n, int age, bit pass);
     slot_t s;
@@ -715,59 +696,6 @@ module tb_hm_ats;
 
   task automatic frame(int unsigned id, int unsigned n, int age = 0, bit pass = 1'b1);
     issue(frame_slot(id, n, age, pass));
-  endtask
-
-  function automatic slot_t other_slot(op_kind_e kind, int unsigned index);
-    slot_t s;
-    s = empty_slot();
-    s.valid = 1'b1;
-    s.op.valid = 1'b1;
-    s.op.kind = kind;
-    scramble(s);
-    s.op.index = index;
-    return s;
-  endfunction
-
-  task automatic sweep(int unsigned r);
-    issue(other_slot(OP_SWEEP, r));
-  endtask
-
-  task automatic scrub(int unsigned r);
-    issue(other_slot(OP_SCRUB, r));
-  endtask
-
-  task automatic wait_cmd();
-    while (cmd_busy) next();
-  endtask
-
-  // Host command: the bus is set one cycle ahead of its op and held until
-  // the cycle after the response
-  task automatic start_cmd(cmd_op_e op, table_e tbl, int unsigned index,
-                           logic [DATA_W-1:0] wdata = '0);
-    slot_t s;
-    wait_cmd();
-    s = empty_slot();
-    s.set_cmd = 1'b1;
-    s.cmd.op = op;
-    s.cmd.tbl = tbl;
-    s.cmd.index = index;
-    s.cmd.wdata = wdata;
-    s.cmd.inject = inject_bits;
-    cmd_busy = 1'b1;
-    issue(s);
-    s.set_cmd = 1'b0;
-    s.valid = 1'b1;
-    s.op.valid = 1'b1;
-    s.op.kind = OP_HOST;
-    scramble(s);
-    s.op.index = 0;
-    issue(s);
-  endtask
-
-  task automatic host_cmd(cmd_op_e op, table_e tbl, int unsigned index,
-                          logic [DATA_W-1:0] wdata = '0);
-    start_cmd(op, tbl, index, wdata);
-    wait_cmd();
   endtask
 
   function automatic ats_cfg_t make_cfg(bit enable, int unsigned group, longint unsigned p,
@@ -1228,16 +1156,6 @@ module tb_hm_ats;
   endtask
 
   // FINISH
-  function automatic void finish();
-    if (checks > 0 && errors == 0) begin
-      $display("TEST PASSED %s checks=%0d", test_name, checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s errors=%0d", test_name, errors == 0 ? 1 : errors);
-      $fatal(1, "test %s failed", test_name);
-    end
-  endfunction
-
   // Final reads of every row once no op is in flight
   task automatic final_reads();
     wait_cmd();
