@@ -57,14 +57,6 @@ module tb_hm_gate;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Two sizes of the unit. The one a test does not use is reset and then
-  // left without a clock, so it costs no simulation time.
-  bit full_size;
-  bit spare_clock_on;
-  logic clk_small;
-  logic clk_full;
-  logic rst_small_n;
-  logic rst_full_n;
   gate_res_t gate_small;
   gate_res_t gate_full;
   cmd_rsp_t rsp_small;
@@ -76,10 +68,8 @@ module tb_hm_gate;
   logic evt_change_small;
   logic evt_change_full;
 
-  assign clk_small = clk & (!full_size || spare_clock_on);
-  assign clk_full = clk & (full_size || spare_clock_on);
-  assign rst_small_n = rst_n && !full_size;
-  assign rst_full_n = rst_n && full_size;
+  `include "tb_unit_sizes.svh"
+
   assign gate_out = full_size ? gate_full : gate_small;
   assign rsp = full_size ? rsp_full : rsp_small;
   assign ecc_rep = full_size ? ecc_full : ecc_small;
@@ -133,16 +123,15 @@ module tb_hm_gate;
 
   // STATE
   hm_ref_gate model;
-  string test_name;
+
+  `include "tb_unit_report.svh"
+
   int unsigned gates;
   int unsigned list_len;
   int unsigned init_rows;
   int unsigned rsp_timeout;
   longint unsigned copy_span;  // longest copy-back after ConfigChangeTime
   longint unsigned accept_span;
-  int unsigned checks;
-  int unsigned errors;
-  longint unsigned cyc;
   longint unsigned now_ns;  // local time shown on i_local_ns
   longint unsigned phase_ps;
   longint signed step_pending;  // step applied at the next falling edge
@@ -201,14 +190,6 @@ module tb_hm_gate;
   function automatic void fail(string what);
     errors++;
     if (errors <= MAX_REPORTS) $display("ERROR cycle %0d local %0d: %s", cyc, now_ns, what);
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= MAX_REPORTS) $display("ERROR cycle %0d local %0d: %s", cyc, now_ns, what);
-    end
   endfunction
 
   // COVERAGE
@@ -289,37 +270,17 @@ module tb_hm_gate;
     if (model.point(s.flt.gate_id, t).limited) cover_hit("cg_decision limited");
   endfunction
 
+  `include "tb_unit_ecc.svh"
+
   // ECC EVENTS
   // Rows written with injected code bits. List rows are keyed by index
   // alone, because the bank flip of a change turns an admin row into an
   // operational one.
-  int unsigned inject_kind[string];  // 1 correctable, 2 uncorrectable
-  int unsigned ecc_seen[string];
   bit poisoned[string];  // holds an uncorrectable row now
 
   function automatic string row_key(table_e tbl, int unsigned index);
     if (tbl == TBL_GATE_OPER) tbl = TBL_GATE_ADMIN;
     return $sformatf("%s %0d", tbl.name(), index);
-  endfunction
-
-  function automatic void ecc_event();
-    string key;
-    corr_total += ecc_rep.corr;
-    uncorr_total += ecc_rep.uncorr;
-    key = row_key(ecc.tbl, ecc.index);
-    if (!inject_kind.exists(key)) begin
-      fail($sformatf("ECC event %0b/%0b on %s, no error injected there", ecc.corr, ecc.uncorr, key
-           ));
-      return;
-    end
-    check(ecc.corr != ecc.uncorr, $sformatf("ECC event on %s sets both kinds", key));
-    if (inject_kind[key] == 1) begin
-      check(ecc.corr, $sformatf("uncorrectable ECC event on %s, one bit injected", key));
-    end else begin
-      check(ecc.uncorr, $sformatf("correctable ECC event on %s, two bits injected", key));
-    end
-    if (!ecc_seen.exists(key)) ecc_seen[key] = 0;
-    ecc_seen[key]++;
   endfunction
 
   function automatic void note_inject(table_e tbl, int unsigned index);
@@ -570,13 +531,8 @@ module tb_hm_gate;
       init_idx = '0;
       spare_clock_on = 1'b0;
     end else if (init_busy) begin
-      if (init_idx + 1 < init_rows) begin
-        init_idx = init_idx + 1;
-      end else begin
-        init_busy = 1'b0;
-        init_idx  = '0;
-        init_done = 1'b1;
-      end
+      init_step(init_rows);
+      if (!init_busy) init_done = 1'b1;
     end
   endtask
 
@@ -633,7 +589,11 @@ module tb_hm_gate;
               "%s: ecc_err %0b with reason %s", what, gate_out.ecc_err, done.want.reason.name()));
       end
       ring[out_slot].valid = 1'b0;
-      if (ecc_rep.corr != '0 || ecc_rep.uncorr != '0) ecc_event();
+      if (ecc_rep.corr != '0 || ecc_rep.uncorr != '0) begin
+        corr_total += ecc_rep.corr;
+        uncorr_total += ecc_rep.uncorr;
+        ecc_event();
+      end
       if (evt_latch) latch_seen++;
       if (evt_change) change_seen++;
 
@@ -697,31 +657,29 @@ module tb_hm_gate;
         last_op_cyc = cyc;
       end else begin
         s = empty_slot();
-        if (scrub_period != 0 && cyc % scrub_period == 0) s = scrub_slot();
+        if (scrub_period != 0 && cyc % scrub_period == 0) s = other_slot(OP_SCRUB, INDEX_W'(cyc));
       end
       op_in = s.valid ? s.op : '0;
       flt_in = s.valid ? s.flt : '0;
       ring[cyc%RING] = s;
-      cyc++;
-      if (cyc > MAX_CYCLES) begin
-        fail("watchdog: test did not finish");
-        finish();
-      end
+      count_cycle();
     end
   end
 
   // STIMULUS HELPERS
-  task automatic next();
-    @(posedge clk);
-  endtask
-
-  task automatic idle(int unsigned cycles);
-    repeat (cycles) next();
-  endtask
-
   function automatic longint unsigned op_local();
     return now_ns - DISPATCH_AGE;
   endfunction
+
+  // Scrubs and host ops stamped one refresh lag behind the local time
+  function automatic void op_fields(ref slot_t s, input int unsigned index);
+    s.op.time_ns = op_local() - (64'd1 << REFRESH_LAG_LOG2);
+    s.op.local_ns = op_local();
+    s.op.in_range = 1'b1;
+    s.op.index = index;
+  endfunction
+
+  `include "tb_unit_driver.svh"
 
   function automatic slot_t frame_slot(int unsigned g, longint unsigned t, int unsigned length);
     slot_t s;
@@ -742,19 +700,6 @@ module tb_hm_gate;
     s.flt.gate_id = g;
     s.flt.meter_valid = $urandom_range(1);
     s.flt.meter_id = $urandom_range(NUM_METERS - 1);
-    return s;
-  endfunction
-
-  function automatic slot_t scrub_slot();
-    slot_t s;
-    s = empty_slot();
-    s.valid = 1'b1;
-    s.op.valid = 1'b1;
-    s.op.kind = OP_SCRUB;
-    s.op.time_ns = op_local() - (64'd1 << REFRESH_LAG_LOG2);
-    s.op.local_ns = op_local();
-    s.op.in_range = 1'b1;
-    s.op.index = INDEX_W'(cyc);
     return s;
   endfunction
 
@@ -822,7 +767,6 @@ module tb_hm_gate;
 
   // Latch clear as a pipeline op, with the bus set one cycle ahead
   task automatic clear_latches(int unsigned g);
-    slot_t s;
     wait_cmd();
     pend_cmd = '0;
     pend_cmd.op = CMD_CLEAR;
@@ -832,16 +776,7 @@ module tb_hm_gate;
     cmd_busy = 1'b1;
     pend_cmd_valid = 1'b1;
     next();
-    s = empty_slot();
-    s.valid = 1'b1;
-    s.op.valid = 1'b1;
-    s.op.kind = OP_HOST;
-    s.op.time_ns = op_local() - (64'd1 << REFRESH_LAG_LOG2);
-    s.op.local_ns = op_local();
-    s.op.in_range = 1'b1;
-    s.op.index = g;
-    pend = s;
-    next();
+    issue(other_slot(OP_HOST, g));
   endtask
 
   task automatic write_entry(int unsigned g, int unsigned i, gate_entry_t e);
@@ -1227,21 +1162,32 @@ module tb_hm_gate;
     end
   endtask
 
+  // A random list on every even gate, with time for its change to take effect
+  task automatic start_even_gates();
+    for (int unsigned g = 0; g < gates; g += 2) setup_random(g, 1'b0, 1'b0);
+    run_for(REF_ALLOW + 150_000, 10);
+  endtask
+
+  // Forward step of one to two seconds with every gate probed across it,
+  // then every gate read back
+  task automatic step_and_read_back(longint unsigned settle_ns);
+    ptp_step_now(longint'(SEC + $urandom_range(SEC)));
+    for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+    run_for(REF_ALLOW + settle_ns, 10);
+    probe_stop_all();
+    for (int unsigned g = 0; g < gates; g++) read_back(g);
+  endtask
+
   // Forward step while every gate has a change pending whose time is
   // already known. Odd gates have never had an operational configuration.
   // The recomputed change must keep the phase of the admin base time.
   task automatic test_step_known();
-    for (int unsigned g = 0; g < gates; g += 2) setup_random(g, 1'b0, 1'b0);
-    run_for(REF_ALLOW + 150_000, 10);
+    start_even_gates();
     for (int round = 0; round < 3; round++) begin
       for (int unsigned g = 0; g < gates; g++) setup_random(g, $urandom_range(1), 1'b1);
       run_for(30_000, 10);
       for (int unsigned g = 0; g < gates; g++) read_status(g);
-      ptp_step_now(longint'(SEC + $urandom_range(SEC)));
-      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
-      run_for(REF_ALLOW + 250_000, 10);
-      probe_stop_all();
-      for (int unsigned g = 0; g < gates; g++) read_back(g);
+      step_and_read_back(250_000);
     end
   endtask
 
@@ -1249,8 +1195,7 @@ module tb_hm_gate;
   // change already taken keeps its time and completes at the step, one
   // not yet taken is recomputed from the step reference time.
   task automatic test_step_near_change();
-    for (int unsigned g = 0; g < gates; g += 2) setup_random(g, 1'b0, 1'b0);
-    run_for(REF_ALLOW + 150_000, 10);
+    start_even_gates();
     for (int round = 0; round < 2; round++) begin
       longint unsigned first;
       for (int unsigned g = 0; g < gates; g++) begin
@@ -1262,11 +1207,7 @@ module tb_hm_gate;
       end
       first = model.change_time(gates - 1);
       run_until(first - 5_000, 10);
-      ptp_step_now(longint'(SEC + $urandom_range(SEC)));
-      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
-      run_for(REF_ALLOW + 250_000, 10);
-      probe_stop_all();
-      for (int unsigned g = 0; g < gates; g++) read_back(g);
+      step_and_read_back(250_000);
     end
   endtask
 
@@ -1617,8 +1558,7 @@ module tb_hm_gate;
   // Forward steps inside the round in which one gate may take its change.
   // The status after the step shows which way the unit went.
   task automatic test_step_take_window();
-    for (int unsigned g = 0; g < gates; g += 2) setup_random(g, 1'b0, 1'b0);
-    run_for(REF_ALLOW + 150_000, 10);
+    start_even_gates();
     for (int round = 0; round < 4; round++) begin
       gate_cfg_t c;
       gate_entry_t list[];
@@ -1632,11 +1572,7 @@ module tb_hm_gate;
       chosen = $urandom_range(gates - 1);
       take   = model.take_time(chosen);
       run_until(take + $urandom_range(model.round_ns), 10);
-      ptp_step_now(longint'(SEC + $urandom_range(SEC)));
-      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
-      run_for(REF_ALLOW + 100_000, 10);
-      probe_stop_all();
-      for (int unsigned g = 0; g < gates; g++) read_back(g);
+      step_and_read_back(100_000);
     end
   endtask
 
@@ -1646,8 +1582,7 @@ module tb_hm_gate;
   // changes over when the local time comes back to the change time. A
   // change not yet taken is recomputed from the step reference.
   task automatic test_step_rewind();
-    for (int unsigned g = 0; g < gates; g += 2) setup_random(g, 1'b0, 1'b0);
-    run_for(REF_ALLOW + 150_000, 10);
+    start_even_gates();
     for (int round = 0; round < 2; round++) begin
       longint unsigned first;
       longint unsigned last;
@@ -2862,17 +2797,6 @@ module tb_hm_gate;
     probe_stop_all();
     scrub_period = 0;
   endtask
-
-  // FINISH
-  function automatic void finish();
-    if (checks > 0 && errors == 0) begin
-      $display("TEST PASSED %s checks=%0d", test_name, checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s errors=%0d", test_name, errors == 0 ? 1 : errors);
-      $fatal(1, "test %s failed", test_name);
-    end
-  endfunction
 
   // MAIN
   initial begin
