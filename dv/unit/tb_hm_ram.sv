@@ -36,6 +36,14 @@ module tb_hm_ram;
 
   typedef logic [MAX_W-1:0] word_t;
 
+  // A read in flight or shown on the output, with the bits the testbench wrote
+  typedef struct {
+    bit valid;
+    int unsigned addr;
+    word_t data;
+    word_t known;
+  } read_t;
+
   // CLOCK AND STATE
   logic clk;
   logic rst_n;
@@ -43,11 +51,10 @@ module tb_hm_ram;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  string test_name;
   phase_e phase;
-  longint unsigned cyc;
-  int unsigned checks;
-  int unsigned errors;
+
+  `include "tb_unit_report.svh"
+
   int unsigned random_cycles;
 
   // Traffic mix of the random phase, in percent
@@ -64,11 +71,6 @@ module tb_hm_ram;
     if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cyc, what);
   endfunction
 
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) fail(what);
-  endfunction
-
   // Only bits that the testbench wrote are compared, because arrays are
   // never initialized.
   function automatic void compare(string name, int unsigned addr, word_t got, word_t expected,
@@ -79,6 +81,26 @@ module tb_hm_ram;
 
   function automatic void require(string name, int unsigned count, string what);
     check(count > 0, $sformatf("%s: case not reached: %s", name, what));
+  endfunction
+
+  // The output holds the data of the last read until the next read's data
+  // shows. It is compared on every cycle out of reset, and then the reads in
+  // flight move one stage on.
+  function automatic void check_output(
+      string name, int unsigned width, word_t rdata, ref read_t pipe[2], ref read_t shown,
+      ref int unsigned shown_age, ref int unsigned full_checks, ref int unsigned held);
+    if (pipe[1].valid) begin
+      shown = pipe[1];
+      shown_age = 0;
+    end else begin
+      shown_age++;
+    end
+    if (shown.valid && rst_n) begin
+      compare(name, shown.addr, rdata, shown.data, shown.known);
+      if (full_mask(shown.known, width)) full_checks++;
+      if (shown_age >= 2) held++;
+    end
+    pipe[1] = pipe[0];
   endfunction
 
   // STIMULUS HELPERS
@@ -159,14 +181,8 @@ module tb_hm_ram;
     bit partial[DEPTH];
 
     // Reads in flight, the newest first
-    bit pipe_valid[2];
-    int unsigned pipe_addr[2];
-    word_t pipe_data[2];
-    word_t pipe_known[2];
-    bit shown_valid;
-    int unsigned shown_addr;
-    word_t shown_data;
-    word_t shown_known;
+    read_t pipe[2];
+    read_t shown;
     int unsigned shown_age;
 
     string name;
@@ -201,8 +217,9 @@ module tb_hm_ram;
         known[r] = '0;
         partial[r] = 1'b0;
       end
-      pipe_valid = '{1'b0, 1'b0};
-      shown_valid = 1'b0;
+      pipe[0].valid = 1'b0;
+      pipe[1].valid = 1'b0;
+      shown.valid = 1'b0;
       shown_age = 0;
       last_phase = PH_IDLE;
       ptr = 0;
@@ -250,25 +267,7 @@ module tb_hm_ram;
         last_phase = phase;
       end
 
-      // Output check
-      if (pipe_valid[1]) begin
-        shown_valid = 1'b1;
-        shown_addr  = pipe_addr[1];
-        shown_data  = pipe_data[1];
-        shown_known = pipe_known[1];
-        shown_age   = 0;
-      end else begin
-        shown_age++;
-      end
-      if (shown_valid && rst_n) begin
-        compare(name, shown_addr, word_t'(rdata), shown_data, shown_known);
-        if (full_mask(shown_known, WIDTH)) full_checks++;
-        if (shown_age >= 2) held++;
-      end
-      pipe_valid[1] = pipe_valid[0];
-      pipe_addr[1] = pipe_addr[0];
-      pipe_data[1] = pipe_data[0];
-      pipe_known[1] = pipe_known[0];
+      check_output(name, WIDTH, word_t'(rdata), pipe, shown, shown_age, full_checks, held);
 
       // Next access
       do_read = 1'b0;
@@ -326,11 +325,11 @@ module tb_hm_ram;
         if (row == DEPTH - 1) write_last++;
         if (last_re) write_after_read++;
       end
-      pipe_valid[0] = do_read;
+      pipe[0].valid = do_read;
       if (do_read) begin
-        pipe_addr[0]  = row;
-        pipe_data[0]  = mem[row];
-        pipe_known[0] = known[row];
+        pipe[0].addr  = row;
+        pipe[0].data  = mem[row];
+        pipe[0].known = known[row];
         reads++;
         if (row == 0) read_first++;
         if (row == DEPTH - 1) read_last++;
@@ -401,14 +400,8 @@ module tb_hm_ram;
     word_t known[DEPTH];
     bit partial[DEPTH];
 
-    bit pipe_valid[2];
-    int unsigned pipe_addr[2];
-    word_t pipe_data[2];
-    word_t pipe_known[2];
-    bit shown_valid;
-    int unsigned shown_addr;
-    word_t shown_data;
-    word_t shown_known;
+    read_t pipe[2];
+    read_t shown;
     int unsigned shown_age;
 
     string name;
@@ -444,8 +437,9 @@ module tb_hm_ram;
         known[r] = '0;
         partial[r] = 1'b0;
       end
-      pipe_valid = '{1'b0, 1'b0};
-      shown_valid = 1'b0;
+      pipe[0].valid = 1'b0;
+      pipe[1].valid = 1'b0;
+      shown.valid = 1'b0;
       shown_age = 0;
       last_phase = PH_IDLE;
       ptr = 0;
@@ -493,25 +487,7 @@ module tb_hm_ram;
         last_phase = phase;
       end
 
-      // Output check
-      if (pipe_valid[1]) begin
-        shown_valid = 1'b1;
-        shown_addr  = pipe_addr[1];
-        shown_data  = pipe_data[1];
-        shown_known = pipe_known[1];
-        shown_age   = 0;
-      end else begin
-        shown_age++;
-      end
-      if (shown_valid && rst_n) begin
-        compare(name, shown_addr, word_t'(rdata), shown_data, shown_known);
-        if (full_mask(shown_known, WIDTH)) full_checks++;
-        if (shown_age >= 2) held++;
-      end
-      pipe_valid[1] = pipe_valid[0];
-      pipe_addr[1] = pipe_addr[0];
-      pipe_data[1] = pipe_data[0];
-      pipe_known[1] = pipe_known[0];
+      check_output(name, WIDTH, word_t'(rdata), pipe, shown, shown_age, full_checks, held);
 
       // Next access
       do_read = 1'b0;
@@ -580,11 +556,11 @@ module tb_hm_ram;
         if (wrow == 0) write_first++;
         if (wrow == DEPTH - 1) write_last++;
       end
-      pipe_valid[0] = do_read;
+      pipe[0].valid = do_read;
       if (do_read) begin
-        pipe_addr[0]  = rrow;
-        pipe_data[0]  = mem[rrow];
-        pipe_known[0] = known[rrow];
+        pipe[0].addr  = rrow;
+        pipe[0].data  = mem[rrow];
+        pipe[0].known = known[rrow];
         reads++;
         if (rrow == 0) read_first++;
         if (rrow == DEPTH - 1) read_last++;
@@ -631,13 +607,7 @@ module tb_hm_ram;
   end
 
   // WATCHDOG
-  always @(posedge clk) begin
-    cyc++;
-    if (cyc > MAX_CYCLES) begin
-      fail("watchdog: test did not finish");
-      finish();
-    end
-  end
+  always @(posedge clk) count_cycle();
 
   // PHASES
   // The phase changes on the rising edge, and every RAM's driver takes it
@@ -690,17 +660,6 @@ module tb_hm_ram;
     set_mix(60, 50, 40, 30, 30, 10);
     run_phase(PH_RANDOM, random_cycles);
   endtask
-
-  // FINISH
-  function automatic void finish();
-    if (checks > 0 && errors == 0) begin
-      $display("TEST PASSED %s checks=%0d", test_name, checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s errors=%0d", test_name, errors == 0 ? 1 : errors);
-      $fatal(1, "test %s failed", test_name);
-    end
-  endfunction
 
   // MAIN
   initial begin
