@@ -1,7 +1,6 @@
 // SWEEP, SCRUB AND HOST COMMANDS
-// Needs the driver steps of tb_unit_driver.svh, and from the including
-// testbench cmd_busy, which its monitor clears at the response, and
-// inject_bits.
+// Included after tb_unit_driver.svh. The including testbench declares
+// inject_bits and cmd_busy, which its monitor clears at the response.
 task automatic sweep(int unsigned index);
   issue(other_slot(OP_SWEEP, index));
 endtask

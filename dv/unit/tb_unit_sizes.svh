@@ -1,6 +1,6 @@
 // TWO SIZES OF THE UNIT
-// The size a test does not use is held in reset, and its clock stops at
-// the end of the first reset, so it costs no simulation time.
+// The size a test does not use is held in reset, and its clock stops once
+// the first reset is over, so it costs no simulation time.
 bit   full_size;
 bit   spare_clock_on;
 logic clk_small;
