@@ -13,9 +13,9 @@ under test with assertions on (``make test``), and the same testbenches build
 and run in Verilator, which also measures line and branch coverage
 (``make vlt``, ``make coverage``). SymbiYosys proves at small sizes the
 ordering, exactly-once and progress properties of the ingress, the order and
-fixed latency of every op at the top, the counter forwarding of the
-statistics and the forwarding of the meter and of the gate's octet counts
-(``make formal``). Planted one-line faults check that
+fixed latency of every op at the top and the counter forwarding of the
+statistics, and checks the forwarding of the meter and of the gate's octet
+counts to a bounded depth (``make formal``). Planted one-line faults check that
 the tests can fail (``make mutants``, table ``dv/mutants.tsv``).
 
 Assertions and reset: each RTL module with concurrent assertions declares
@@ -67,12 +67,14 @@ The testbench contains the following parts.
   order. The monitor pops the oldest accepted descriptor of ``o_disp_port``
   whenever ``o_disp_valid`` is high and runs it through the model with the
   local time of that cycle.
-- A second instance of the block built with ``SCRUB_PERIOD`` = 4. Only one
-  of the two is clocked, chosen by the test name, and its outputs drive the
-  testbench. The ``scrub_*`` and ``seq_scrub_*`` tests run on it.
+- A second instance of the block built with ``SCRUB_PERIOD`` = 4 and a third
+  with ``SWEEP_PERIOD`` = 8. Only one of the three is clocked, chosen by the
+  test name, and its outputs drive the testbench. The ``scrub_*`` and
+  ``seq_scrub_*`` tests run on the second, the ``sweep_*`` tests on the
+  third.
 - A scoreboard that compares every field of every result in dispatch order
   and requires exactly one result per descriptor, exactly ``L`` cycles
-  after its dispatch (``hm_pkg::LATENCY``, 30).
+  after its dispatch (``hm_pkg::LATENCY``, 32).
 
 Host commands are applied to the model when their completion is seen, which
 is when a read of ``DATA[0]`` issued after ``CMD`` returns (the holding
@@ -122,7 +124,7 @@ Checks
      - Where
    * - Every result field against the model, in dispatch order
      - scoreboard, every test
-   * - Exactly one result per descriptor, ``L`` = 30 from dispatch
+   * - Exactly one result per descriptor, ``L`` = 32 from dispatch
      - scoreboard, every test
    * - Dispatch at most 4.4 us after the timestamp (ports keeping line rate,
        no step in between)
@@ -669,10 +671,11 @@ We take these rules where the specification leaves a choice:
   or group beyond the tables, so those range errors are not tested at the
   top level. A CBS of zero is not tested.
 
-Every ATS test passes in the simulator on seed 1, each in 12 to 17 s of CPU
-time and ``line_rate_ats`` in 34 s, which sustains 71.42 Mpps with no
-descriptor lost. To see that the tests can fail, we ran four of them once
-with one fault planted in the model, the expectation, and each failed:
+Every ATS test passes in the simulator on seed 1 (``make test``), each in 12
+to 17 s of CPU time and ``line_rate_ats`` in 34 s, which sustains 71.42 Mpps
+with no descriptor lost. To see that the tests can fail, we ran four of them
+once by hand, outside make, with one fault planted in the model, the
+expectation, and each failed:
 
 - ``ats_review_sweep`` with the floor ``2^33`` units behind the one of the
   specification, shorter than the full bucket after the rate decrease,
@@ -732,8 +735,8 @@ of each counter, a lost state row rewritten by a sweep visit, a scrub, a
 host read and a host reset, and a corrected row in each of the four tables.
 The unit tests reach them as well as the top-level ones.
 
-All groups are read from the simulator's coverage data, not from the
-testbench.
+All groups are read from the coverage data of the Verilator builds
+(``make coverage``), not from the testbench.
 
 Targets
 ~~~~~~~
@@ -1209,7 +1212,9 @@ equivalent, and must end in FAIL. It shows that the miter can fail.
      - FAIL at cycle 7, as intended
      - 100 s
 
-None of the three is proved, so they stay survivors. We expect them to be
+None of the three is proved by this miter. m19 (``ovr_cfg_r``) was later
+proved equivalent by a miter of ``hm_meter_fwd`` alone (Mutants, below), and
+m20 and m24 are waived in ``dv/mutants.tsv``. We expect all three to be
 equivalent, because each register is written again in the first cycle after
 reset and its value is used only together with op flags that reset clears.
 The BMC runs show no difference in the cycles where the faulty reset value
@@ -1295,7 +1300,7 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - 4,096 identities with one in four and one in two IPv6, placed as a
        driver would (a free row, else a breadth-first search over move
        chains, else the CAM), then every identity looked up by a frame
-     - All placed and found. One in two places 3,848 and fails (known issue)
+     - All placed and found. One in two fails (known issues)
    * - ``ecc_count``
      - Single-bit errors in two SID ways and both tables of the filter, the
        meter and the statistics, read by frames in consecutive cycles, then
@@ -1310,6 +1315,22 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
    * - ``scrub_gate_restart``
      - The engine state row of a running gate lost
      - Hold state, frames 1 ns before and at the resume boundary, one report
+   * - ``ecc_log``
+     - Single and double errors, one table at a time and with no traffic, in
+       the meter configuration and state, a filter and a meter counter row,
+       a gate configuration half and gate list entries, found by host reads,
+       a commit, the engine visit or the list walk. Commands on the log-only
+       and unused table codes
+     - ``ECC_LAST`` names the row after the op that finds it, the counter of
+       its kind rises within the expected range and the other not at all,
+       and the other table codes are refused with ``CERR_TABLE``
+   * - ``scrub_stuck_rows``
+     - A data bit held wrong in the RAM model of one SID way row, one
+       filter-index row and one filter row for the whole test, and a fresh
+       single-bit error in the next row of each table before every pass.
+       Flop RAM build only, no traffic
+     - Each pass adds exactly six to ``ECC_CORR_COUNT``, and the rows next
+       to the held ones are written back clean
 
 .. list-table:: ``tb_hm_gate`` and ``tb_hm_meter``
    :header-rows: 1
@@ -1355,6 +1376,13 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - Single and double flips in the window, octet count and engine state of
        idle and running gates, and repeated flips under 70% traffic
      - One report per error, rows rewritten clean, decisions unchanged
+   * - ``tb_hm_gate.copy_back``
+     - A change with no entry fetch and no host command in the way, then one
+       on a gate with 2,000 ns entries in 16,001 ns cycles while the host
+       retries a configuration write to it and reads other busy gates
+     - Admin writes refused before the earliest end of the copy-back and
+       accepted at its latest end, and the first accepted write under load
+       within the bound of the specification
    * - ``tb_hm_gate.ecc_engine``, ``ecc_window``, ``ecc_count``, ``ecc_config``
      - Double errors in each gate RAM and configuration half on running,
        disabled and unconfigured gates, with a change taken or a copy-back
@@ -1407,8 +1435,9 @@ Testbench
   at full size, as the top level's does.
 - The driver plays the pipeline. An op dispatched in cycle ``d`` is shown on
   ``i_op_sid`` and ``i_sid`` in cycle ``d + 8`` and on ``i_op_act`` and
-  ``i_act_pass`` in cycle ``d + 27``, and its outcome is read in cycle
-  ``d + 29``. Fields of the op that the unit must not use get random values.
+  ``i_act_pass`` in cycle ``d + 29``, after ATS, and its outcome is read in
+  cycle ``d + 31``. Fields of the op that the unit must not use get random
+  values.
 - The testbench runs its own prescaler and tick count from ``i_tick_div``.
   ``o_tick`` is compared with that count in every cycle, and an op's tick is
   the count of its dispatch cycle.
@@ -1423,7 +1452,7 @@ Testbench
   command on any other table must get none. Responses are zero while not
   valid.
 - ``o_evt_latent`` must pulse once for every ``lat_flag`` the reference sets,
-  no earlier than stage 8 and no later than 8 cycles after stage 29.
+  no earlier than stage 8 and no later than 8 cycles after stage 31.
 - In every reset cycle the outputs must be zero, and ``o_tick`` must be zero
   in the first cycle after reset.
 
@@ -1592,8 +1621,8 @@ Rules where the specification is open
   remain, and a state read may return them set or clear.
 - Match recovery leaves the history as it is.
 - A refused command may or may not read its rows.
-- The unit gave every response and latent error event at stage 29. The
-  testbench accepts a window, and the formal wrapper fixes both to stage 29.
+- The unit gives every response and latent error event at stage 31. The
+  testbench accepts a window, and the formal wrapper fixes both to stage 31.
 - In ``reset_traffic`` the op in the first cycle after initialization was
   dispatched during it, which the top level never does.
 - ``i_tick_div`` is at least 95 at the port, so a timeout takes at least
@@ -1632,17 +1661,17 @@ coverage give the same results.
    * - ``full_size``
      - 59,169
 
-``make coverage ONLY=tb_hm_seqrec`` gives the recovery unit 99.4% of its
-lines (462 of 465) and 99.0% of its branches (204 of 206), with no waiver.
-The points not reached are the saturation of ``lat_acc`` at ``±(2^31 - 1)``
-in ``hm_seqrec_step``. The specification allows it, but an accepted frame
-adds at most 14 and a duplicate takes away one, and every reset point clears
-the difference. The positive limit therefore takes at least 153,391,690
-accepted frames of one function within one reset period, which is 1.6 s of
-frames in every cycle, and the negative one 2^31 - 1 duplicates (22.4 s).
-That is far beyond a simulation. The step proof (``hm_seqrec.step``)
-compares the step with the reference for every state row, these values
-included.
+The only points of the recovery unit that ``make coverage ONLY=tb_hm_seqrec``
+does not reach are the saturation of ``lat_acc`` at ``±(2^31 - 1)`` in
+``hm_seqrec_step``, and they are waived in ``dv/coverage_waivers.txt``. The
+figures of the unit are in the README (Measured results). The specification
+allows the saturation, but an accepted frame adds at most 14 and a duplicate
+takes away one, and every reset point clears the difference. The positive
+limit therefore takes at least 153,391,690 accepted frames of one function
+within one reset period, which is 1.6 s of frames in every cycle, and the
+negative one 2^31 - 1 duplicates (22.4 s). That is far beyond a simulation.
+The step proof (``hm_seqrec.step``) compares the step with the reference for
+every state row, these values included.
 
 To see that the tests can fail, we ran them by hand on 30 copies of the RTL,
 each with one line of ``rtl/hm_seqrec*.sv`` drawn at random and changed with
@@ -1652,6 +1681,90 @@ by ``back_to_back``). The survivor, in ``hm_seqrec_step.sv``, fails the formal
 task ``hm_seqrec.step``, whose counterexample is a latent error test with
 ``|lat_acc|`` exactly at ``lat_diff``. ``latent_edge`` was written for that
 case and catches it. ``latent_edge`` did not exist in the run above.
+
+Unit verification of ATS
+------------------------
+
+``hm_ats`` has a testbench of its own, ``tb_hm_ats``, with a reference that
+runs one op at a time. The step of the specification is kept as functions
+in ``dv/unit/ats_ref_pkg.sv``. The testbench keeps the configuration and
+state rows of every scheduler and group, with the code bits injected into
+each, applies every op to them in dispatch order and takes every expected
+value from them.
+
+Testbench
+~~~~~~~~~
+
+- The unit is built with 8 schedulers in 4 groups. ``tb_hm_ats_tiles``
+  builds it at the default sizes with the RAM wrappers tiled from the SRAM
+  macro models (``dv/tests_tiles.list``).
+- The driver plays the pipeline. An op dispatched in cycle ``d`` is shown at
+  the linearization stage in cycle ``d + 2``, at the filter output in
+  ``d + 16`` and at the action output in ``d + 27``, and its outcome is read
+  in ``d + 29``. Fields that the unit must not use get random values.
+- The testbench keeps its own ATS time, increment, loads and step window.
+  ``o_ats_time`` and the nanosecond output are compared with it in every
+  cycle.
+- ``o_ats``, the residence discard event and every command response are
+  compared with the reference. A command on another table must get no
+  response, and in every reset cycle the outputs must be zero.
+- Every read of a row with flipped code bits is one expected ECC report.
+  The tests keep the reads of such a row apart, so the counts are exact.
+- At the end every row is read back once no op is in flight. Each test
+  fails unless the outcomes it was written for were reached.
+
+Tests
+~~~~~
+
+.. list-table:: ``tb_hm_ats``
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``step``
+     - Frames of 64 to 3,964 octets on three schedulers with ages of -500
+       to 943 ns, spaced 1,500-octet frames on a 1 Gb/s scheduler, and frames
+       of 16,383 and 1 octets
+   * - ``back_to_back``
+     - Frames of one scheduler, then of two schedulers of one group, in
+       consecutive cycles, then random frames with some dropped before ATS
+   * - ``residence``
+     - Residence times of 0 and 5 ns on two groups, frames that outstay
+       them, then the largest residence time
+   * - ``enable_and_pass``
+     - A disabled scheduler, a frame dropped before ATS, a frame with no
+       scheduler and one naming a scheduler beyond the table
+   * - ``host_cmds``
+     - Reads of every row, then state reads and resets and configuration
+       writes between frames on the same rows
+   * - ``cmd_errors``
+     - Every refused op, indexes at the table ends, octet times and bursts
+       just outside and at their limits, and commands on other tables
+   * - ``sweep``
+     - Sweep visits of rows at and below their floors, with frames and state
+       reads between them, at the largest increment
+   * - ``ats_time``
+     - The smallest and largest increments, PTP steps with frames in and out
+       of the window, loads of the ATS time, one across the wrap of the
+       nanosecond field, and steps and loads in consecutive cycles
+   * - ``ecc_inject``
+     - One and two flipped code bits in each of the four tables, found by
+       frames, host reads, a sweep visit and a reset, with a frame dropped
+       before ATS and a disabled scheduler that read no state row
+   * - ``ecc_forward``
+     - Resets that write a state row with flipped bits, followed 0 to 5
+       cycles later by frames of the same scheduler and group
+   * - ``scrub``
+     - Corrected and lost rows of every table found by a scrub, and a host
+       write between a scrub read and its write-back
+   * - ``random``
+     - 6,000 random frames, sweeps, scrubs, commands, PTP steps and
+       increments on clean rows (seeds 1 and 2)
+
+The tiled build runs ``step``, ``back_to_back``, ``host_cmds``, ``sweep``,
+``ecc_inject``, ``ecc_forward``, ``scrub`` and ``random``. A ``tb_hm_ats`` run
+takes about 2 s (``make test ONLY=tb_hm_ats``). The same tests built with
+Verilator count toward the ATS unit figure of ``make coverage``.
 
 Unit verification of the RAM wrappers
 -------------------------------------
@@ -1773,8 +1886,9 @@ no coverage points. Their behavioral models are built in no testbench.
      - 13 of 13
      - 2 of 2
 
-To see that the tests can fail, we ran the four tests on copies of the RTL,
-each with one planted fault. Every fault below failed all four tests.
+To see that the tests can fail, we ran the four tests by hand, outside make,
+on copies of the RTL, each with one planted fault. Every fault below failed
+all four tests.
 
 - The bank select of ``hm_ram_read`` inverted, and driven by the read bank
   one cycle early
@@ -1849,15 +1963,20 @@ of the unit testbench:
   step's outcome (bounded, with the step cut free). The outcome of every op
   and every response equals the reference end to end (bounded).
 - The tick count follows the specification and the late copy that the step
-  uses is the count 27 cycles before (unbounded, for every divider from 95).
+  uses is the count 29 cycles before (unbounded, for every divider from 95).
 
 The descriptors in the ingress proof carry only their acceptance number and
 port. The other fields are zero and the local time is tied to zero, because no
-property above depends on them. Every proof starts in reset and leaves the
-reset free afterwards, so a reset in mid-traffic is covered.
+property above depends on them. Every proof above starts in reset and leaves
+the reset free afterwards, so a reset in mid-traffic is covered. The ATS
+proofs are the exception: their first cycle is the only reset, and they
+start after initialization from any rows that it or earlier ops could leave.
 
-Depths
-~~~~~~
+Sizes and kinds
+~~~~~~~~~~~~~~~
+
+The depth of every task is given once, with its engine and run time, in the
+task table of ``formal/README.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -1865,57 +1984,45 @@ Depths
    * - Unit
      - Size
      - Kind
-     - Depth
    * - ``hm_arbiter``
      - full
      - k-induction (unbounded)
-     - 34
    * - ``hm_ingress_fifo``
      - depth 2, 3, 4
      - PDR (unbounded)
-     - none
    * - ``hm_ingress``
      - 12 ports, FIFO depth 2 and 4
      - k-induction (unbounded)
-     - 4
    * - ``hm_stats``
      - 2 and 4 rows of each table, decoders cut free
      - 1-induction (unbounded)
-     - 1
    * - ``hm_stats``
      - 2 and 4 rows, real decoders
-     - bounded
-     - 13 cycles from reset
+     - bounded, from reset
    * - ``hm_psfp`` (order and latency)
      - reduced sizes, unit results and requests cut free
      - k-induction (unbounded)
-     - 32
    * - ``hm_meter`` (forwarding)
      - 2 meters, arithmetic cut free, stand-in codec
      - PDR for the write, latch and response properties; bounded for the
-       state and configuration an op steps from
-     - 30 cycles (four bits per field), 18 (every bit)
+       state and configuration an op steps from, comparing four bits per
+       field and, to a smaller depth, every bit
    * - ``hm_gate_decide`` (octet counts)
      - 2 gates, all slots
      - 1-induction with lemmas for stray writes; bounded for the count an
-       op reads
-     - 16 cycles, the decision result 12
+       op reads and for the decision result
    * - ``hm_seqrec_step``
      - every input
      - 1-induction (combinational)
-     - 1
    * - ``hm_seqrec`` (forwarding)
      - 4 handles, 2 functions, step cut free, stand-in codec
-     - bounded
-     - 31 cycles, ops at most 5 cycles apart
+     - bounded, ops at most 5 cycles apart
    * - ``hm_seqrec`` (end to end)
      - as above, real step, tick count free
      - bounded
-     - 29 cycles
    * - ``hm_seqrec`` (tick)
      - every divider from 95
      - 1-induction with lemmas (unbounded)
-     - 1
 
 The statistics induction closes with lemmas on every op in flight once the
 three SECDED decoders are cut free and assumed to pass an op's word unchanged.
@@ -1929,19 +2036,19 @@ The order proof runs on ``hm_psfp`` itself at reduced sizes, with the unit
 results (the recovery outcome among them), commands, port configuration,
 requests and ingress times cut free. The recovery unit and the merge stage
 of ``hm_action`` stay in the pipeline. It checks that the op kind and port
-or index leave exactly 30 cycles after dispatch, with the result port, and
+or index leave exactly 32 cycles after dispatch, with the result port, and
 that the op is unchanged from stage 2. With the ingress proof of one op per
-cycle this gives "once, in dispatch order". Its base case of 32 steps
-reaches no op at the end of the pipeline,
-so a fault there ends as UNKNOWN rather than as a trace.
+cycle this gives "once, in dispatch order". Its base case reaches no op at
+the end of the pipeline, so a fault there ends as UNKNOWN rather than as a
+trace.
 
 The forwarding proofs keep a shadow of each meter and gate slot, updated from
 what each op writes when it retires, and check what the next op on the same
-row starts from. Depth 30 covers every op entering in cycles 3 to 19, so the
-previous op on the meter can be 1 to 16 cycles ahead, which spans every
-forwarding stage, a write landing during the RAM read and reads of older
-writes. ``hm_ecc.prove`` shows that the real codec gives the same outputs as
-the stand-in for every row that the units write.
+row starts from. The bounded meter task checks every op entering in cycles 3
+to 19, so the previous op on the meter can be 1 to 16 cycles ahead, which
+spans every forwarding stage, a write landing during the RAM read and reads of
+older writes. ``hm_ecc.prove`` shows that the real codec gives the same
+outputs as the stand-in for every row that the units write.
 
 What is not proved
 ~~~~~~~~~~~~~~~~~~
@@ -1951,13 +2058,14 @@ What is not proved
 - Counter wrap at 2^48, and reads during initialization (the host interface
   holds commands until it ends).
 - The meter's time, bucket and configuration forwarding and the gate's count
-  forwarding beyond the depths above, and the meter arithmetic itself, which
+  forwarding beyond their bounded depths, and the meter arithmetic itself, which
   simulation checks against the model.
 - Sequence recovery ops more than 5 cycles apart on one function, rows read
-  back from the RAM after an op wrote them, and every ECC path. The unit
-  takes one host command at a time and 22 cycles to answer it, so a bounded
-  trace of about 30 cycles holds one command, and the solver time doubled
-  with every further cycle. Simulation covers these.
+  back from the RAM after an op wrote them, and every ECC path. The unit takes
+  one host command at a time and answers it only at the end of its pipeline
+  (microarchitecture, Sequence recovery, Host commands), so a bounded trace of
+  about 30 cycles holds one command, and the solver time doubled with every
+  further cycle. Simulation covers these.
 - The full-size ingress FIFOs (depth 4) are proved, but the other units only
   at reduced sizes. The pipeline and forwarding logic do not depend on the
   row count.
@@ -1966,17 +2074,21 @@ Simulation of the same properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every property is also written as a concurrent assertion in its wrapper.
-``formal/tb_fv.sv`` drives all four wrappers with random traffic at a load
-that changes every 1,000 cycles, a mid-run reset every 3,000 cycles and
-commands aimed half of the time at the tracked counter. We ran it in the
-simulator for 20,000 cycles with seeds 1 to 30, with no assertion failure.
+``formal/tb_fv.sv`` drives six wrappers (arbiter, port FIFO, ingress,
+statistics, order and SID row check) with random traffic at a load that
+changes every 1,000 cycles, a mid-run reset every 3,000 cycles and commands
+aimed half of the time at the tracked counter. ``tb_fv_fwd.sv``,
+``tb_fv_seqrec.sv`` and ``tb_fv_ats.sv`` drive the others. ``make
+formal-sim`` runs each of them with seed 1. We also ran ``tb_fv.sv`` by hand
+in the simulator for 20,000 cycles with seeds 1 to 30, with no assertion
+failure.
 Nine of these seeds track a recovery counter, one of them (seed 13) the
 lost counter.
 With ``FV_RESET_READY`` defined the simulator reports the reset ready check
 failing at every mid-run reset, as the proof does.
 
-To check that the proofs can fail, we ran them once on copies of the RTL with
-one line changed. With the forwarding from stage 6 of ``hm_stats_rmw``
+To check that the proofs can fail, we ran them once by hand on copies of the
+RTL with one line changed. With the forwarding from stage 6 of ``hm_stats_rmw``
 removed, the statistics check failed at step 10 on the lemma
 ``f_stage_is_shadow``, and ``a_read_value`` failed in simulation. With the
 FIFO non-empty flag taken from the old count, the ingress induction failed,
@@ -1991,12 +2103,14 @@ and top-level test lists a second time with Verilator's line and user
 coverage, runs every listed test once with its own seed, merges the data of
 all runs and checks the result against the targets. ``make vlt`` runs the same
 build without coverage, to show that every test also passes in Verilator, and
-it also builds ``tb_top_tiles``.
+it also builds the tiled testbenches.
 
-The top-level tests on the tiled build (``dv/tests_tiles.list``) run in the
-simulator and in ``make vlt``, but not in the coverage run, to save their
-builds and runs. The RAM tiling is covered by ``tb_hm_ram_tiles`` of the
-unit list, whose build takes about two minutes.
+The tests on the tiled builds (``dv/tests_tiles.list``, with ``tb_top_tiles``
+and ``tb_hm_ats_tiles``) run in the simulator and in ``make vlt``, but not in
+the coverage run, to save their builds and runs. ``tb_hm_ram_tiles`` of the
+unit list, whose build takes about two minutes, covers the tiling of every
+RAM shape of the design. It does not reach the read bank of a two-port RAM
+more than one macro deep, which no shape of the design has.
 
 Builds and runs
 ~~~~~~~~~~~~~~~
@@ -2094,9 +2208,10 @@ The run fails when any of the following holds:
 - a module of the RTL file list has no coverage point, because no testbench
   elaborates it,
 - a waiver has no reason, or matches no point or bin,
-- a bin of a test plan cover group is neither hit nor waived.
-
-The cover properties of the RTL are listed in the report but not checked.
+- a bin of a test plan cover group is neither hit nor waived,
+- an RTL cover property is not hit,
+- a unit named in ``COVER_UNITS`` of the ``Makefile`` (the recovery unit and
+  the ATS unit) is below 90% of its lines or branches by itself.
 
 Outputs
 ~~~~~~~
@@ -2133,112 +2248,33 @@ For a cover group bin the ``/pattern/`` is matched against the bin name
 (``cg_command.x_op_err.read_x_pending``). Patterns hold no spaces (``\s`` is
 used instead).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Files
-     - Waived
-     - Reason
-   * - ``hm_ecc_enc``
-     - ``check_mask``
-     - Constant function that only sets a localparam. Verilator evaluates it
-       while elaborating, so its lines never run.
-   * - ``hm_sid_hash``
-     - ``shift_zero``, ``key_masks`` and ``seed_share``
-     - As above, for the hash masks and seed
-   * - ``hm_ram_1p``, ``hm_ram_2p``
-     - ``pick_shape``
-     - As above, for the macro tiling
-   * - ``hm_gate_div``, ``hm_gate_host``
-     - Default arm of the state update
-     - The state register is reset and only loaded with enum values.
-   * - ``tb_hm_gate.cg_command``
-     - Crosses of read, clear and cancel with ``CERR_PENDING``, of every op
-       but cancel with ``CERR_TOO_LATE``, and of read, cancel and clear with
-       ``CERR_RANGE``
-     - The interface specification (command errors) gives these errors to
-       no such command.
+The file groups its waivers by kind, each with its reason: constant
+functions that Verilator evaluates while elaborating, default arms of state
+updates that enum values never reach, cover group crosses and ``ECC_LAST``
+codes that the specification rules out, recovery and ATS bins that cannot
+occur or are not crossed, and the saturation of the latent error difference
+in the recovery step.
 
 Cover points
 ~~~~~~~~~~~~
 
 The cover groups of the test plan are read from the merged data, since
-Verilator returns no hits to the testbench.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover group
-     - Bins
-     - Hit
-     - Waived
-   * - ``tb_hm_meter.cg_frame``
-     - 29
-     - 29
-     - 0
-   * - ``tb_hm_gate.cg_decision``
-     - 16
-     - 16
-     - 0
-   * - ``tb_hm_gate.cg_command``
-     - 29
-     - 19
-     - 10
-   * - ``tb_top.cg_result``
-     - 36
-     - 33
-     - 0
-   * - ``tb_top.cg_command``
-     - 28
-     - 27
-     - 0
-
-The four bins that are missed, and the tests that would hit them:
-
-- ``cg_command.cp_err`` ``CERR_PENDING``: ``gate_admin`` with an admin list
-  write while a change is pending.
-- ``cg_result`` ``REASON_MALFORMED`` and ``REASON_ECC`` on a fast port:
-  ``malformed`` and ``ecc_inject`` with their traffic on ports 0 to 3 as well.
-- ``cg_result`` ``REASON_OCTETS`` on a slow port: ``gate_octets`` with an
-  octet-limited stream on ports 4 to 11.
+Verilator returns no hits to the testbench. Every bin must be hit or waived,
+and every RTL cover property hit.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``make coverage`` as ``make ci`` ran it in a
-full run of ``.ci/run``, over every test of the unit and top-level lists,
-with the group builds and the waivers above applied. The test listed as
-failing (``tb_top.sid_placement_half``) is counted only when it passes.
+The figures of ``make coverage`` over every test of the unit and top-level
+lists, with the waivers applied, are in the README (Measured results). The
+test listed as failing (``tb_top.sid_placement_half``) is counted only when
+it passes. The time and builds of the coverage step are given under Run
+time, below.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Result
-     - Target
-   * - Lines of ``rtl/``
-     - 99.2% (3,684 of 3,713)
-     - 90%
-   * - Branches of ``rtl/``
-     - 98.3% (1,427 of 1,451)
-     - 90%
-   * - Lines and branches of the recovery unit (``rtl/hm_seqrec*.sv``)
-     - 100% (463 of 463) and 100% (203 of 203)
-     - 90% each
-   * - Cover group bins
-     - 286 of 286 hit, 20 waived
-     - every bin of this plan
-   * - RTL cover properties
-     - 16 of 16 hit
-     - reported
-
-The coverage run of the final ``make ci`` on two cores took 2,491 s of wall
-time for its 10 builds and 166 runs (see "Run time" below).
-
-The lowest file is ``hm_filter`` (84.9% of lines, 73.9% of branches): its
-command checks that the host interface already refuses (the same errors
-raised again in the unit) are reached by no test. The per-file figures are
-in ``build/coverage/report.txt`` after a run.
+The lowest file in ``make coverage`` is ``hm_filter`` (84.9% of lines, 73.9%
+of branches): its command checks that the host interface already refuses
+(the same errors raised again in the unit) are reached by no test. The
+per-file figures are in ``build/coverage/report.txt`` after a run.
 
 Run time
 ~~~~~~~~
@@ -2507,5 +2543,6 @@ unique in their files, so m12 (``hm_csr``) and m16 (``hm_cmd_ctrl``) were
 set to the new line numbers of the same statements, and both are still
 caught by their tests.
 
-The last run gave 44 caught, 2 proved and 2 waived (``make mutants``).
+The table holds 46 rows that must be caught, 2 proved and 2 waived. The
+result of the last ``make mutants`` is in the README (Measured results).
 
