@@ -12,9 +12,9 @@ Failing tests
   of a driver (a free row, a breadth-first search over move chains, then the
   CAM) places 3,848 of 4,096. The CAM is full, and 234 IPv6 and 14 other
   identities find no room, because a double-wide entry has only two candidate
-  row pairs. With one in four IPv6 all 4,096 are placed (23 in the CAM). The
-  guaranteed capacity of the specification therefore holds up to one in four
-  IPv6 identities.
+  row pairs. With one in four IPv6 all 4,096 are placed. The guaranteed
+  capacity of the specification therefore holds up to one in four IPv6
+  identities.
 
 Layout and sign-off
 -------------------
@@ -64,13 +64,15 @@ Layout and sign-off
   arbiter into the stage 0 descriptor register. The input counts as valid
   2.5 ns after the clock, as every unit input does.
 - The unit check of ``hm_meter`` in the equivalence of a full-size netlist
-  gives no answer in 17 minutes. One check of the whole design with the
-  synthesis stages as hints proved the synthesis netlist of the second run
-  in 3.6 minutes and 10.1 GB, and ``make pnr-top`` hands an unanswered unit
-  check to it. The routed netlist has not been through it.
-- ``hm_gate`` is laid out with 16 of its 128 gates, at 40% utilization. At
-  30% it missed setup by 0.711 ns, on the wires of the engine state row
-  from the macro output register through the decoder to ``st_d_r``.
+  gave no answer, in a run by hand on the synthesis netlist of the second
+  run. One check of the whole design with the synthesis stages as hints
+  proved that netlist, and ``make pnr-top`` hands an unanswered unit check to
+  it. The routed netlist has not been through it. The times and memory of
+  these checks are in ``syn/README.rst`` (Full-size layout).
+- ``hm_gate`` is laid out with 16 of its 128 gates, at 40% utilization. At 30%
+  it missed setup by 0.711 ns (``make pnr-block-hm_gate`` with
+  ``CORE_UTIL_hm_gate`` at 30), on the wires of the engine state row from the
+  macro output register through the decoder to ``st_d_r``.
 - The equivalence checks of ``hm_gate`` and ``hm_csr`` count an x of the RTL
   as a don't care. In both it is the no-match value of a ``unique case``.
 - Only the router's DRC was run. KLayout DRC and LVS on the GDS, IR drop
@@ -101,9 +103,10 @@ Verification
   builds that never sampled the group. The current figure (351 of 351
   bins) comes from a full run whose last 152 tests were rerun and merged
   after that run was stopped, not from one uninterrupted run.
-- The formal time limits count wall time: 2,000 s for the gate octet tasks
-  and 2,400 s for every task. In the last CI run every task passed, the
-  slowest in 164 s (``hm_seqrec.fwd``).
+- The formal time limits count wall time: 600 s for the meter and codec
+  tasks and 2,000 s for the gate octet tasks (the ``timeout`` of their
+  ``.sby`` files), and 2,400 s for every task. In the last CI run every task
+  passed, the slowest in 164 s (``hm_seqrec.fwd``, ``make ci``).
 - The Verilator build of the whole top-level testbench needed 14 to 20 GB,
   and runs of ``.ci/run`` lost it to the out-of-memory killer. It is now
   built once per group of at most 15 tests. The verilation of the group of
@@ -117,12 +120,11 @@ Verification
   bounded runs (``make formal``). The decoder itself is proved to pass every
   code word unchanged (``hm_ecc.prove``).
 - The meter's time, bucket and configuration forwarding and the gate's
-  octet count forwarding are proved bounded only: the meter to 30 cycles
-  comparing four bits per field and to 18 cycles on every bit, the gate to 16
-  cycles and its decision result to 12 (``make formal``).
-- The base case of the top-level order proof (32 steps) reaches no op at the
-  end of the pipeline, so a fault there ends as UNKNOWN rather than as a
-  trace.
+  octet count forwarding are proved bounded only, the meter comparing four
+  bits per field and, to a smaller depth, every bit (``make formal``, depths
+  in ``formal/README.rst``).
+- The base case of the top-level order proof reaches no op at the end of the
+  pipeline, so a fault there ends as UNKNOWN rather than as a trace.
 - Two planted faults are waived as equivalent: m20 (reset value of
   ``commit_r``) and m24 (reset value of the ``hold_r`` chain). Their bounded
   miters find no difference in 11 cycles, and the two-copy meter miter does
@@ -148,19 +150,19 @@ Verification
 - The recovery proofs (``make formal``, ``hm_seqrec.*``) close unbounded for
   the step logic alone (``step``) and for the tick count with every
   ``SEQ_TICK`` from 95 (``prove``). The forwarding is proved bounded: each op
-  starts from the row that the previous op on its function left, for ops up
-  to five cycles apart (``fwd``, 31 cycles), and the outputs equal the
-  reference end to end for 29 cycles (``bmc``). No proof injects ECC errors.
-  Longer distances and every error path are checked in simulation only
-  (``tb_hm_seqrec``, ``make formal-sim``).
+  starts from the row that the previous op on its function left, for ops up to
+  five cycles apart (``fwd``), and the outputs equal the reference end to end
+  (``bmc``), to the depths given in ``formal/README.rst``. No proof injects
+  ECC errors. Longer distances and every error path are checked in simulation
+  only (``tb_hm_seqrec``, ``make formal-sim``).
 
 - The ATS forwarding proof (``hm_ats.fwd``, ``make formal``) is bounded, to
-  21 cycles. It starts from rows of 8 bits, cuts the products ``n x P`` and
-  ``cbs x P`` free, drives every arrival at its dispatch time, skips
-  initialization and runs one host command per trace. k-induction and PDR
-  did not close it. The step itself is proved complete at full width, and
-  the products, arrival ages and longer traces are checked in simulation
-  only (``tb_hm_ats``, ``tb_top.ats_*``, ``make formal-sim``).
+  the depth given in ``formal/README.rst``. It starts from rows of 8 bits,
+  cuts the products ``n x P`` and ``cbs x P`` free, drives every arrival at
+  its dispatch time, skips initialization and runs one host command per trace.
+  k-induction and PDR did not close it. The step itself is proved complete at
+  full width, and the products, arrival ages and longer traces are checked in
+  simulation only (``tb_hm_ats``, ``tb_top.ats_*``, ``make formal-sim``).
 - The top-level model cannot replay a frame or command dispatched in the
   cycle in which a load of the ATS time takes hold, and stops the test with
   that message. No test has met it. It does not model ``ECC_CORR_COUNT``,
@@ -186,10 +188,10 @@ Verification
 Design
 ------
 
-- The full-size synthesis estimate meets 96 MHz by 0.554 ns, on the meter
-  bucket step (``make synth``). Synthesis gives up spare
-  time for area up to the period, so shorter logic alone widens this margin
-  little.
+- The full-size synthesis estimate meets 96 MHz with little margin, on the
+  meter bucket step (``make synth``, figure in the README under Measured
+  results). Synthesis gives up spare time for area up to the period, so
+  shorter logic alone widens this margin little.
 - A corrected row of the recovery configuration table is written back in the
   first cycle in which no op reads or writes that table. Every frame of a
   mapped stream and every sweep visit reads it, so under traffic that keeps
@@ -202,14 +204,16 @@ Design
   row replaces on every pass (both failing, with no free cycle of the table
   between their reads) is reported but not corrected.
 - A gate's copy-back shares the gate's own engine visits with the entry
-  fetches of its schedule, which can take three visits in four at the
-  default size. The specification bounds it at 816 visits (1.09 ms after
+  fetches of its schedule, which can take three visits in four at the default
+  size. The specification bounds it at 816 visits (1.09 ms after
   ``ConfigChangeTime``) under any load, and the test ``copy_back`` measures
-  340 us with the densest schedule and a retrying host. Admin writes of the
-  gate are refused for that long.
+  340 us with the densest schedule and a retrying host (``make test
+  ONLY=tb_hm_gate.copy_back``). Admin writes of the gate are refused for that
+  long.
 - The gate list banks have no guaranteed scrub rate. Their scrubber takes
   only the bank cycles that the engine and the host leave free, so a pass
-  takes at least 0.68 ms at the default size and longer under load.
+  takes at least ``2 x GATES x GATE_LIST_LEN x 4`` cycles (0.68 ms at the
+  default size) and longer under load.
 - A gate restarted after one bad window slot holds its admin state for at
   least 2^18 ns, although its schedule could have carried on.
 - A bad octet count read by a frame and by a scrub op within three cycles is
@@ -224,5 +228,6 @@ Design
   discarded for its residence time until the host resets the row, which the
   uncorrectable-error interrupt asks for.
 - ``hm_ats`` carries the 72-bit ATS time of every op from dispatch to the
-  step, about 1,800 of its 6,974 flip-flops. A delayed copy of the time
-  counter, as the recovery tick uses, would save most of them.
+  step, about 1,800 of its 6,974 flip-flops (synthesis step of ``make
+  pnr-block-hm_ats``). A delayed copy of the time counter, as the recovery
+  tick uses, would save most of them.
