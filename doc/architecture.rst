@@ -13,10 +13,12 @@ in ``hm_pkg`` (``ST_OP``, ``ST_SID_OUT``, ``ST_FLT_OUT``, ``ST_GATE_OUT``,
 ::
 
    ports 0..11 --> hm_ingress --> hm_sid --> hm_filter --+--> hm_meter --> hm_action --> result
-   host (AXI) ---> hm_csr ---^        |                    |       ^         |    ^   |
-   hm_sweep ------------------^       |                    +--> hm_gate --+   v    |   +--> hm_stats
-                                      +-------------------------------> hm_seqrec -+
-   (ops and results flow left to right)
+   host (AXI) ---> hm_csr ---^       |                   |              ^     ^  ^    |
+   hm_sweep ------------------^      |                   +--> hm_gate --+     |  |    +--> hm_stats
+                                     |                   +--> hm_ats ---------+  |
+                                     +--------------------> hm_seqrec -----------+
+   (ops and results flow left to right, and hm_action hands each op with its
+   pass bit to hm_ats and then to hm_seqrec)
 
 Pipeline
 --------
@@ -51,17 +53,25 @@ stage, counted from dispatch (stage 0, ``o_disp_valid`` high).
      - ``hm_meter``
      - State and configuration read, time step, refill products, bucket step
        with the gate result of stage 23, write-back
-   * - 8 to 29
+   * - 16 to 29
+     - ``hm_ats``
+     - Scheduler and group configuration read, state read, the ATS step on
+       frames that passed, outcome register (the op's ATS time is taken at
+       stage 2)
+   * - 8 to 31
      - ``hm_seqrec``
      - Recovery map read with the handle, configuration and state read, the
-       recovery step on frames that passed, outcome register
+       recovery step on frames that ATS passed, outcome register
    * - 26 to 27
      - ``hm_action``
      - Merge by reason priority, PSFP result register
    * - 29 to 30
      - ``hm_action``
+     - ATS outcome merged
+   * - 31 to 32
+     - ``hm_action``
      - Recovery outcome merged, result register
-   * - 30 to 35
+   * - 32 to 37
      - ``hm_stats``
      - Counter read-modify-write after the result
 
@@ -639,12 +649,14 @@ sits after the encoder, so it is off the XOR trees.
 Timing
 ~~~~~~
 
-Synthesis of the unit alone at the slow corner (1.08 V, 125 C), with 3 ns of
-input delay on every input, meets 10.42 ns with about 1.1 ns to spare in the
-layout estimate. The latest paths are the macro output into the wrapper
-register, then the command bus into the macro enables (stage 2) and into the
-key register (stage 0). The unit has about 94,000 cells, 18,500 of them flops,
-and 16 macros.
+An early synthesis of the unit alone at the slow corner (1.08 V, 125 C),
+run by hand with 3 ns of input delay on every input before the unit budgets
+existed, met 10.42 ns with about 1.1 ns to spare in the layout estimate. The
+latest paths were the macro output into the wrapper register, then the
+command bus into the macro enables (stage 2) and into the key register
+(stage 0). The unit had about 94,000 cells, 18,500 of them flops, and 16
+macros. The synthesis step of ``make pnr-block-hm_sid`` gives the current
+figures.
 
 Stream filter, result merge and statistics
 ------------------------------------------
@@ -844,13 +856,13 @@ for sweep ops too.
 Statistics
 ~~~~~~~~~~
 
-``hm_stats`` receives the update and the op in stage 30 and feeds three
-read-modify-write pipelines, one for filter rows, one for meter rows and one
-for recovery function rows. An update may touch one row of each in the same
-cycle. A counter command is an op of its own and never carries an update. A
-recovery update holds every counter of its function, so all of them change in
-one read-modify-write and a read-and-clear never sees part of a frame's
-counts.
+``hm_stats`` receives the update and the op in stage 32 and feeds four
+read-modify-write pipelines, one each for filter rows, meter rows, recovery
+function rows and ATS scheduler rows. An update may touch one row of each in
+the same cycle. A counter command is an op of its own and never carries an
+update. A recovery update holds every counter of its function, so all of them
+change in one read-modify-write and a read-and-clear never sees part of a
+frame's counts.
 
 .. list-table::
    :header-rows: 1
@@ -859,22 +871,22 @@ counts.
      - Cycle
      - Work
    * - 0
-     - 30
+     - 32
      - Read issued
    * - 1
-     - 31
+     - 33
      - Macro access
    * - 2
-     - 32
+     - 34
      - RAM output register, SECDED decode, hazard compare against stages 3 to 5
    * - 3
-     - 33
+     - 35
      - Row select (forwarded or read), clear, add
    * - 4
-     - 34
+     - 36
      - Row registered, encoded and written
    * - 5
-     - 35
+     - 37
      - ``o_rsp`` registered; stages 5 and 6 keep the rows written before
 
 .. list-table::
@@ -900,8 +912,8 @@ counts.
 The lost counter adds ``upd.lost`` (up to 31) through the ``ADD_SLOT`` and
 ``ADD_W`` parameters of ``hm_stats_rmw``, and every other counter adds its
 ``inc`` bit. The error reports of the filter and meter pipelines are joined
-by one ``hm_ecc_join``, and the recovery report is registered once and joined
-with that sum by a second, so the three tables reach the error log in the
+by one ``hm_ecc_join``, those of the recovery and ATS pipelines by a second,
+and a third joins the two sums, so the four tables reach the error log in the
 same cycle. A recovery counter event names ``TBL_SEQ_CNT`` with index
 ``f x 8``.
 
@@ -1963,10 +1975,12 @@ saturated at 2^58, which leaves every result unchanged because a larger
 refill fills both buckets anyway. A commit reuses the charge compares with
 ``T`` set to the new limits.
 
-Synthesis at the slow corner (1.08 V, 125 C) estimates the whole unit at the
-default size at 46,500 cells and 8,700 registers, meeting 10.42 ns with
-0.21 ns to spare, the latest path being the bucket step. Synthesized alone
-and for speed, the bucket step is estimated at about 2.8 ns to spare.
+An early synthesis at the slow corner (1.08 V, 125 C), run by hand,
+estimated the whole unit at the default size at 46,500 cells and 8,700
+registers, meeting 10.42 ns with 0.21 ns to spare, the latest path being the
+bucket step. Synthesized alone and for speed, the bucket step was estimated
+at about 2.8 ns to spare. The synthesis step of ``make pnr-block-hm_meter``
+gives the current figures.
 
 Errors
 ~~~~~~
@@ -2313,14 +2327,13 @@ Timing
 ~~~~~~
 
 Synthesis of the unit alone at the default size and the slow corner, with
-the block constraints, gives 29,585 cells, 6,974 registers and 11 macros
-(2,254,435 um\ :sup:`2`). It meets 10.42 ns with 0.003 ns to spare in the
-layout estimate, on the path from the group state row through the step
-into the eligibility time of the outcome. The next paths form the arrival,
-``f - 2d`` and ``f`` (+0.05 ns). Synthesis trades spare time for area, so
-these figures are tighter than the layout. The unit's own layout meets
-every target, with +0.442 ns of setup slack at the slow corner and +0.145
-ns of hold slack at the fast one (``syn/README.rst``).
+the block constraints (the synthesis step of ``make pnr-block-hm_ats``),
+meets the clock in the layout estimate with almost nothing to spare, on the
+path from the group state row through the step into the eligibility time of
+the outcome. The next paths form the arrival, ``f - 2d`` and ``f``.
+Synthesis trades spare time for area, so its margins are tighter than the
+layout. The unit's own layout meets every target. The figures of both are
+in the synthesis notes (``syn/README.rst``, Layout results).
 
 Sequence recovery
 -----------------
@@ -2581,11 +2594,12 @@ Timing
 ~~~~~~
 
 Synthesis of the unit alone at the default size and the slow corner (1.08 V,
-125 C), with the block constraints, gives 13,002 cells, 2,661 registers and
-12 macros (2.54 mm² of macros and 0.23 mm² of standard cells). It meets
-10.42 ns with 0.17 ns to spare in the layout estimate. The latest paths run
-from the op's tick through the latent error points of the step into the
-forwarded state, and from the command data into the arming adders. With the
+125 C), with the block constraints (the synthesis step of ``make
+pnr-block-hm_seqrec``), gave 13,002 cells, 2,661 registers and 12 macros
+(2.54 mm² of macros and 0.23 mm² of standard cells). It met 10.42 ns with
+0.17 ns to spare in the layout estimate. The latest paths ran from the op's
+tick through the latent error points of the step into the forwarded state,
+and from the command data into the arming adders. In a run by hand with the
 clock in the constraints set to 8.0 ns only the macro outputs into their
 wrapper registers failed, so the step had more than 2 ns of real margin.
 That run was made before the step took both differences side by side and was
