@@ -73,14 +73,16 @@ written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
   shows where every descriptor, host command, refresh and scrub enters the
   pipeline, so that the order of every op on a row can be seen at the ports.
 
-The specification is `doc/interface.rst`, the microarchitecture
-`doc/architecture.rst`, the test plan `doc/verification.rst` and the review
-findings with their tests `doc/design_review.rst`.
+The documents are the interface specification (`doc/interface.rst`), the
+microarchitecture (`doc/architecture.rst`), the verification plan
+(`doc/verification.rst`) and the design review with the test of each finding
+(`doc/design_review.rst`).
 
 Release 1.0 plus IEEE 802.1CB sequence recovery, the registered chip
 boundary and IEEE 802.1Qcr ATS eligibility times. Every feature of the
-specification is built and tested at the top level. `doc/known_issues.rst` lists what is not met, with the
-best figure reached, and every other open point.
+specification is built and tested. A few error cases are tested only in the
+unit testbenches, as listed in the known issues. `doc/known_issues.rst` lists
+what is not met, with the best figure reached, and every other open point.
 
 ## Use
 
@@ -94,12 +96,17 @@ make vlt       # the testbenches built and run with Verilator
 make formal    # SymbiYosys proofs at small sizes, and their concurrent forms
 make synth     # full-size synthesis and timing at the slow corner
 make coverage  # line and branch coverage in Verilator
-make pnr       # layout, equivalence and netlist simulation per unit (outside CI)
+make pnr       # layout and equivalence per unit, full-size netlist simulation (outside CI)
+make pnr-top   # full-size layout of the top level (outside CI)
 ```
 
-`make test`, `make coverage` and `make pnr` need `PDK_ROOT` to point at the
-PDK's installation, for the SRAM macro models of the tiled RAM build. The
-layout per unit is described in `syn/README.rst`.
+`make test`, `make vlt`, `make coverage`, `make elab`, `make synth`, `make
+netlist-sim`, `make pnr`, `make pnr-top` and `make ci` need `PDK_ROOT` to
+point at the PDK's installation, for the SRAM macro models of the tiled
+builds, the libraries of synthesis and the cell models of the netlist
+simulation. `make pnr` and `make pnr-top` also need `FLOW_HOME` to
+point at the flow folder of OpenROAD-flow-scripts. The layout is described
+in `syn/README.rst`.
 
 The test command is `make ci`. The tools behind each target, and their
 versions, are listed in `tools/README.rst`.
@@ -114,14 +121,14 @@ versions, are listed in `tools/README.rst`.
 | ATS results, eligibility times, counters and state against the model | 0 mismatches | 0 mismatches with frames back to back on one scheduler and on the schedulers of one group from two ports, frames at BucketFullTime and 1 unit before it, E at a + MaxResidenceTime and 1 unit past it, rates of 1 kb/s and 40 Gb/s, bursts up to 2^24 octets, frames longer than the burst, rewrites and resets in flight, the ATS time across its wrap, PTP steps of +7 us, -5 us and ±2 s, single and double bit errors in every ATS table, and ATS with recovery; the model's own checks (octets of every window within max(CBS, longest frame) plus rate times window, order within a group, the residence bound, the rounding) found no violation over 49,288 eligibility times in `line_rate_ats` | `make test` (`tb_top.ats_*`, `tb_top.line_rate_ats`, `tb_hm_ats.*`) |
 | Bucket and color mismatches against the model | 0 | 0, also across six PTP steps of 1 to 5 s with the sweep running and with host commands applied at their dispatch | `make test` (`tb_hm_meter.*`, `tb_top.*`, `tb_top.sweep_ptp_steps`) |
 | Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes, a cut plus a truncation and frames up to 2^10 ns ahead included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`, `gate_double_short`) |
-| Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); 3,848 with one in two | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
+| Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); not met with one in two, see the known issues | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
 | Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.554 ns on the layout estimate of synthesis, 442,571 cells, 46.22 mm², 183 SRAM macros | `make synth` |
 | Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | met in all eleven units (`hm_gate` at 16 gates, the rest at full size): every net routed, no router violation, no negative setup or hold slack at either corner, the GDS merged, with each unit port budget counted from the port's own flip-flop; `hm_filter`, which missed by 0.047 ns, meets by +0.420 ns, `hm_ingress`, which missed by 0.016 ns, by +0.049 ns, and `hm_ats` by +0.442 ns (slow corner setup); see `syn/README.rst` | `make pnr-block-BLOCK` for each unit (`make pnr`) |
 | Routed netlist equal to its RTL | proved per unit | proved for all eleven units on the current RTL (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care) | `make pnr-block-BLOCK` for each unit (`make pnr`) |
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,186 descriptors, 0 lost, 0 mismatches, latency 32, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 46 caught (10 of them in the ATS unit and its wiring, 2 in the AXI register slice), 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
-| Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 32, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (30, 16, 33 and 21 cycles, the ATS depth covering every older op in flight on both rows) | `make formal` |
+| Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 32, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (depths in `formal/README.rst`, the ATS depth covering every older op in flight on both rows) | `make formal` |
 | Line and branch coverage of the RTL | 90% each, also for the recovery and ATS units alone, every cover point | 99.3% of lines and 98.5% of branches; recovery unit and ATS unit 100% of both; 351 of 351 cover group bins hit (26 waived) and 42 of 42 RTL cover properties, with every cover group read at the end of a test so that a Verilator build never writes a group's bins from freed memory, which the earlier figures of 286 and 357 bins did not exclude; the final figures merge a full run with a rerun of 152 tests whose run was stopped | `make coverage` |
 | CI time on a 2-core machine | within 60 minutes | not met: a full run of `.ci/run` on a clean clone with an empty HOME passed (325 passed, 0 failed) in 48.7 minutes pinned to six cores of the loaded 8-core machine, with 8,557 s of CPU, which takes at least 71 minutes on two cores; no two-core run of this tree finished | `make ci` |
 
