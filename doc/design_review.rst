@@ -4,9 +4,10 @@ Design review
 We reviewed the architecture before design work by working concrete cases
 through it against the requirements, and later read the plan a second time.
 Only faults that could be shown with a case were kept. Every case below held
-for the plan, and its fix is now part of the specification
-(``doc/interface.rst``). The last column names the test (``testbench.test``)
-that covers it.
+for the plan. The fixes are part of the interface specification, except in
+the two rows whose fix column says otherwise, and a later row can replace an
+earlier fix (the ring of eight gate boundaries became a ring of ten slots).
+The last column names the test (``testbench.test``) that covers it.
 
 First review, serious
 ---------------------
@@ -240,8 +241,9 @@ gaps that let the top-level testbench miss ordering faults.
      - ``tb_top.order_commit``, ``order_commit_keep``, ``order_read_clear``,
        ``order_latch_clear``, ``order_sid_move``, ``order_filter_idx``
    * - 4,096 identities with one in two IPv6, placed with a breadth-first
-       search over move chains and then the CAM: 3,848 find a place, because
-       a double-wide entry has only two candidate row pairs.
+       search over move chains and then the CAM: not all find a place,
+       because a double-wide entry has only two candidate row pairs (figures
+       in the known issues).
      - minor
      - None in this release. The specification states the capacity by IPv6
        share (4,096 up to one in four).
@@ -330,7 +332,7 @@ with cases worked by hand.
    * - A permanently failing bit in one row of a one-port table keeps that
        table's hold full, so the next row is skipped on every pass.
      - minor
-     - Not fixed. Listed in ``doc/known_issues.rst``.
+     - Not fixed. Listed in the known issues.
      - none
 
 Review of the sequence recovery plan
