@@ -538,9 +538,9 @@ unpoliced, with IPV equal to ``pcp`` and DE equal to ``dei``.
 The table holds 4,096 identities when at most one in four of them is IPv6,
 placed by software with a free row, a breadth-first search over move chains
 of the four ways and then the CAM. With one in two IPv6 identities that
-placement reaches 3,848. These figures come from the placement tests
-(``make test``, tests ``sid_capacity``, ``sid_placement_quarter`` and
-``sid_placement_half``).
+placement falls short of 4,096, by the figure given in the known issues.
+The placement tests show both (``make test``, tests ``sid_capacity``,
+``sid_placement_quarter`` and ``sid_placement_half``).
 
 Stream filters
 --------------
