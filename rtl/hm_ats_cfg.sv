@@ -103,98 +103,33 @@ module hm_ats_cfg
     );
   end
 
-  // READ PIPELINE
-  logic              read_r[1:LAG-1];
-  logic [ADDR_W-1:0] row_r [  1:LAG];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 1; s < LAG; s++) begin
-        read_r[s] <= 1'b0;
-      end
-    end else begin
-      read_r[1] <= re;
-      for (int s = 2; s < LAG; s++) begin
-        read_r[s] <= read_r[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    row_r[1] <= addr;
-    for (int s = 2; s <= LAG; s++) begin
-      row_r[s] <= row_r[s-1];
-    end
-  end
-
-  // ROW REGISTER
-  // The row is registered once more before the decoder, as in the other
-  // configuration tables, to keep the bank select and the decoder apart.
-  logic [ROW_W-1:0] rdata_r;
-
-  always_ff @(posedge i_clk) begin
-    rdata_r <= rdata[ROW_W-1:0];
-  end
-
   if (RAM_W > ROW_W) begin : g_pad
     logic unused_pad;
     assign unused_pad = ^rdata[RAM_W-1:ROW_W];
   end
 
-  // DECODE
-  logic [WIDTH-1:0] dec_data;
-  logic             dec_corr;
-  logic             dec_uncorr;
-  logic [WIDTH-1:0] data_r;
-  logic             corr_r;
-  logic             uncorr_r;
-
-  hm_ecc_dec #(
-      .DATA_W(WIDTH)
-  ) u_dec (
-      .i_data  (rdata_r[WIDTH-1:0]),
-      .i_code  (rdata_r[ROW_W-1:WIDTH]),
-      .o_data  (dec_data),
-      .o_corr  (dec_corr),
-      .o_uncorr(dec_uncorr)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      corr_r   <= 1'b0;
-      uncorr_r <= 1'b0;
-    end else begin
-      corr_r   <= read_r[LAG-1] && dec_corr;
-      uncorr_r <= read_r[LAG-1] && dec_uncorr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    data_r <= dec_data;
-  end
-
-  // SCRUB HOLD
-  hm_scrub_hold #(
+  // READ AND DECODE
+  hm_cfg_read #(
       .ADDR_W(ADDR_W),
-      .DATA_W(WIDTH),
+      .WIDTH (WIDTH),
       .LAG   (LAG)
-  ) u_fix (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_capture     (i_out_scrub && corr_r),
-      .i_capture_addr(row_r[LAG]),
-      .i_capture_data(data_r),
-      .i_write       (!i_init_busy && i_write),
-      .i_write_addr  (i_addr),
-      .i_port_free   (!i_init_busy && !i_read && !i_write),
-      .o_drain       (drain),
-      .o_addr        (fix_addr),
-      .o_data        (fix_data)
+  ) u_read (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_read      (re),
+      .i_addr      (addr),
+      .i_write     (!i_init_busy && i_write),
+      .i_write_addr(i_addr),
+      .i_port_free (!i_init_busy && !i_read && !i_write),
+      .i_rdata     (rdata[ROW_W-1:0]),
+      .i_out_scrub (i_out_scrub),
+      .o_data      (o_data),
+      .o_corr      (o_corr),
+      .o_uncorr    (o_uncorr),
+      .o_drain     (drain),
+      .o_fix_addr  (fix_addr),
+      .o_fix_data  (fix_data)
   );
-
-  assign o_data   = data_r;
-  assign o_corr   = corr_r;
-  assign o_uncorr = uncorr_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -215,22 +150,25 @@ module hm_ats_cfg
   assert property (@(posedge i_clk) !(i_read && i_write));
   a_drain_idle :
   assert property (@(posedge i_clk) drain |-> !(i_read || i_write));
-  a_one_kind :
-  assert property (@(posedge i_clk) !(corr_r && uncorr_r));
   a_addr_range :
   assert property (@(posedge i_clk)
     (i_read || i_write) |-> (32'(i_addr) < DEPTH));
 
   // Reference copy of the last row written, kept beside the RAM
-  logic [WIDTH-1:0] ref_row    [DEPTH];
-  logic [WIDTH-1:0] read_q     [1:LAG];
-  logic             was_read_r;
+  logic [WIDTH-1:0] ref_row   [DEPTH];
+  logic [WIDTH-1:0] read_q    [1:LAG];
+  logic             was_read_q[1:LAG];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      was_read_r <= 1'b0;
+      for (int s = 1; s <= LAG; s++) begin
+        was_read_q[s] <= 1'b0;
+      end
     end else begin
-      was_read_r <= read_r[LAG-1];
+      was_read_q[1] <= re;
+      for (int s = 2; s <= LAG; s++) begin
+        was_read_q[s] <= was_read_q[s-1];
+      end
     end
   end
 
@@ -248,12 +186,12 @@ module hm_ats_cfg
 
   a_read_sees_writes :
   assert property (@(posedge i_clk)
-    (was_read_r && !uncorr_r) |-> (data_r == read_q[LAG]));
+    (was_read_q[LAG] && !o_uncorr) |-> (o_data == read_q[LAG]));
 
   c_drain :
   cover property (@(posedge i_clk) drain);
   c_capture :
-  cover property (@(posedge i_clk) i_out_scrub && corr_r);
+  cover property (@(posedge i_clk) i_out_scrub && o_corr);
 `endif
 
 endmodule

@@ -22,6 +22,7 @@ rtl/hm_sid_hash.sv
 rtl/hm_sid_cam.sv
 rtl/hm_sid_match.sv
 rtl/hm_scrub_hold.sv
+rtl/hm_cfg_read.sv
 rtl/hm_sid_ways.sv
 rtl/hm_sid_ecc.sv
 rtl/hm_sid_select.sv

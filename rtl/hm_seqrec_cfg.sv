@@ -83,93 +83,32 @@ module hm_seqrec_cfg
       .o_rdata(rdata)
   );
 
-  // READ PIPELINE
-  logic              read_r[S_CFG+1:S_CFG_OUT-1];
-  logic [ADDR_W-1:0] row_r [  S_CFG+1:S_CFG_OUT];
+  // READ AND DECODE
+  logic [CFG_W-1:0] cfg_data;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = S_CFG + 1; s < S_CFG_OUT; s++) begin
-        read_r[s] <= 1'b0;
-      end
-    end else begin
-      read_r[S_CFG+1] <= re;
-      for (int s = S_CFG + 2; s < S_CFG_OUT; s++) begin
-        read_r[s] <= read_r[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    row_r[S_CFG+1] <= addr;
-    for (int s = S_CFG + 2; s <= S_CFG_OUT; s++) begin
-      row_r[s] <= row_r[s-1];
-    end
-  end
-
-  // ROW REGISTER
-  // The row read is registered once more before the decoder. The bank
-  // select and the decoder in one cycle missed setup in the full-size layout.
-  logic [CFG_ROW_W-1:0] rdata_r;
-
-  always_ff @(posedge i_clk) begin
-    rdata_r <= rdata;
-  end
-
-  // DECODE
-  logic     [CFG_W-1:0] dec_data;
-  logic                 dec_corr;
-  logic                 dec_uncorr;
-  seq_cfg_t             cfg_r;
-  logic                 corr_r;
-  logic                 uncorr_r;
-
-  hm_ecc_dec #(
-      .DATA_W(CFG_W)
-  ) u_dec (
-      .i_data  (rdata_r[CFG_W-1:0]),
-      .i_code  (rdata_r[CFG_ROW_W-1:CFG_W]),
-      .o_data  (dec_data),
-      .o_corr  (dec_corr),
-      .o_uncorr(dec_uncorr)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      corr_r   <= 1'b0;
-      uncorr_r <= 1'b0;
-    end else begin
-      corr_r   <= read_r[S_CFG_OUT-1] && dec_corr;
-      uncorr_r <= read_r[S_CFG_OUT-1] && dec_uncorr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    cfg_r <= seq_cfg_t'(dec_data);
-  end
-
-  // SCRUB HOLD
-  hm_scrub_hold #(
+  hm_cfg_read #(
       .ADDR_W(ADDR_W),
-      .DATA_W(CFG_W),
+      .WIDTH (CFG_W),
       .LAG   (LAG)
-  ) u_fix (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_capture     (i_out_scrub && corr_r),
-      .i_capture_addr(row_r[S_CFG_OUT]),
-      .i_capture_data(CFG_W'(cfg_r)),
-      .i_write       (!i_init_busy && i_write),
-      .i_write_addr  (i_addr),
-      .i_port_free   (!i_init_busy && !i_read && !i_write),
-      .o_drain       (drain),
-      .o_addr        (fix_addr),
-      .o_data        (fix_data)
+  ) u_read (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_read      (re),
+      .i_addr      (addr),
+      .i_write     (!i_init_busy && i_write),
+      .i_write_addr(i_addr),
+      .i_port_free (!i_init_busy && !i_read && !i_write),
+      .i_rdata     (rdata),
+      .i_out_scrub (i_out_scrub),
+      .o_data      (cfg_data),
+      .o_corr      (o_corr),
+      .o_uncorr    (o_uncorr),
+      .o_drain     (drain),
+      .o_fix_addr  (fix_addr),
+      .o_fix_data  (fix_data)
   );
 
-  assign o_cfg = cfg_r;
-  assign o_corr = corr_r;
-  assign o_uncorr = uncorr_r;
+  assign o_cfg = seq_cfg_t'(cfg_data);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -192,19 +131,22 @@ module hm_seqrec_cfg
   assert property (@(posedge i_clk) !(i_read && i_write));
   a_drain_idle :
   assert property (@(posedge i_clk) drain |-> !(i_read || i_write));
-  a_one_kind :
-  assert property (@(posedge i_clk) !(corr_r && uncorr_r));
 
   // Reference copy of the last row written, kept beside the RAM
-  seq_cfg_t ref_cfg    [            FUNCS];
-  seq_cfg_t read_q     [S_CFG+1:S_CFG_OUT];
-  logic     was_read_r;
+  seq_cfg_t ref_cfg   [            FUNCS];
+  seq_cfg_t read_q    [S_CFG+1:S_CFG_OUT];
+  logic     was_read_q[S_CFG+1:S_CFG_OUT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      was_read_r <= 1'b0;
+      for (int s = S_CFG + 1; s <= S_CFG_OUT; s++) begin
+        was_read_q[s] <= 1'b0;
+      end
     end else begin
-      was_read_r <= read_r[S_CFG_OUT-1];
+      was_read_q[S_CFG+1] <= re;
+      for (int s = S_CFG + 2; s <= S_CFG_OUT; s++) begin
+        was_read_q[s] <= was_read_q[s-1];
+      end
     end
   end
 
@@ -222,12 +164,12 @@ module hm_seqrec_cfg
 
   a_read_sees_writes :
   assert property (@(posedge i_clk)
-    (was_read_r && !uncorr_r) |-> (cfg_r == read_q[S_CFG_OUT]));
+    (was_read_q[S_CFG_OUT] && !o_uncorr) |-> (o_cfg == read_q[S_CFG_OUT]));
 
   c_drain :
   cover property (@(posedge i_clk) drain);
   c_capture :
-  cover property (@(posedge i_clk) i_out_scrub && corr_r);
+  cover property (@(posedge i_clk) i_out_scrub && o_corr);
 `endif
 
 endmodule
