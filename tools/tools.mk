@@ -47,6 +47,10 @@ SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl $(BUILD)/synth $(SRAM_MACROS)
 # the slow and fast corners, and the equivalence check of the routed netlist
 PNR_BLOCK_CMD = tools/pnr_block.sh
 
+# RTL of one block against the same block at an earlier revision, register by
+# register
+EQ_RTL_CMD = tools/eq_rtl.sh
+
 # Netlist simulation of the full-size synthesis netlist, from X, with the
 # PDK's cell and SRAM models and no timing checks
 CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
