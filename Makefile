@@ -168,6 +168,12 @@ pnr-top-paths:
 	NUM_CORES=$(PNR_CORES) PNR_UNIT_PATHS=only \
 	  $(PNR_BLOCK_CMD) hm_psfp - $(PNR_DIR)/hm_psfp $(SRAM_MACROS)
 
+# RTL of one block against the same block at revision BASE, register by
+# register, for a change that must keep every cycle (outside CI)
+eq-rtl-%:
+	@test -n "$(BASE)" || { echo "BASE must name the revision to compare with"; exit 1; }
+	NUM_CORES=$(JOBS) $(EQ_RTL_CMD) $* $(BASE) $(BUILD)/eq_rtl/$* $(SRAM_MACROS)
+
 # The full-size synthesis netlist in the top-level testbench
 netlist-sim: synth
 	$(NETLIST_SIM_CMD) > $(BUILD)/netlist_sim.log 2>&1; status=$$?; \
