@@ -2042,6 +2042,9 @@ kinds and the time offsets are shared through ``hm_ats_pkg``.
 - ``hm_ats_cfg``: a configuration table with its code, reads and writes in
   the op's own slot and the scrub hold. It holds the scheduler and the group
   configurations.
+- ``hm_cfg_read``: the read side of ``hm_ats_cfg`` and ``hm_seqrec_cfg``,
+  from the read to the registered row. It holds the row register, the
+  decoder, the registered flags and the scrub hold.
 - ``hm_ats_state``: a state table with its code, the write-back and the
   forwarding. It holds ``BET`` of the schedulers and ``GET`` of the groups.
 - ``hm_ats_step``: the step as one block of logic.
@@ -2345,7 +2348,8 @@ kinds are shared through ``hm_seqrec_pkg``.
 - ``hm_seqrec_map``: the map RAM, its code, host access in the op's own slot
   and the scrub hold of a corrected row.
 - ``hm_seqrec_cfg``: the configuration RAM, its code, reads and writes in the
-  op's own slot and the scrub hold.
+  op's own slot and the scrub hold, whose read side is ``hm_cfg_read`` as in
+  ``hm_ats_cfg``.
 - ``hm_seqrec_fwd``: the merge of the state row with the older ops.
 - ``hm_seqrec_step``: the step of the specification as one block of logic.
 - ``hm_seqrec_tick``: the prescaler, the tick count and its late copy.
