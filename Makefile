@@ -109,11 +109,12 @@ formal-sim:
 	$(FORMAL_SIM_ATS_CMD)
 
 # Line and branch coverage of the RTL over the unit and top-level tests. A
-# unit named here must meet the targets by itself as well. The tiled
+# unit named here must meet the targets by itself as well. hm_cfg_read counts
+# in both units that use it, with the hits of both. The tiled
 # top-level build stays out to save its builds and runs, and tb_hm_ram_tiles
 # in the unit list covers the RAM tiling.
 COVER_LISTS := dv/tests_unit.list dv/tests_top.list
-COVER_UNITS := recovery=rtl/hm_seqrec*.sv ats=rtl/hm_ats*.sv
+COVER_UNITS := recovery=rtl/hm_seqrec*.sv,rtl/hm_cfg_read.sv ats=rtl/hm_ats*.sv,rtl/hm_cfg_read.sv
 coverage:
 	python3 scripts/coverage.py --rtl $(RTL_F) --lists $(COVER_LISTS) --out $(BUILD)/coverage \
 	  --waivers dv/coverage_waivers.txt --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \

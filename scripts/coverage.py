@@ -263,10 +263,12 @@ def read_units(specs):
 
 
 def unit_rows(table, units):
-    """Figures of each unit, summed over the files that match its pattern."""
+    """Figures of each unit, summed over the files that match one of its
+    comma-separated patterns."""
     rows = []
     for name, pattern in units:
-        files = [row for row in table if fnmatch.fnmatch(row[0], pattern)]
+        files = [row for row in table
+                 if any(fnmatch.fnmatch(row[0], one) for one in pattern.split(","))]
         sums = [sum(row[index] for row in files) for index in range(1, 6)]
         rows.append((name, pattern, len(files), *sums))
     return rows
