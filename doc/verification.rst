@@ -19,13 +19,15 @@ statistics and the forwarding of the meter and of the gate's octet counts
 the tests can fail (``make mutants``, table ``dv/mutants.tsv``).
 
 Assertions and reset: each RTL module with concurrent assertions declares
-``default disable iff ($sampled(assert_off))``, where ``assert_off`` is high
-while the module's copy of the internal reset is low and in the cycle after
-it, so that no implication whose cycles touch a reset cycle is checked
-whatever the reset's length, every check is on from the second cycle after
-reset, and both simulators agree (the simulator takes a disable condition at
-its current value, Verilator at its sampled one); only the checks of the
-reset itself carry ``disable iff (1'b0)`` instead.
+``default disable iff ($sampled(assert_off))``. The condition comes from an
+instance of the shared ``hm_assert_off`` under ``ifndef SYNTHESIS``, which
+takes the module's copy of the internal reset and holds ``assert_off`` high
+while that reset is low and in the cycle after it. No implication whose cycles
+touch a reset cycle is then checked, whatever the reset's length, and every
+check is on from the second cycle after reset. Both simulators agree on this
+(the simulator takes a disable condition at its current value, Verilator at
+its sampled one). Only the checks of the reset itself carry
+``disable iff (1'b0)`` instead.
 
 In ``make ci`` each top-level test of ``dv/tests_top.list`` runs once, in the
 coverage build with assertions on, and that run gives both its verdict and

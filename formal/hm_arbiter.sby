@@ -12,10 +12,11 @@ cover: depth 45
 smtbmc yices
 
 [script]
-read_slang --no-implicit-memories -D FORMAL --top fv_hm_arbiter hm_pkg.sv hm_arbiter.sv fv_hm_arbiter.sv
+read_slang --no-implicit-memories -D FORMAL --top fv_hm_arbiter hm_pkg.sv hm_assert_off.sv hm_arbiter.sv fv_hm_arbiter.sv
 prep -top fv_hm_arbiter
 
 [files]
 ../rtl/hm_pkg.sv
+../rtl/hm_assert_off.sv
 ../rtl/hm_arbiter.sv
 fv_hm_arbiter.sv

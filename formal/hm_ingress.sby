@@ -18,14 +18,15 @@ reset_ready: depth 12
 smtbmc yices
 
 [script]
-d2_prove: read_slang --no-implicit-memories --allow-hierarchical-const -D FORMAL --top fv_hm_ingress hm_pkg.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_init.sv fv_hm_ingress.sv
-d4_prove: read_slang --no-implicit-memories --allow-hierarchical-const -D FORMAL --top fv_hm_ingress -G FIFO_DEPTH=4 hm_pkg.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_init.sv fv_hm_ingress.sv
-cover: read_slang --no-implicit-memories --allow-hierarchical-const -D FORMAL --top fv_hm_ingress hm_pkg.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_init.sv fv_hm_ingress.sv
-reset_ready: read_slang --no-implicit-memories --allow-hierarchical-const -D FORMAL -D FV_RESET_READY --top fv_hm_ingress hm_pkg.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_init.sv fv_hm_ingress.sv
+d2_prove: read_slang --no-implicit-memories --allow-hierarchical-const -D FORMAL --top fv_hm_ingress hm_pkg.sv hm_assert_off.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_init.sv fv_hm_ingress.sv
+d4_prove: read_slang --no-implicit-memories --allow-hierarchical-const -D FORMAL --top fv_hm_ingress -G FIFO_DEPTH=4 hm_pkg.sv hm_assert_off.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_init.sv fv_hm_ingress.sv
+cover: read_slang --no-implicit-memories --allow-hierarchical-const -D FORMAL --top fv_hm_ingress hm_pkg.sv hm_assert_off.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_init.sv fv_hm_ingress.sv
+reset_ready: read_slang --no-implicit-memories --allow-hierarchical-const -D FORMAL -D FV_RESET_READY --top fv_hm_ingress hm_pkg.sv hm_assert_off.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_init.sv fv_hm_ingress.sv
 prep -top fv_hm_ingress
 
 [files]
 ../rtl/hm_pkg.sv
+../rtl/hm_assert_off.sv
 ../rtl/hm_ingress_fifo.sv
 ../rtl/hm_arbiter.sv
 ../rtl/hm_linearize.sv

@@ -12,11 +12,12 @@ m18_cover: depth 20
 smtbmc yices
 
 [script]
-read_slang --no-implicit-memories -D FORMAL --top fv_hm_sid_row_ok hm_pkg.sv hm_ram_read.sv hm_ram_1p_tile.sv hm_ram_1p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_sid_key.sv hm_sid_hash.sv hm_sid_cam.sv hm_sid_match.sv hm_scrub_hold.sv hm_sid_ways.sv hm_sid_ecc.sv hm_sid_select.sv hm_sid_host.sv hm_sid.sv fv_hm_sid_row_ok.sv
+read_slang --no-implicit-memories -D FORMAL --top fv_hm_sid_row_ok hm_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p_tile.sv hm_ram_1p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_sid_key.sv hm_sid_hash.sv hm_sid_cam.sv hm_sid_match.sv hm_scrub_hold.sv hm_sid_ways.sv hm_sid_ecc.sv hm_sid_select.sv hm_sid_host.sv hm_sid.sv fv_hm_sid_row_ok.sv
 prep -top fv_hm_sid_row_ok
 
 [files]
 ../rtl/hm_pkg.sv
+../rtl/hm_assert_off.sv
 ../rtl/hm_ram_read.sv
 ../rtl/hm_ram_1p_tile.sv
 ../rtl/hm_ram_1p.sv

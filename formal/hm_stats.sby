@@ -29,12 +29,12 @@ rows2_bmc: smtbmc bitwuzla
 rows4_bmc: smtbmc yices
 
 [script]
-rows2_prove: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_DECODER --top fv_hm_stats -G ROWS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
-rows2_cover: read_slang --no-implicit-memories -D FORMAL --top fv_hm_stats -G ROWS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
-rows2_bmc: read_slang --no-implicit-memories -D FORMAL -D FV_NO_LEMMAS --top fv_hm_stats -G ROWS=2 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
-rows4_prove: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_DECODER --top fv_hm_stats -G ROWS=4 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
-rows4_cover: read_slang --no-implicit-memories -D FORMAL --top fv_hm_stats -G ROWS=4 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
-rows4_bmc: read_slang --no-implicit-memories -D FORMAL -D FV_NO_LEMMAS --top fv_hm_stats -G ROWS=4 hm_pkg.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
+rows2_prove: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_DECODER --top fv_hm_stats -G ROWS=2 hm_pkg.sv hm_assert_off.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
+rows2_cover: read_slang --no-implicit-memories -D FORMAL --top fv_hm_stats -G ROWS=2 hm_pkg.sv hm_assert_off.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
+rows2_bmc: read_slang --no-implicit-memories -D FORMAL -D FV_NO_LEMMAS --top fv_hm_stats -G ROWS=2 hm_pkg.sv hm_assert_off.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
+rows4_prove: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_DECODER --top fv_hm_stats -G ROWS=4 hm_pkg.sv hm_assert_off.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
+rows4_cover: read_slang --no-implicit-memories -D FORMAL --top fv_hm_stats -G ROWS=4 hm_pkg.sv hm_assert_off.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
+rows4_bmc: read_slang --no-implicit-memories -D FORMAL -D FV_NO_LEMMAS --top fv_hm_stats -G ROWS=4 hm_pkg.sv hm_assert_off.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_init.sv hm_stats_rmw.sv hm_stats.sv fv_hm_stats_pipe.sv fv_hm_stats.sv
 prep -top fv_hm_stats
 flatten
 rows2_prove: cutpoint -noscopeinfo w:u_dut.u_filter_cnt.dec_data w:u_dut.u_filter_cnt.dec_corr w:u_dut.u_filter_cnt.dec_uncorr
@@ -49,6 +49,7 @@ opt_clean
 
 [files]
 ../rtl/hm_pkg.sv
+../rtl/hm_assert_off.sv
 ../rtl/hm_ram_2p.sv
 ../rtl/hm_ecc_enc.sv
 ../rtl/hm_ecc_dec.sv

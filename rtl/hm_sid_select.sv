@@ -136,10 +136,14 @@ module hm_sid_select
 `ifndef SYNTHESIS
   // Every concurrent assertion here is off while the reset is low and in the
   // cycle after it, see doc/verification.rst (Assertions and reset)
-  logic assert_rst_q_n;
   logic assert_off;
-  always_ff @(posedge i_clk) assert_rst_q_n <= i_rst_n;
-  assign assert_off = !(i_rst_n && assert_rst_q_n);
+
+  hm_assert_off u_assert_off (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_off  (assert_off)
+  );
+
   default disable iff ($sampled(assert_off));
 
   // A pair reports its even way, so an odd way comes only from a narrow match
