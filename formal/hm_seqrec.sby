@@ -25,11 +25,11 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang --no-implicit-memories -D FORMAL -D FV_TICK_ONLY --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
-fwd: read_slang --no-implicit-memories -D FORMAL -D FV_NO_TICK -D FV_CUT_STEP --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
+prove: read_slang --no-implicit-memories -D FORMAL -D FV_TICK_ONLY --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
+fwd: read_slang --no-implicit-memories -D FORMAL -D FV_NO_TICK -D FV_CUT_STEP --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
 step: read_slang --no-implicit-memories -D FORMAL --top fv_hm_seqrec_step hm_pkg.sv seqrec_ref_pkg.sv hm_seqrec_pkg.sv hm_assert_off.sv hm_seqrec_step.sv fv_hm_seqrec_step.sv
-bmc: read_slang --no-implicit-memories -D FORMAL -D FV_FREE_TICK --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
-cover: read_slang --no-implicit-memories -D FORMAL -D FV_FREE_TICK -D FV_COVER --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
+bmc: read_slang --no-implicit-memories -D FORMAL -D FV_FREE_TICK --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
+cover: read_slang --no-implicit-memories -D FORMAL -D FV_FREE_TICK -D FV_COVER --top fv_hm_seqrec -G HANDLES=4 -G FUNCS=2 hm_pkg.sv seqrec_ref_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_scrub_hold.sv hm_init.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv fv_hm_seqrec.sv
 fwd: select -assert-count 7 w:u_dut.u_step.o_*
 fwd: cutpoint w:u_dut.u_step.o_*
 bmc: select -assert-count 2 w:u_dut.u_tick.o_tick w:u_dut.u_tick.o_tick_late
@@ -46,6 +46,7 @@ step: prep -top fv_hm_seqrec_step
 ../rtl/hm_pkg.sv
 ../dv/unit/seqrec_ref_pkg.sv
 ../rtl/hm_assert_off.sv
+../rtl/hm_assert_track.sv
 ../rtl/hm_ram_read.sv
 ../rtl/hm_ram_1p.sv
 ../rtl/hm_ram_2p.sv

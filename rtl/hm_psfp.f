@@ -2,6 +2,7 @@ rtl/hm_pkg.sv
 rtl/hm_gate_pkg.sv
 rtl/hm_meter_pkg.sv
 rtl/hm_assert_off.sv
+rtl/hm_assert_track.sv
 rtl/hm_ram_read.sv
 rtl/hm_ram_1p_tile.sv
 rtl/hm_ram_1p.sv

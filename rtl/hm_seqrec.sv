@@ -646,23 +646,18 @@ module hm_seqrec
 
   default disable iff ($sampled(assert_off));
 
-  localparam int unsigned DEPTH = S_WB - S_MAP;
-
+  // Host command in flight
   logic host_in_flight;
-  logic host_q[1:DEPTH];
+  logic rsp_due;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 1; s <= DEPTH; s++) begin
-        host_q[s] <= 1'b0;
-      end
-    end else begin
-      host_q[1] <= host_mine;
-      for (int s = 2; s <= DEPTH; s++) begin
-        host_q[s] <= host_q[s-1];
-      end
-    end
-  end
+  hm_assert_track #(
+      .DEPTH(S_WB - S_MAP)
+  ) u_assert_track (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_command     (host_mine),
+      .o_response_due(rsp_due)
+  );
 
   always_comb begin
     host_in_flight = 1'b0;
@@ -678,7 +673,7 @@ module hm_seqrec
   a_one_command :
   assert property (@(posedge i_clk) host_mine |-> !host_in_flight);
   a_rsp_per_command :
-  assert property (@(posedge i_clk) o_rsp.valid == host_q[DEPTH]);
+  assert property (@(posedge i_clk) o_rsp.valid == rsp_due);
   a_rsp_idle_zero :
   assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
   a_seq_idle_zero :
