@@ -69,24 +69,6 @@ class hm_ref_ats;
   int unsigned last_sched;
   bit discard_raised;
 
-  // Op of the sampled cycle that used the ATS time, for a load that turns
-  // out to have held in that cycle. A sweep visit or scrub keeps the rows
-  // it found, so that it can be made again at the loaded time.
-  typedef struct {
-    bit          valid;
-    bit          visit;
-    int unsigned row;
-    atime_t      bet;
-    atime_t      get;
-    bit          st_poison;
-    bit          gst_poison;
-  } undo_t;
-
-  bit used_now;
-  bit used_last;
-  undo_t undo_now;
-  undo_t undo_last;
-
   // Own checks: burst segments per scheduler, last time per group
   bit seg_on[];
   atime_t seg_first[];
@@ -199,10 +181,6 @@ class hm_ref_ats;
     held_lo = '0;
     held_mid = '0;
     read_upper = '0;
-    used_now = 0;
-    used_last = 0;
-    undo_now.valid = 0;
-    undo_last.valid = 0;
   endfunction
 
   static function logic [ATS_INC_W-1:0] inc_clamp(logic [31:0] value);
@@ -218,10 +196,6 @@ class hm_ref_ats;
     inc_last = inc;
     now = now + inc;
     step_valid = 1;
-    used_last = used_now;
-    undo_last = undo_now;
-    used_now = 0;
-    undo_now.valid = 0;
   endfunction
 
   // An ATS_INC write is in force from the cycle before its response, so the
@@ -234,23 +208,26 @@ class hm_ref_ats;
     end
   endfunction
 
-  // A load holds from the cycle before the response of ATS_TIME_HI, which
-  // the testbench has already sampled. A sweep visit or scrub in that cycle
-  // is made again at the loaded time. Returns 0 when a frame or command
-  // used the old time there, which the model cannot take back.
-  function bit load(logic [7:0] high);
+  // A load that holds in the sampled cycle, before its ops
+  function void load(logic [7:0] high);
+    now = {high, held_mid, held_lo};
+    window_on = 1;
+    window_start = now;
+  endfunction
+
+  // A load that held in the cycle before the sampled one, when no op of
+  // that cycle used the ATS time
+  function void load_before(logic [7:0] high);
     atime_t value;
+    if (!step_valid) begin
+      load(high);
+      return;
+    end
     value = {high, held_mid, held_lo};
     window_on = 1;
     window_start = value;
-    if (!step_valid) begin
-      now = value;
-      return 1;
-    end
     now_last = value;
     now = value + inc_last;
-    if (undo_last.valid) redo_last();
-    return !used_last || undo_last.valid;
   endfunction
 
   // A PTP step acts in the sampled cycle
@@ -357,7 +334,6 @@ class hm_ref_ats;
     discard_raised = 0;
     last_reached = 1;
     last_sched = s;
-    used_now = 1;
     if (s >= scheds) return res;
 
     if (cfg_poison[s]) begin
@@ -499,25 +475,8 @@ class hm_ref_ats;
   endfunction
 
   // SWEEP AND SCRUB
-  function void keep_undo(int unsigned row, bit visit);
-    used_now = 1;
-    undo_now.valid = 1;
-    undo_now.visit = visit;
-    undo_now.row = row;
-    undo_now.bet = row < scheds ? bet[row] : '0;
-    undo_now.st_poison = row < scheds ? st_poison[row] : 0;
-    undo_now.get = row < groups ? get[row] : '0;
-    undo_now.gst_poison = row < groups ? gst_poison[row] : 0;
-  endfunction
-
   // A visit raises both state rows to their floors
   function void visit(int unsigned row);
-    if (row >= scheds && row >= groups) return;
-    keep_undo(row, 1);
-    visit_rows(row);
-  endfunction
-
-  function void visit_rows(int unsigned row);
     if (row < scheds) begin
       void'(restart_sched(row));
       if (later(floor_bet(now), bet[row])) begin
@@ -536,34 +495,8 @@ class hm_ref_ats;
 
   // A scrub rewrites lost state rows and leaves every other row as it is
   function void scrub(int unsigned row);
-    if (row >= scheds && row >= groups) return;
-    keep_undo(row, 0);
-    scrub_rows(row);
-  endfunction
-
-  function void scrub_rows(int unsigned row);
     if (row < scheds) void'(restart_sched(row));
     if (row < groups) void'(restart_group(row));
-  endfunction
-
-  // The op of the cycle before, again at the loaded time now_last
-  function void redo_last();
-    atime_t keep;
-    int unsigned row;
-    row = undo_last.row;
-    if (row < scheds) begin
-      bet[row] = undo_last.bet;
-      st_poison[row] = undo_last.st_poison;
-    end
-    if (row < groups) begin
-      get[row] = undo_last.get;
-      gst_poison[row] = undo_last.gst_poison;
-    end
-    keep = now;
-    now  = now_last;
-    if (undo_last.visit) visit_rows(row);
-    else scrub_rows(row);
-    now = keep;
   endfunction
 
   // HOST COMMANDS
@@ -599,7 +532,6 @@ class hm_ref_ats;
   function void command(cmd_t c, bit poison, output logic [DATA_W-1:0] rdata,
                         output bit rdata_valid);
     int unsigned s;
-    used_now = 1;
     rdata = '0;
     rdata_valid = 1;
     case (c.tbl)

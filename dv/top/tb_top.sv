@@ -914,6 +914,7 @@ module tb_top;
     end
 
     check_results();
+    ats_keep_cycle();
 
     // Dispatch: run the descriptor through the model
     if (disp_valid) begin

@@ -124,7 +124,25 @@ bit ats_seen_valid;
 longint unsigned ats_time_checks;
 longint unsigned ats_time_errors;
 longint unsigned ats_loads;
-longint unsigned ats_redone;
+
+hm_ref_psfp ats_kept;
+longint unsigned ats_kept_cycle;
+longint unsigned ats_op_cycle;  // last cycle with an op, 0 for none since reset
+bit ats_kept_frame;
+int unsigned ats_kept_port;
+desc_t ats_kept_desc;
+longint unsigned ats_kept_local;
+logic [TICK_W-1:0] ats_kept_tick;
+bit ats_kept_op;
+op_kind_e ats_kept_kind;
+int unsigned ats_kept_index;
+bit ats_kept_cmd;  // the op is the first dispatch of a pipeline command
+
+// What the loads held on
+longint unsigned ats_loads_frame;  // a frame that reached the ATS step
+longint unsigned ats_loads_command;
+longint unsigned ats_loads_ats_command;
+longint unsigned ats_redone;  // a sweep visit or scrub of an ATS row
 int unsigned ats_redone_row;
 
 function automatic void ats_record(logic [ATS_TIME_W-1:0] value);
@@ -138,6 +156,8 @@ function automatic void ats_time_reset();
   model.ats.time_reset();
   ats_record('0);
   ats_seen_valid = 0;
+  ats_kept = null;
+  ats_op_cycle = 0;
 endfunction
 
 // After bus_step, before the ops of the sampled cycle
@@ -172,22 +192,115 @@ endfunction
 
 // BVALID of a register write in the sampled cycle
 function automatic void ats_reg_written(logic [15:0] addr, logic [31:0] data);
-  bit ok;
   case (addr)
     REG_ATS_INC: model.ats.inc_written(data);
     REG_ATS_TIME_LO: model.ats.held_lo = data;
     REG_ATS_TIME_MID: model.ats.held_mid = data;
     REG_ATS_TIME_HI: begin
       ats_loads++;
-      ats_redone += model.ats.undo_last.valid;
-      if (model.ats.undo_last.valid) ats_redone_row = model.ats.undo_last.row;
-      ok = model.ats.load(data[7:0]);
+      if (ats_kept != null && ats_kept_cycle + 1 == cycle) begin
+        ats_replay(data[7:0]);
+      end else begin
+        check(ats_op_cycle + 1 != cycle || ats_op_cycle == 0,
+              "no copy of the model for the cycle in which a load took hold");
+        ats_kept = null;
+        model.ats.load_before(data[7:0]);
+      end
       if (model.ats.step_valid && ats_samples > 0)
         ats_ring[(ats_samples-1)%ATS_RING] = model.ats.now_last;
-      check(ok, "a frame or command used the ATS time in the cycle in which a load took hold");
     end
     default: ;
   endcase
+endfunction
+
+// LOAD REPLAY
+// A load of the ATS time holds in the cycle before the response of
+// ATS_TIME_HI, which the monitor has already applied. While that write is
+// open, the monitor keeps a copy of the model from before the ops of each
+// cycle with an op, and the ops themselves. At the response it goes back to
+// the copy of the cycle before, loads the time there and applies that
+// cycle's ops again, which also replaces the expected result of a frame and
+// the expected outcome of a command. The host process changes the model
+// only after a whole burst is answered, so going back loses none of its
+// updates.
+function automatic bit ats_load_open();
+  foreach (bus_aw[i]) if (bus_aw[i] == REG_ATS_TIME_HI) return 1;
+  return 0;
+endfunction
+
+// Before the ops of the sampled cycle
+function automatic void ats_keep_cycle();
+  if (!disp_valid && !disp_op_valid) return;
+  ats_op_cycle = cycle;
+  if (!ats_load_open()) return;
+  ats_kept = model.copy();
+  ats_kept_cycle = cycle;
+  ats_kept_frame = disp_valid && accepted[disp_port].size() > 0;
+  if (ats_kept_frame) begin
+    ats_kept_port = disp_port;
+    ats_kept_desc = accepted[disp_port][0].desc;
+  end
+  ats_kept_local = ptp_now();
+  ats_kept_tick = seq_tick;
+  ats_kept_op = disp_op_valid;
+  ats_kept_kind = op_kind_e'(disp_op_kind);
+  ats_kept_index = disp_op_index;
+  ats_kept_cmd   = ats_kept_op && ats_kept_kind == OP_HOST && order_active && order_pipeline &&
+      order_dispatches == 0;
+endfunction
+
+function automatic void ats_replay(logic [7:0] high);
+  result_t res;
+  check(early_model == null && late_model == null,
+        "a load took hold in a cycle with an op while the order probes ran");
+  model = ats_kept;
+  ats_kept = null;
+  model.ats.load(high);
+
+  if (ats_kept_frame) begin
+    res = model.descriptor(ats_kept_port, ats_kept_desc, ats_kept_local, ats_kept_tick);
+    ats_loads_frame += model.ats.last_reached;
+    if (expected.size() == 0 || expected[$].disp_cycle != ats_kept_cycle) begin
+      fail($sformatf("no expected result of cycle %0d to replace", ats_kept_cycle));
+    end else begin
+      expected[$].res = res;
+    end
+  end
+
+  if (ats_kept_op) begin
+    case (ats_kept_kind)
+      OP_HOST: begin
+        ats_loads_command++;
+        if (order_cmd.tbl inside {[TBL_ATS_CFG : TBL_ATS_CNT]}) ats_loads_ats_command++;
+        if (ats_kept_cmd) begin
+          order_err =
+              model.command(order_cmd, ats_kept_local, ats_kept_tick, order_data, order_data_valid);
+        end
+      end
+      OP_SWEEP: begin
+        if (ats_kept_index < model.sweep_rows()) begin
+          if (ats_kept_index < model.meters) begin
+            model.meter.refresh(ats_kept_index, ats_kept_local - (64'd1 << REFRESH_LAG_LOG2));
+          end
+          model.sweep_visit(ats_kept_index, ats_kept_tick);
+          ats_redone_count(ats_kept_index);
+        end
+      end
+      OP_SCRUB: begin
+        model.scrub(ats_kept_index, ats_kept_tick);
+        ats_redone_count(ats_kept_index);
+      end
+      default: ;
+    endcase
+  end
+  model.ats.advance();
+  if (ats_kept_frame) ats_log_redo(ats_kept_cycle);
+endfunction
+
+function automatic void ats_redone_count(int unsigned row);
+  if (row >= model.ats.scheds && row >= model.ats.groups) return;
+  ats_redone++;
+  ats_redone_row = row;
 endfunction
 
 // A read samples its register two cycles before RVALID. In the time step of
@@ -226,6 +339,11 @@ initial begin
   ats_time_checks = 0;
   ats_time_errors = 0;
   ats_loads = 0;
+  ats_kept = null;
+  ats_op_cycle = 0;
+  ats_loads_frame = 0;
+  ats_loads_command = 0;
+  ats_loads_ats_command = 0;
   ats_redone = 0;
   ats_redone_row = 0;
 end
@@ -265,8 +383,10 @@ function automatic void ats_finish();
     c = hm_ref_ats::check_e'(i);
     line = {line, $sformatf(" %s=%0d/%0d", c.name(), ats_checked[i], ats_violations[i])};
   end
-  $display("MEASURE %s ats_checks%s time_checks=%0d loads=%0d loads_redone=%0d", test_name, line,
-           ats_time_checks, ats_loads, ats_redone);
+  $display("MEASURE %s ats_checks%s time_checks=%0d", test_name, line, ats_time_checks);
+  $display("MEASURE %s ats_loads=%0d on_frame=%0d on_command=%0d on_ats_command=%0d on_visit=%0d",
+           test_name, ats_loads, ats_loads_frame, ats_loads_command, ats_loads_ats_command,
+           ats_redone);
 endfunction
 
 initial begin

@@ -96,11 +96,8 @@ function automatic bit ats_later(logic [ATS_TIME_W-1:0] x, logic [ATS_TIME_W-1:0
   return hm_ref_ats::later(x, y);
 endfunction
 
-function automatic void ats_log_entry(tb_expect_t entry);
-  ats_frame_t  frame;
-  ats_frame_t  prev;
-  int unsigned outcome;
-  int unsigned spacing;
+function automatic ats_frame_t ats_frame_of(tb_expect_t entry);
+  ats_frame_t frame;
   frame.cycle = entry.disp_cycle;
   frame.port = entry.res.port;
   frame.desc = entry.desc;
@@ -114,6 +111,22 @@ function automatic void ats_log_entry(tb_expect_t entry);
   frame.group = frame.reached && frame.sched < model.ats.scheds ?
       model.ats.cfg[frame.sched].group_id : 0;
   frame.res = entry.res;
+  return frame;
+endfunction
+
+function automatic void ats_tally(ats_frame_t frame, longint delta);
+  ats_seen_reason[frame.res.reason] = ats_reasons(frame.res.reason) + delta;
+  if (!frame.reached) return;
+  if (frame.res.elig_valid) ats_sched_passed[frame.sched] = ats_passed_of(frame.sched) + delta;
+  else ats_sched_dropped[frame.sched] = ats_dropped_of(frame.sched) + delta;
+endfunction
+
+function automatic void ats_log_entry(tb_expect_t entry);
+  ats_frame_t  frame;
+  ats_frame_t  prev;
+  int unsigned outcome;
+  int unsigned spacing;
+  frame   = ats_frame_of(entry);
 
   spacing = 0;
   if (frame.reached && ats_log.size() > 0) begin
@@ -138,10 +151,8 @@ function automatic void ats_log_entry(tb_expect_t entry);
   end
   ats_log.push_back(frame);
 
-  ats_seen_reason[frame.res.reason] = ats_reasons(frame.res.reason) + 1;
+  ats_tally(frame, 1);
   if (!frame.reached) return;
-  if (frame.res.elig_valid) ats_sched_passed[frame.sched] = ats_passed_of(frame.sched) + 1;
-  else ats_sched_dropped[frame.sched] = ats_dropped_of(frame.sched) + 1;
   if (frame.res.elig_valid) begin
     outcome = frame.res.elig_time != hm_ref_ats::round_up(frame.arrival);
   end else if (frame.res.pass) begin
@@ -154,6 +165,18 @@ function automatic void ats_log_entry(tb_expect_t entry);
     outcome = 5;
   end
   ats_cover.sample(outcome, spacing, frame.port < FAST_PORTS);
+endfunction
+
+// The entry of a frame that the monitor applied again after a load. The
+// watcher logged it a cycle before, and its spacing and cover sample stay.
+function automatic void ats_log_redo(longint unsigned disp_cycle);
+  ats_frame_t frame;
+  if (!ats_watch_on || ats_log.size() == 0 || ats_log[$].cycle != disp_cycle) return;
+  if (expected.size() == 0 || expected[$].disp_cycle != disp_cycle) return;
+  ats_tally(ats_log[$], -1);
+  frame = ats_frame_of(expected[$]);
+  ats_log[$] = frame;
+  ats_tally(frame, 1);
 endfunction
 
 function automatic longint unsigned ats_reasons(reason_e r);

@@ -142,6 +142,17 @@ task automatic set_port_cfg(int unsigned p, port_cfg_t cfg);
   if (!lost) model.sid.port_cfg[p] = cfg;
 endtask
 
+// HOST QUEUE
+host_request_t host_queue[$];
+host_reply_t host_replies[int unsigned];
+int unsigned host_issued = 0;
+int unsigned host_served = 0;
+
+// Register writes that follow the CMD write of a command in its burst, by
+// request ticket
+logic [15:0] host_tail_addr[int unsigned][$];
+logic [31:0] host_tail_data[int unsigned][$];
+
 // TABLE COMMANDS
 localparam int unsigned GATE_CMD_LIMIT = GATES + 16 + 8;
 longint unsigned gate_cmd_max;
@@ -184,6 +195,12 @@ task automatic host_run_cmd(input cmd_op_e op, input table_e tbl, input int unsi
   data_list.push_back(32'(index));
   addr_list.push_back(REG_CMD);
   data_list.push_back({19'd0, 5'(tbl), 4'd0, 4'(op)});
+  if (host_tail_addr.exists(host_served)) begin
+    addr_list = {addr_list, host_tail_addr[host_served]};
+    data_list = {data_list, host_tail_data[host_served]};
+    host_tail_addr.delete(host_served);
+    host_tail_data.delete(host_served);
+  end
   order_begin(cmd);
   axi_write_burst(addr_list, data_list, resp_list, lost);
   if (lost) return;
@@ -254,11 +271,6 @@ endtask
 // Every register access and table command of the tests runs in this one
 // process. Calls only queue a request and wait for its reply, which keeps
 // the host code out of every call site when tasks are inlined.
-host_request_t host_queue[$];
-host_reply_t host_replies[int unsigned];
-int unsigned host_issued = 0;
-int unsigned host_served = 0;
-
 task automatic host_request(input host_request_t request, output host_reply_t reply);
   int unsigned ticket;
   ticket = host_issued;
@@ -363,6 +375,18 @@ task automatic host_cmd(input cmd_op_e op, input table_e tbl, input int unsigned
   host_request(request, reply);
   err   = reply.err;
   rdata = reply.rdata;
+endtask
+
+// A command whose burst goes on with writes of the ATS time registers, so
+// that a load can take hold while the command is in the pipeline. Only the
+// monitor applies these writes to the model.
+task automatic host_cmd_tail(input cmd_op_e op, input table_e tbl, input int unsigned index,
+                             input logic [DATA_W-1:0] wdata, input int unsigned words,
+                             input logic [15:0] tail_addr[$], input logic [31:0] tail_data[$],
+                             output cmd_err_e err, output logic [DATA_W-1:0] rdata);
+  host_tail_addr[host_issued] = tail_addr;
+  host_tail_data[host_issued] = tail_data;
+  host_cmd(op, tbl, index, wdata, words, err, rdata);
 endtask
 
 function automatic int unsigned words_of(int unsigned bits);
