@@ -26,6 +26,9 @@ task automatic ats_test2(string name);
     `ifdef TB_TEST_ats_ecc_group
     "ats_ecc_group":       fork test_ats_ecc_group(); join
     `endif
+    `ifdef TB_TEST_ats_load_traffic
+    "ats_load_traffic":    fork test_ats_load_traffic(); join
+    `endif
     default:               fail($sformatf("unknown test %s", name));
   endcase
   // verilog_format: on
@@ -673,4 +676,184 @@ task automatic test_ats_recovery();
   ats_check_all(scheds, groups);
   ats_report();
   seq_report();
+endtask
+
+// LOADS UNDER TRAFFIC
+// Every port sends minimum frames at line rate on six schedulers in three
+// groups, two of them shaped below the rate they are offered. The host runs
+// reads, writes and resets of the ATS rows of those schedulers and groups,
+// and the burst of each command goes on with a load of the ATS time after
+// none to four repeated writes of ATS_TIME_MID. Every eighth round loads
+// the time on its own instead. The loads go forward and back in turn, so
+// they take hold in cycles with a frame and now and then in the cycle in
+// which the command enters the pipeline, and the model must apply both at
+// the loaded time. The rounds go on until a load has met a command, up to
+// a limit. Pauses without loads let the arrival window close.
+localparam int unsigned ALT_SCHED_FIRST = 400;
+localparam int unsigned ALT_SCHEDS = 6;
+localparam int unsigned ALT_GROUP_FIRST = 60;
+localparam int unsigned ALT_GROUPS = 3;
+localparam int unsigned ALT_ROUNDS = 80;
+localparam int unsigned ALT_ROUNDS_MAX = 320;
+localparam int unsigned ALT_PAUSE_EVERY = 20;
+localparam int unsigned ALT_PAUSE_CYCLES = 1_000;
+localparam int unsigned ALT_PAD_MAX = 4;
+localparam int unsigned ALT_SHIFT_MIN_NS = 64;
+localparam int unsigned ALT_SHIFT_MAX_NS = 16_000;
+
+function automatic ats_cfg_t alt_cfg(int unsigned k, bit slow);
+  /*verilator no_inline_task*/
+  longint unsigned rate;
+  rate = k < 2 ? (4 + k) * GBPS : (12 + 4 * k) * GBPS;
+  if (slow) rate = rate / 2;
+  return ats_cfg(1, ALT_GROUP_FIRST + k % ALT_GROUPS, rate, 1_000 + 600 * k);
+endfunction
+
+function automatic int unsigned alt_residence(int unsigned g, bit short_stay);
+  /*verilator no_inline_task*/
+  return short_stay ? 3_000 + 1_000 * g : 40_000 + 10_000 * g;
+endfunction
+
+function automatic logic [ATS_TIME_W-1:0] alt_target(bit back);
+  logic [ATS_TIME_W-1:0] shift;
+  shift = ATS_TIME_W'($urandom_range(ALT_SHIFT_MIN_NS, ALT_SHIFT_MAX_NS)) << ATS_FRAC;
+  return back ? ats_now() - shift : ats_now() + shift;
+endfunction
+
+task automatic alt_command(int unsigned round);
+  int unsigned                     k;
+  int unsigned                     s;
+  int unsigned                     g;
+  logic           [ATS_TIME_W-1:0] target;
+  logic           [          15:0] tail_addr [$];
+  logic           [          31:0] tail_data [$];
+  cmd_op_e                         op;
+  table_e                          tbl;
+  int unsigned                     index;
+  logic           [    DATA_W-1:0] wdata;
+  int unsigned                     bits;
+  cmd_err_e                        err;
+  logic           [    DATA_W-1:0] rdata;
+  ats_group_cfg_t                  group_cfg;
+  int unsigned                     choice;
+  int unsigned                     pads;
+
+  k = $urandom_range(ALT_SCHEDS - 1);
+  s = ALT_SCHED_FIRST + k;
+  g = ALT_GROUP_FIRST + k % ALT_GROUPS;
+  wdata = '0;
+  bits = 0;
+  choice = $urandom_range(6);
+  case (choice)
+    0: begin
+      op = CMD_READ;
+      tbl = TBL_ATS_ST;
+      index = s;
+      bits = $bits(ats_state_t);
+    end
+    1: begin
+      op = CMD_READ;
+      tbl = TBL_ATS_GRP_ST;
+      index = g;
+      bits = $bits(ats_group_state_t);
+    end
+    2: begin
+      op = CMD_READ;
+      tbl = TBL_ATS_CNT;
+      index = s * NUM_ATS_CNT + $urandom_range(NUM_ATS_CNT - 1);
+      bits = 2 * 32;
+    end
+    3: begin
+      op = CMD_WRITE;
+      tbl = TBL_ATS_CFG;
+      index = s;
+      wdata = DATA_W'(alt_cfg(k, $urandom_range(1)));
+      bits = $bits(ats_cfg_t);
+    end
+    4: begin
+      op = CMD_WRITE;
+      tbl = TBL_ATS_GRP_CFG;
+      index = g;
+      group_cfg.max_residence = ATS_RES_W'(alt_residence(k % ALT_GROUPS, $urandom_range(3) == 0));
+      wdata = DATA_W'(group_cfg);
+      bits = $bits(ats_group_cfg_t);
+    end
+    5: begin
+      op = CMD_RESET;
+      tbl = TBL_ATS_ST;
+      index = s;
+    end
+    default: begin
+      op = CMD_RESET;
+      tbl = TBL_ATS_GRP_ST;
+      index = g;
+    end
+  endcase
+
+  // A command enters the pipeline within a few cycles of the CMD write, so
+  // the load follows it closely
+  target = alt_target(round % 2);
+  reg_write(REG_ATS_TIME_LO, target[31:0]);
+  reg_write(REG_ATS_TIME_MID, target[63:32]);
+  pads = $urandom_range(ALT_PAD_MAX);
+  repeat (pads) begin
+    tail_addr.push_back(REG_ATS_TIME_MID);
+    tail_data.push_back(target[63:32]);
+  end
+  tail_addr.push_back(REG_ATS_TIME_HI);
+  tail_data.push_back(32'(target[71:64]));
+  host_cmd_tail(op, tbl, index, wdata, words_of(bits), tail_addr, tail_data, err, rdata);
+  check(err == CERR_NONE, $sformatf(
+        "%s on %s[%0d] gave %s", op.name(), tbl.name(), index, err.name()));
+endtask
+
+task automatic test_ats_load_traffic();
+  int unsigned scheds[$];
+  int unsigned groups[$];
+  longint unsigned loads_before;
+  int unsigned loads_issued;
+  int unsigned round;
+  ats_start();
+  for (int g = 0; g < ALT_GROUPS; g++) begin
+    ats_group_write(ALT_GROUP_FIRST + g, alt_residence(g, 0));
+    groups.push_back(ALT_GROUP_FIRST + g);
+  end
+  for (int k = 0; k < ALT_SCHEDS; k++) begin
+    ats_sched_write(ALT_SCHED_FIRST + k, alt_cfg(k, 0));
+    scheds.push_back(ALT_SCHED_FIRST + k);
+  end
+  for (int s = 0; s < 2 * NUM_PORTS; s++) begin
+    ats_stream(s, 1 + (s / 2) % 2, ALT_SCHED_FIRST + s % ALT_SCHEDS);
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ports[p].round_robin = 1;
+    traffic_on(p, 2 * p, 2, 1 + p % 2, MIN_FRAME, MIN_FRAME, 0);
+  end
+  run_cycles(2_000);
+
+  loads_before = ats_loads;
+  loads_issued = 0;
+  round = 0;
+  while (round < ALT_ROUNDS || (ats_loads_ats_command == 0 && round < ALT_ROUNDS_MAX)) begin
+    if (round % 8 == 7) ats_time_load(alt_target(round % 2));
+    else alt_command(round);
+    loads_issued++;
+    if (round % ALT_PAUSE_EVERY == ALT_PAUSE_EVERY - 1) begin
+      run_cycles(ALT_PAUSE_CYCLES);
+      ats_state_check(ALT_SCHED_FIRST + round % ALT_SCHEDS);
+    end
+    round++;
+  end
+  drain();
+  ats_check_all(scheds, groups);
+  ats_report();
+  $display("MEASURE %s loads_issued=%0d loads_on_frame=%0d loads_on_command=%0d", test_name,
+           loads_issued, ats_loads_frame, ats_loads_command);
+  check(ats_loads - loads_before == loads_issued, $sformatf(
+        "%0d loads answered, %0d issued", ats_loads - loads_before, loads_issued));
+  check(ats_loads_frame > 0, "no load took hold in the cycle of a frame on a scheduler");
+  check(ats_loads_ats_command > 0, "no load took hold in the cycle of a command on an ATS row");
+  ats_require(hm_ref_ats::OUT_DELAYED, "frame held back");
+  ats_require(hm_ref_ats::OUT_RESIDENCE, "residence discard");
+  ats_require(hm_ref_ats::OUT_WINDOW, "arrival taken at dispatch after a load");
 endtask

@@ -81,6 +81,7 @@
 `define TB_TEST_ats_ecc
 `define TB_TEST_ats_recovery
 `define TB_TEST_ats_ecc_group
+`define TB_TEST_ats_load_traffic
 `endif
 // Each test runs as a process of its own, so that Verilator builds it as a
 // coroutine of its own instead of inlining every test into one.
