@@ -682,17 +682,22 @@ endtask
 // Every port sends minimum frames at line rate on six schedulers in three
 // groups, two of them shaped below the rate they are offered. The host runs
 // reads, writes and resets of the ATS rows of those schedulers and groups,
-// and the burst of each command goes on with a load of the ATS time after
-// none to four repeated writes of ATS_TIME_MID. Every eighth round loads
-// the time on its own instead. The loads go forward and back in turn, so
-// they take hold in cycles with a frame and now and then in the cycle in
-// which the command enters the pipeline, and the model must apply both at
-// the loaded time. The rounds go on until a load has met a command, up to
-// a limit. Pauses without loads let the arrival window close.
+// and resets and reads of a scheduler and a group without frames. The
+// burst of each command goes on with a load of the ATS time after none to
+// four repeated writes of ATS_TIME_MID, and every eighth round loads the
+// time on its own instead. The loads go forward and back in turn, so they
+// take hold in cycles with a frame and now and then in the cycle in which
+// the command enters the pipeline, and the model must apply both at the
+// loaded time. A read of an idle row returns a floor, which shows the ATS
+// time of the read or of the reset before it. The rounds go on until a load
+// has met a command, up to a limit. Pauses without loads let the arrival
+// window close.
 localparam int unsigned ALT_SCHED_FIRST = 400;
 localparam int unsigned ALT_SCHEDS = 6;
 localparam int unsigned ALT_GROUP_FIRST = 60;
 localparam int unsigned ALT_GROUPS = 3;
+localparam int unsigned ALT_IDLE_SCHED = ALT_SCHED_FIRST + ALT_SCHEDS;
+localparam int unsigned ALT_IDLE_GROUP = ALT_GROUP_FIRST + ALT_GROUPS;
 localparam int unsigned ALT_ROUNDS = 80;
 localparam int unsigned ALT_ROUNDS_MAX = 320;
 localparam int unsigned ALT_PAUSE_EVERY = 20;
@@ -720,79 +725,18 @@ function automatic logic [ATS_TIME_W-1:0] alt_target(bit back);
   return back ? ats_now() - shift : ats_now() + shift;
 endfunction
 
-task automatic alt_command(int unsigned round);
-  int unsigned                     k;
-  int unsigned                     s;
-  int unsigned                     g;
-  logic           [ATS_TIME_W-1:0] target;
-  logic           [          15:0] tail_addr [$];
-  logic           [          31:0] tail_data [$];
-  cmd_op_e                         op;
-  table_e                          tbl;
-  int unsigned                     index;
-  logic           [    DATA_W-1:0] wdata;
-  int unsigned                     bits;
-  cmd_err_e                        err;
-  logic           [    DATA_W-1:0] rdata;
-  ats_group_cfg_t                  group_cfg;
-  int unsigned                     choice;
-  int unsigned                     pads;
+// The load follows the CMD write closely, because a command enters the
+// pipeline within a few cycles of it
+task automatic alt_load_cmd(bit back, cmd_op_e op, table_e tbl, int unsigned index,
+                            logic [DATA_W-1:0] wdata, int unsigned bits);
+  logic        [ATS_TIME_W-1:0] target;
+  logic        [          15:0] tail_addr[$];
+  logic        [          31:0] tail_data[$];
+  int unsigned                  pads;
+  cmd_err_e                     err;
+  logic        [    DATA_W-1:0] rdata;
 
-  k = $urandom_range(ALT_SCHEDS - 1);
-  s = ALT_SCHED_FIRST + k;
-  g = ALT_GROUP_FIRST + k % ALT_GROUPS;
-  wdata = '0;
-  bits = 0;
-  choice = $urandom_range(6);
-  case (choice)
-    0: begin
-      op = CMD_READ;
-      tbl = TBL_ATS_ST;
-      index = s;
-      bits = $bits(ats_state_t);
-    end
-    1: begin
-      op = CMD_READ;
-      tbl = TBL_ATS_GRP_ST;
-      index = g;
-      bits = $bits(ats_group_state_t);
-    end
-    2: begin
-      op = CMD_READ;
-      tbl = TBL_ATS_CNT;
-      index = s * NUM_ATS_CNT + $urandom_range(NUM_ATS_CNT - 1);
-      bits = 2 * 32;
-    end
-    3: begin
-      op = CMD_WRITE;
-      tbl = TBL_ATS_CFG;
-      index = s;
-      wdata = DATA_W'(alt_cfg(k, $urandom_range(1)));
-      bits = $bits(ats_cfg_t);
-    end
-    4: begin
-      op = CMD_WRITE;
-      tbl = TBL_ATS_GRP_CFG;
-      index = g;
-      group_cfg.max_residence = ATS_RES_W'(alt_residence(k % ALT_GROUPS, $urandom_range(3) == 0));
-      wdata = DATA_W'(group_cfg);
-      bits = $bits(ats_group_cfg_t);
-    end
-    5: begin
-      op = CMD_RESET;
-      tbl = TBL_ATS_ST;
-      index = s;
-    end
-    default: begin
-      op = CMD_RESET;
-      tbl = TBL_ATS_GRP_ST;
-      index = g;
-    end
-  endcase
-
-  // A command enters the pipeline within a few cycles of the CMD write, so
-  // the load follows it closely
-  target = alt_target(round % 2);
+  target = alt_target(back);
   reg_write(REG_ATS_TIME_LO, target[31:0]);
   reg_write(REG_ATS_TIME_MID, target[63:32]);
   pads = $urandom_range(ALT_PAD_MAX);
@@ -807,11 +751,58 @@ task automatic alt_command(int unsigned round);
         "%s on %s[%0d] gave %s", op.name(), tbl.name(), index, err.name()));
 endtask
 
+// One round of commands, each with its load. The idle rows are reset right
+// before they are read, so that the read returns the floor at the time of
+// one of the two commands and nothing that an earlier read left in the row.
+task automatic alt_round(int unsigned round, output int unsigned loads);
+  int unsigned    k;
+  int unsigned    s;
+  int unsigned    g;
+  bit             back;
+  ats_cfg_t       sched_cfg;
+  ats_group_cfg_t group_cfg;
+  int unsigned    choice;
+
+  k = $urandom_range(ALT_SCHEDS - 1);
+  s = ALT_SCHED_FIRST + k;
+  g = ALT_GROUP_FIRST + k % ALT_GROUPS;
+  back = round % 2;
+  choice = $urandom_range(8);
+  loads = choice >= 7 ? 2 : 1;
+  case (choice)
+    0: alt_load_cmd(back, CMD_READ, TBL_ATS_ST, s, '0, $bits(ats_state_t));
+    1: alt_load_cmd(back, CMD_READ, TBL_ATS_GRP_ST, g, '0, $bits(ats_group_state_t));
+    2: begin
+      alt_load_cmd(back, CMD_READ, TBL_ATS_CNT, s * NUM_ATS_CNT + $urandom_range(NUM_ATS_CNT - 1),
+                   '0, CNT_W);
+    end
+    3: begin
+      sched_cfg = alt_cfg(k, $urandom_range(1));
+      alt_load_cmd(back, CMD_WRITE, TBL_ATS_CFG, s, DATA_W'(sched_cfg), $bits(ats_cfg_t));
+    end
+    4: begin
+      group_cfg.max_residence = ATS_RES_W'(alt_residence(k % ALT_GROUPS, $urandom_range(3) == 0));
+      alt_load_cmd(back, CMD_WRITE, TBL_ATS_GRP_CFG, g, DATA_W'(group_cfg), $bits(ats_group_cfg_t));
+    end
+    5: alt_load_cmd(back, CMD_RESET, TBL_ATS_ST, s, '0, 0);
+    6: alt_load_cmd(back, CMD_RESET, TBL_ATS_GRP_ST, g, '0, 0);
+    7: begin
+      alt_load_cmd(back, CMD_RESET, TBL_ATS_ST, ALT_IDLE_SCHED, '0, 0);
+      alt_load_cmd(!back, CMD_READ, TBL_ATS_ST, ALT_IDLE_SCHED, '0, $bits(ats_state_t));
+    end
+    default: begin
+      alt_load_cmd(back, CMD_RESET, TBL_ATS_GRP_ST, ALT_IDLE_GROUP, '0, 0);
+      alt_load_cmd(!back, CMD_READ, TBL_ATS_GRP_ST, ALT_IDLE_GROUP, '0, $bits(ats_group_state_t));
+    end
+  endcase
+endtask
+
 task automatic test_ats_load_traffic();
   int unsigned scheds[$];
   int unsigned groups[$];
   longint unsigned loads_before;
   int unsigned loads_issued;
+  int unsigned loads;
   int unsigned round;
   ats_start();
   for (int g = 0; g < ALT_GROUPS; g++) begin
@@ -835,9 +826,13 @@ task automatic test_ats_load_traffic();
   loads_issued = 0;
   round = 0;
   while (round < ALT_ROUNDS || (ats_loads_ats_command == 0 && round < ALT_ROUNDS_MAX)) begin
-    if (round % 8 == 7) ats_time_load(alt_target(round % 2));
-    else alt_command(round);
-    loads_issued++;
+    if (round % 8 == 7) begin
+      ats_time_load(alt_target(round % 2));
+      loads_issued++;
+    end else begin
+      alt_round(round, loads);
+      loads_issued += loads;
+    end
     if (round % ALT_PAUSE_EVERY == ALT_PAUSE_EVERY - 1) begin
       run_cycles(ALT_PAUSE_CYCLES);
       ats_state_check(ALT_SCHED_FIRST + round % ALT_SCHEDS);
