@@ -215,8 +215,7 @@ class hm_ref_ats;
     window_start = now;
   endfunction
 
-  // A load that held in the cycle before the sampled one, when no op of
-  // that cycle used the ATS time
+  // A load that held in the cycle before the sampled one, which had no op
   function void load_before(logic [7:0] high);
     atime_t value;
     if (!step_valid) begin
