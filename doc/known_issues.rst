@@ -161,9 +161,16 @@ Verification
   did not close it. The step itself is proved complete at full width, and
   the products, arrival ages and longer traces are checked in simulation
   only (``tb_hm_ats``, ``tb_top.ats_*``, ``make formal-sim``).
-- The top-level model cannot replay a frame or command dispatched in the
-  cycle in which a load of the ATS time takes hold, and stops the test with
-  that message. No test has met it. It does not model ``ECC_CORR_COUNT``,
+- A load of the ATS time holds in a cycle that the monitor has already
+  applied, and the top-level model takes that cycle back and applies its
+  ops again at the loaded time (``tb_top.ats_load_traffic``). The copies of
+  the order probes are not taken back, so a load that holds in a cycle with
+  an op while they run stops the test. No test loads the ATS time while
+  probing. The testbench's own tallies of frames per recovery function and
+  the ATS cover samples keep the first decision of a replayed frame. Only
+  the recovery tests require those tallies, and they do not load the ATS
+  time.
+- The top-level model does not model ``ECC_CORR_COUNT``,
   ``ECC_LAST`` or the write-back of corrected ATS configuration rows, so the
   single-bit cases of ``tb_top.ats_ecc`` check a range of counts, and the
   exact counts rest on ``tb_hm_ats``.

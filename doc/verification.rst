@@ -550,6 +550,19 @@ specification gives it, taken 1 ns after each edge, when the monitor has
 applied the cycle. Their own checks read that log, so every expected value
 still comes from the model or from the arithmetic of the specification.
 
+A register write takes effect two cycles before its ``BVALID``, and after a
+write of ``ATS_TIME_HI`` the ATS time holds the loaded value from the next
+cycle, one cycle before ``BVALID``. The monitor learns of the load at
+``BVALID``, after it has applied the ops of the cycle in which the load holds,
+and the specification gives no fixed delay from the handshake of the write to
+its effect. While a write of ``ATS_TIME_HI`` is open on the bus, the monitor
+therefore keeps a copy of the model from before the ops of each cycle that has
+one. At ``BVALID`` it returns to the copy of the cycle before, loads the time
+there and applies that cycle's frame, command, refresh or scrub again. The
+expected result of the frame, the expected outcome of the command and the
+frame's log entry are replaced. The order probes are not replayed, so a load
+that holds in a cycle with an op while they run stops the test.
+
 A case that needs an exact arrival loads the ATS time, which opens the
 arrival window, resets the scheduler and group it uses, and offers its frames
 on two or three ports in one cycle. They leave in consecutive cycles of the
@@ -656,6 +669,15 @@ group, residence and rounding) run in every test.
        ``ECC_LAST``, both interrupt causes and the frames dropped with
        ``REASON_ECC`` are checked for each, and the rows must read clean
        after the host rewrites them.
+   * - ``ats_load_traffic``
+     - Minimum frames at line rate on every port into six schedulers of
+       three groups, while the host reads, rewrites and resets their rows
+       and resets and reads an idle scheduler and group. Each command is
+       followed in its write burst by a load of the ATS time, forward and
+       back in turn by 64 ns to 16 us. Requires loads that held in the cycle
+       of a frame on a scheduler and in the dispatch cycle of a command on
+       an ATS row, every load answered, held-back frames, residence
+       discards and arrivals taken at dispatch.
 
 We take these rules where the specification leaves a choice:
 
@@ -668,6 +690,11 @@ We take these rules where the specification leaves a choice:
 - At the default sizes ``ats_id`` and ``group_id`` cannot name a scheduler
   or group beyond the tables, so those range errors are not tested at the
   top level. A CBS of zero is not tested.
+- Whether a host read of a state row also writes the normalized value back
+  is not specified. The top-level model leaves the row as it was, and the
+  unit testbench writes it back. The two differ only when a later op has an
+  earlier ATS time, after a backward load, so ``ats_load_traffic`` resets
+  the idle row right before every read of it.
 
 Every ATS test passes in the simulator on seed 1, each in 12 to 17 s of CPU
 time and ``line_rate_ats`` in 34 s, which sustains 71.42 Mpps with no
@@ -680,6 +707,24 @@ with one fault planted in the model, the expectation, and each failed:
 - ``ats_review_ecc`` with a lost scheduler state row rewritten with its
   floor,
 - ``ats_residence`` with a frame exactly at MaxResidenceTime discarded.
+
+We ran ``ats_load_traffic`` against three faults planted in a copy of the
+testbench glue, and each failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - The load applied one cycle late
+     - Failed with ``o_ats_time`` errors from the first load and 3,896
+       result mismatches
+   * - The time corrected but the ops of the load cycle not applied again
+     - Failed with 892 result mismatches, the first on the eligibility time
+       of a frame dispatched in the cycle of a load
+   * - A command of the load cycle applied at the old time
+     - Failed with two reads of the idle scheduler that returned the floor
+       at the loaded time
 
 Cover points
 ~~~~~~~~~~~~
