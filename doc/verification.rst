@@ -708,8 +708,8 @@ with one fault planted in the model, the expectation, and each failed:
   floor,
 - ``ats_residence`` with a frame exactly at MaxResidenceTime discarded.
 
-We ran ``ats_load_traffic`` against three faults planted in a copy of the
-testbench glue, and each failed:
+We ran ``ats_load_traffic`` on seed 1 against three faults planted in a copy
+of the testbench glue, and each failed:
 
 .. list-table::
    :header-rows: 1
@@ -717,14 +717,13 @@ testbench glue, and each failed:
    * - Fault
      - Result
    * - The load applied one cycle late
-     - Failed with ``o_ats_time`` errors from the first load and 3,896
-       result mismatches
+     - ``o_ats_time`` errors from the first load on, and 3,244 result
+       mismatches
    * - The time corrected but the ops of the load cycle not applied again
-     - Failed with 892 result mismatches, the first on the eligibility time
-       of a frame dispatched in the cycle of a load
+     - 711 result mismatches, the first on an eligibility time
    * - A command of the load cycle applied at the old time
-     - Failed with two reads of the idle scheduler that returned the floor
-       at the loaded time
+     - A read of the idle scheduler that returned the floor at the loaded
+       time (seeds 2 and 3 failed with 7 and 4 errors)
 
 Cover points
 ~~~~~~~~~~~~
