@@ -960,9 +960,10 @@ Normalized times
 For an op with ATS time ``τ`` the floors are ``BET_min = τ - 2^33 - D`` and
 ``GET_min = τ - 2^33``. No later descriptor arrives before ``τ - 2^33``, so a
 stored time raised to its floor gives every later frame the outcome it would
-have had. A host read of a state row returns ``max(stored, floor)`` at the
-read's ATS time. The sweep raises a stored time below its floor to the floor.
-What software reads therefore does not depend on when the sweep came.
+have had. The sweep and a host read of a state row raise a stored time
+below its floor to the floor at the op's ATS time, and the read returns the
+raised value. What software reads therefore does not depend on when the
+sweep came.
 
 The row after initialization and after a host reset is the floor at that op's
 time: a full bucket, and a group with no eligibility time. Initialization
@@ -984,8 +985,9 @@ dispatched before it and those dispatched after it.
   after it and keeps ``GET``. Every ``max_residence`` is accepted.
 - ``CMD_RESET`` on ``TBL_ATS_ST`` or ``TBL_ATS_GRP_ST`` writes the floor at
   the command's ATS time.
-- A read of a state row returns the normalized time as the ops dispatched
-  before it left it.
+- A read of a state row returns the time that the ops dispatched before it
+  left, raised to the floor at the read's ATS time, and writes the raised
+  time back as a sweep visit does.
 - The counters of scheduler ``s`` are ``TBL_ATS_CNT`` indexes ``s x 2``
   (passed) and ``s x 2 + 1`` (residence), with read and read-and-clear.
 

@@ -694,11 +694,10 @@ We take these rules where the specification leaves a choice:
 - At the default sizes ``ats_id`` and ``group_id`` cannot name a scheduler
   or group beyond the tables, so those range errors are not tested at the
   top level. A CBS of zero is not tested.
-- Whether a host read of a state row also writes the normalized value back
-  is not specified. The top-level model leaves the row as it was, and the
-  unit testbench writes it back. The two differ only when a later op has an
-  earlier ATS time, after a backward load, so ``ats_load_traffic`` resets
-  the idle row right before every read of it.
+- A host read of a state row writes back the row raised to its floor. This
+  shows only when a later op has an earlier ATS time, after a load back in
+  time, so ``ats_load_traffic`` reads its idle scheduler and group both right
+  after a reset and on their own.
 
 Every ATS test passes in the simulator on seed 1 (``make test``), each in 12
 to 17 s of CPU time and ``line_rate_ats`` in 34 s, which sustains 71.42 Mpps
@@ -729,6 +728,13 @@ of the testbench glue, and each failed:
    * - A command of the load cycle applied at the old time
      - A read of the idle scheduler that returned the floor at the loaded
        time (seeds 2 and 3 failed with 7 and 4 errors)
+   * - A host read of a state row that leaves the row as it was
+     - Seeds 1 to 3 failed, each on a read of the idle group after a load
+       back in time, which returned what an earlier read had raised the row
+       to
+
+The first three rows were run before the test read its idle rows without a
+reset, and the last one after.
 
 Cover points
 ~~~~~~~~~~~~

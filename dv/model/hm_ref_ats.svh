@@ -547,7 +547,8 @@ class hm_ref_ats;
       TBL_ATS_ST: begin
         void'(restart_sched(c.index));
         if (c.op == CMD_READ) begin
-          rdata = DATA_W'(latest(bet[c.index], floor_bet(now)));
+          bet[c.index] = latest(bet[c.index], floor_bet(now));
+          rdata = DATA_W'(bet[c.index]);
         end else begin
           bet[c.index] = floor_bet(now);
           st_poison[c.index] = poison;
@@ -567,7 +568,8 @@ class hm_ref_ats;
       TBL_ATS_GRP_ST: begin
         void'(restart_group(c.index));
         if (c.op == CMD_READ) begin
-          rdata = DATA_W'(latest(get[c.index], floor_get(now)));
+          get[c.index] = latest(get[c.index], floor_get(now));
+          rdata = DATA_W'(get[c.index]);
         end else begin
           get[c.index] = floor_get(now);
           gst_poison[c.index] = poison;

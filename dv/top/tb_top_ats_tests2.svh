@@ -751,9 +751,9 @@ task automatic alt_load_cmd(bit back, cmd_op_e op, table_e tbl, int unsigned ind
         "%s on %s[%0d] gave %s", op.name(), tbl.name(), index, err.name()));
 endtask
 
-// One round of commands, each with its load. The idle rows are reset right
-// before they are read, so that the read returns the floor at the time of
-// one of the two commands and nothing that an earlier read left in the row.
+// One round of commands, each with its load. An idle row is read after a
+// reset or on its own. A read raises the row to its floor, so after a load
+// back in time a read returns what an earlier read left, above the floor.
 task automatic alt_round(int unsigned round, output int unsigned loads);
   int unsigned    k;
   int unsigned    s;
@@ -767,8 +767,8 @@ task automatic alt_round(int unsigned round, output int unsigned loads);
   s = ALT_SCHED_FIRST + k;
   g = ALT_GROUP_FIRST + k % ALT_GROUPS;
   back = round % 2;
-  choice = $urandom_range(8);
-  loads = choice >= 7 ? 2 : 1;
+  choice = $urandom_range(10);
+  loads = choice inside {7, 8} ? 2 : 1;
   case (choice)
     0: alt_load_cmd(back, CMD_READ, TBL_ATS_ST, s, '0, $bits(ats_state_t));
     1: alt_load_cmd(back, CMD_READ, TBL_ATS_GRP_ST, g, '0, $bits(ats_group_state_t));
@@ -790,9 +790,13 @@ task automatic alt_round(int unsigned round, output int unsigned loads);
       alt_load_cmd(back, CMD_RESET, TBL_ATS_ST, ALT_IDLE_SCHED, '0, 0);
       alt_load_cmd(!back, CMD_READ, TBL_ATS_ST, ALT_IDLE_SCHED, '0, $bits(ats_state_t));
     end
-    default: begin
+    8: begin
       alt_load_cmd(back, CMD_RESET, TBL_ATS_GRP_ST, ALT_IDLE_GROUP, '0, 0);
       alt_load_cmd(!back, CMD_READ, TBL_ATS_GRP_ST, ALT_IDLE_GROUP, '0, $bits(ats_group_state_t));
+    end
+    9: alt_load_cmd(back, CMD_READ, TBL_ATS_ST, ALT_IDLE_SCHED, '0, $bits(ats_state_t));
+    default: begin
+      alt_load_cmd(back, CMD_READ, TBL_ATS_GRP_ST, ALT_IDLE_GROUP, '0, $bits(ats_group_state_t));
     end
   endcase
 endtask
