@@ -2168,21 +2168,33 @@ Builds and runs
 ~~~~~~~~~~~~~~~
 
 Both targets build each unit testbench once and each top-level testbench
-(``tb_top``, ``tb_top_tiles``) once per group of at most 30 of its listed
-tests, with the options below, and start the tests of a build as soon as it
-is done. The groups follow the list order and differ in size by one at most,
-so ``tb_top`` has two builds of 28 and 29 tests (``tb_top.g1`` and
-``tb_top.g2`` in the output folder).
+(``tb_top``, ``tb_top_tiles``) once for all of its listed tests, with the
+options below, and start the tests of a build as soon as it is done
+(``tb_top.g1`` in the output folder). Past ``GROUP_TESTS`` (120) tests in
+``scripts/vlt_build.py`` a testbench is built in groups of at most that
+many, in list order.
 
 Verilator inlines every test task that the test selection in ``run_test``
-reaches into one model, with every task that it calls. Built with all of its
-tests, ``tb_top`` took over 17 minutes and 18 to 20 GB to verilate, against
-15 s and 160 MB for the design alone, and a 24 GB machine could run nothing
-beside it. Each case item of the selection is therefore guarded by its own
-``TB_TEST_<name>`` define, and a build that defines ``TB_SELECT`` holds only
-the tests that it names. Without ``TB_SELECT`` every test is selectable, as
-in the simulator, the mutants and the netlist simulation. A test that is not
-in a build fails as an unknown test.
+reaches into one model, with every task that it calls. Each case item of the
+selection is guarded by its own ``TB_TEST_<name>`` define, and a build that
+defines ``TB_SELECT`` holds only the tests that it names. Without
+``TB_SELECT`` every test is selectable, as in the simulator, the mutants and
+the netlist simulation. A test that is not in a build fails as an unknown
+test.
+
+A wait on a local variable of an inlined task becomes one trigger per copy,
+which the model evaluates at every step. ``host_request`` used to wait with
+``wait (host_served > ticket)`` on its own ``ticket``, which gave 1,532
+triggers in a build of the first 43 tests. Every test then ran two to three
+times slower in a large build than in a small one (``basic`` 14.6 s against
+5.6 s of CPU, ``line_rate`` 58.9 s against 17.9 s, in builds of 47 and 13
+tests), and all tests together needed more than 12 GB to verilate, so the
+tests were built in groups of at most 15. The task now waits with
+``while (host_served <= ticket) @(host_served)``, one trigger for every copy.
+The verilation of the coverage build of ``tb_top`` with all 80 tests takes
+55 s of CPU and 985 MB (``make coverage``), against 30 s and 0.4 GB for
+``basic`` alone. Every build compiles the C++ of the three instances of the
+design again, so one build of all tests replaced five.
 
 .. list-table::
    :header-rows: 1
@@ -2205,11 +2217,21 @@ in a build fails as an unknown test.
        fields on purpose. The RTL keeps every warning.
    * - ``coverage_off`` for ``dv/*`` (coverage build only)
      - Coverage is counted on ``rtl/`` only. Cover groups are still recorded.
-   * - C++ at ``-O1``, and at ``-O0`` for code that runs once and for a
-       file with a function past 50,000 lines, Verilator's runtime library
+   * - C++ at ``-O1``, and at ``-O0`` for code that runs once, for a file
+       with a function past 50,000 lines and, in the top-level builds, for a
+       file made mostly of the testbench's processes (Verilator's
+       ``__Vtiming`` and ``__Vfork`` functions), Verilator's runtime library
        at ``-O2``
      - The top-level tests run about 3.5 times faster than at ``-O0``, for
-       2.4 times the compile time
+       2.4 times the compile time. The testbench processes took 298 of the
+       803 s of CPU of the C++ of a build of the 15 recovery tests at
+       ``-O1``, and 93 s at ``-O0``, for tests 6 to 10% slower. A unit
+       testbench keeps them at ``-O1``, because the tests of ``tb_hm_gate``
+       took 595 s of CPU against 347 s with its process file at ``-O0``.
+   * - The runtime library through ``ccache``, with its cache in the output
+       folder
+     - The library is the same in every build of a step, so only the first
+       build compiles it. ``.ci/run`` installs ``ccache`` when it is missing
    * - ``+verilator+seed+<seed> +verilator+rand+reset+2``
      - Run options: the seed of the test list and a random initial state
 
