@@ -70,3 +70,4 @@ zero: setundef -zero -init
 ../rtl/hm_meter_wb.sv
 ../rtl/hm_meter.sv
 eq_meter.sv
+fv_common.svh

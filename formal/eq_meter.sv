@@ -1,4 +1,6 @@
 // Miter of hm_meter and a copy with one planted fault, for equivalence proofs.
+`include "fv_common.svh"
+
 module eq_meter
   import hm_pkg::*;
 #(
@@ -80,19 +82,14 @@ module eq_meter
   );
 
   // ENVIRONMENT
-  logic first = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first <= 1'b0;
-  end
+  `FV_RESET_AT_START(i_rst_n)
 
   // Both copies power up in the same arbitrary state. The equalities are
   // generated from the register list of hm_meter when the proof is built,
   // because a copy with its own free start state would differ in rows and
   // pipeline data that no reset touches.
   always_comb begin
-    if (first) begin
-      assume (!i_rst_n);
+    if (first_r) begin
       `include "eq_ties.svh"
     end
     if (i_init_busy) begin
@@ -113,7 +110,7 @@ module eq_meter
   end
 
   always_comb begin
-    if (!first) begin
+    if (!first_r) begin
       assert (!after_reset_r || !gold.cfg_op_r[S_DEC]);
     end
   end

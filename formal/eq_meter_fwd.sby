@@ -27,3 +27,4 @@ prep -top eq_meter_fwd
 ../rtl/hm_pkg.sv
 ../rtl/hm_meter_fwd.sv
 eq_meter_fwd.sv
+fv_common.svh

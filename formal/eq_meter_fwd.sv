@@ -1,4 +1,6 @@
 // Miter of the meter forwarding merge and a copy with one planted fault.
+`include "fv_common.svh"
+
 module eq_meter_fwd
   import hm_pkg::*;
 #(
@@ -90,17 +92,16 @@ module eq_meter_fwd
   // ENVIRONMENT
   // hm_meter resets its configuration op flags, so no configuration op is
   // in the decode stage in the cycle after a reset (task eq_meter.m19_env).
-  logic first = 1'b1;
+  `FV_RESET_AT_START(i_rst_n)
+
   logic after_reset_r;
 
   always_ff @(posedge i_clk) begin
-    first <= 1'b0;
     after_reset_r <= !i_rst_n;
   end
 
   always_comb begin
-    if (first) begin
-      assume (!i_rst_n);
+    if (first_r) begin
       `include "eq_ties.svh"
     end
     if (after_reset_r) begin

@@ -1,4 +1,6 @@
 // Formal wrapper of the dispatch calendar arbiter at its full size.
+`include "fv_common.svh"
+
 module fv_hm_arbiter
   import hm_pkg::*;
 (
@@ -47,16 +49,7 @@ module fv_hm_arbiter
 
 `ifdef FORMAL
   // RESET AT START
-  logic first_r = 1'b1;
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  `FV_RESET_AT_START(i_rst_n)
 
   // PROPERTIES
   always_comb begin

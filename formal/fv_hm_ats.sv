@@ -1,4 +1,6 @@
 // Formal wrapper of the ATS unit's forwarding against a one-op-at-a-time copy of its state rows.
+`include "fv_common.svh"
+
 module fv_hm_ats
   import hm_pkg::*;
   import hm_ats_pkg::*;
@@ -61,25 +63,8 @@ module fv_hm_ats
   // free and initialization follows it.
   logic rst_n;
 
-`ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  assign rst_n = !first_r;
-`else
-  assign rst_n = i_rst_n;
-`endif
-
-  // Cycles since reset, saturating
-  logic [5:0] since_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) since_r <= '0;
-    else if (since_r != '1) since_r <= since_r + 1'b1;
-  end
+  `FV_RESET_FIRST(rst_n, 1'b1)
+  `FV_SINCE_RESET
 
   // INIT AND ISSUE
   logic               init_busy;
@@ -111,15 +96,12 @@ module fv_hm_ats
   ecc_rep_t                  ecc;
   logic                      discard;
 
-  // A host command is loaded while none is in flight, shown at the
-  // configuration stage at least one cycle later and held until its
-  // response, or on another table until the response time has passed.
-  cmd_t                      cmd_r;
-  logic                      cmd_loaded_r;
-  logic                      cmd_busy_r;
-  logic     [           5:0] cmd_age_r;
-  logic                      issue;
-  logic                      host_issue;
+  // A host command is shown at the configuration stage at least one cycle
+  // after its load
+  `FV_HOST_CMD_STATE
+
+  logic issue;
+  logic host_issue;
 
   assign issue = i_valid && rst_n && init_done && !init_busy &&
       ((i_kind != OP_HOST) || (cmd_loaded_r && !cmd_busy_r));
@@ -284,42 +266,7 @@ module fv_hm_ats
   end
 
   // Expected response of the command in flight
-  logic     rsp_due_r;
-  logic     rsp_none_r;
-  cmd_err_e rsp_err_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      cmd_r <= '0;
-      cmd_loaded_r <= 1'b0;
-      cmd_busy_r <= 1'b0;
-      cmd_age_r <= '0;
-      rsp_due_r <= 1'b0;
-      rsp_none_r <= 1'b0;
-      rsp_err_r <= CERR_NONE;
-    end else begin
-      if (!cmd_loaded_r && !cmd_busy_r && i_cmd_load) begin
-        cmd_r <= i_cmd;
-        cmd_loaded_r <= 1'b1;
-      end
-      if (host_issue) begin
-        cmd_loaded_r <= 1'b0;
-        cmd_busy_r <= 1'b1;
-        cmd_age_r <= '0;
-        rsp_due_r <= exp_rsp;
-        rsp_none_r <= !exp_rsp;
-        rsp_err_r <= exp_err;
-      end else if (cmd_busy_r) begin
-        cmd_age_r <= cmd_age_r + 1'b1;
-        if (rsp.valid || (rsp_none_r && cmd_age_r == 6'(NO_RSP_WAIT))) begin
-          cmd_busy_r <= 1'b0;
-          rsp_due_r <= 1'b0;
-          rsp_none_r <= 1'b0;
-          cmd_r <= '0;
-        end
-      end
-    end
-  end
+  `FV_HOST_CMD_TRACK(exp_rsp, exp_err, NO_RSP_WAIT)
 
   // DUT
   assign op_act   = age_valid_r[AT_ACT] ? age_op_r[AT_ACT] : '0;

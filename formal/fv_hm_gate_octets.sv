@@ -1,4 +1,6 @@
 // Formal wrapper of the gate decision against a shadow of every interval octet count.
+`include "fv_common.svh"
+
 module fv_hm_gate_octets
   import hm_pkg::*;
 #(
@@ -49,47 +51,12 @@ module fv_hm_gate_octets
   assign push_slot  = (32'(i_push_slot) < SLOTS) ? i_push_slot : '0;
 
   // RESET
-  // The first cycle is a reset by construction rather than by an assumption,
-  // so that the solvers see one start state for the unit and the shadow.
   logic rst_n;
 
-`ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  assign rst_n = i_rst_n && !first_r;
-`else
-  assign rst_n = i_rst_n;
-`endif
+  `FV_RESET_FIRST(rst_n, i_rst_n)
 
   // OPS
-  logic               init_busy;
-  logic [INDEX_W-1:0] init_idx;
-  logic               init_done;
-  logic               host_busy;
-  logic               issue;
-  op_t                op;
-
-  hm_init #(
-      .ROWS(GATES)
-  ) u_init (
-      .i_clk  (i_clk),
-      .i_rst_n(rst_n),
-      .o_busy (init_busy),
-      .o_idx  (init_idx),
-      .o_done (init_done)
-  );
-
-  // No op during initialization, and one host command at a time
-  assign issue = i_valid && !init_busy && !((i_op.kind == OP_HOST) && host_busy);
-
-  always_comb begin
-    op = i_op;
-    op.valid = issue;
-  end
+  `FV_OP_ISSUE(GATES, RETIRE)
 
   logic                       win_read;
   logic      [GATE_IDX_W-1:0] win_gate;
@@ -142,7 +109,6 @@ module fv_hm_gate_octets
 
   // OPS IN FLIGHT
   logic                  age_decide_r[1:RETIRE];
-  logic                  age_host_r  [1:RETIRE];
   logic [GATE_IDX_W-1:0] age_gate_r  [ 1:AT_WR];
   logic [    TIME_W-1:0] age_time_r  [1:AT_WIN];
   logic [     LEN_W-1:0] age_len_r   [1:AT_DEC];
@@ -151,14 +117,11 @@ module fv_hm_gate_octets
     if (!rst_n) begin
       for (int a = 1; a <= RETIRE; a++) begin
         age_decide_r[a] <= 1'b0;
-        age_host_r[a]   <= 1'b0;
       end
     end else begin
       age_decide_r[1] <= decides;
-      age_host_r[1]   <= issue && (i_op.kind == OP_HOST);
       for (int a = 2; a <= RETIRE; a++) begin
         age_decide_r[a] <= age_decide_r[a-1];
-        age_host_r[a]   <= age_host_r[a-1];
       end
     end
   end
@@ -176,13 +139,6 @@ module fv_hm_gate_octets
     end
     for (int a = 2; a <= AT_WIN; a++) begin
       age_time_r[a] <= age_time_r[a-1];
-    end
-  end
-
-  always_comb begin
-    host_busy = 1'b0;
-    for (int a = 1; a <= RETIRE; a++) begin
-      host_busy |= age_host_r[a];
     end
   end
 

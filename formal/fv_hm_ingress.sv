@@ -1,4 +1,6 @@
 // Formal wrapper of the ingress with tagged descriptors on every port.
+`include "fv_common.svh"
+
 module fv_hm_ingress
   import hm_pkg::*;
 #(
@@ -251,16 +253,7 @@ module fv_hm_ingress
   end
 
   // RESET AT START
-  logic first_r = 1'b1;
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_r) begin
-      assume (!i_rst_next_n);
-    end
-  end
+  `FV_RESET_AT_START(i_rst_next_n)
 
   // PROPERTIES
   always_comb begin

@@ -1,4 +1,6 @@
 // Formal wrapper of one port FIFO carrying acceptance numbers as data.
+`include "fv_common.svh"
+
 module fv_hm_ingress_fifo #(
     parameter int unsigned DEPTH = 4
 ) (
@@ -67,16 +69,7 @@ module fv_hm_ingress_fifo #(
 
 `ifdef FORMAL
   // RESET AT START
-  logic first_r = 1'b1;
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_r) begin
-      assume (!i_rst_next_n);
-    end
-  end
+  `FV_RESET_AT_START(i_rst_next_n)
 
   // PROPERTIES
   always_comb begin

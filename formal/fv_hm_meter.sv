@@ -1,4 +1,6 @@
 // Formal wrapper of the meter pipeline against a one-op-at-a-time shadow of every meter.
+`include "fv_common.svh"
+
 module fv_hm_meter
   import hm_pkg::*;
 #(
@@ -28,56 +30,22 @@ module fv_hm_meter
   localparam int unsigned AT_WB = 9;
 
   // RESET
-  // The first cycle is a reset by construction rather than by an assumption,
-  // so that the solvers see one start state for the unit and the shadow.
   logic rst_n;
 
-`ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  assign rst_n = i_rst_n && !first_r;
-`else
-  assign rst_n = i_rst_n;
-`endif
+  `FV_RESET_FIRST(rst_n, i_rst_n)
 
   // OPS
-  logic                     init_busy;
-  logic       [INDEX_W-1:0] init_idx;
-  logic                     init_done;
-  logic                     host_busy;
-  logic                     issue;
-  op_t                      op;
-  meter_cfg_t               commit_cfg_r;  // configuration of the command in flight
+  `FV_OP_ISSUE(METERS, RETIRE)
 
-  hm_init #(
-      .ROWS(METERS)
-  ) u_init (
-      .i_clk  (i_clk),
-      .i_rst_n(rst_n),
-      .o_busy (init_busy),
-      .o_idx  (init_idx),
-      .o_done (init_done)
-  );
+  meter_cfg_t commit_cfg_r;  // configuration of the command in flight
 
-  // No op during initialization, and one host command at a time
-  assign issue = i_valid && !init_busy && !((i_op.kind == OP_HOST) && host_busy);
-
-  always_comb begin
-    op = i_op;
-    op.valid = issue;
-  end
-
-  op_t       out_op;
-  sid_res_t  out_sid;
-  flt_res_t  out_flt;
-  gate_res_t out_gate;
-  mtr_res_t  out_mtr;
-  cmd_rsp_t  rsp;
-  logic      mark_red;
+  op_t        out_op;
+  sid_res_t   out_sid;
+  flt_res_t   out_flt;
+  gate_res_t  out_gate;
+  mtr_res_t   out_mtr;
+  cmd_rsp_t   rsp;
+  logic       mark_red;
 
   hm_meter #(
       .METERS(METERS)
@@ -199,7 +167,6 @@ module fv_hm_meter
   logic              age_cfg_read_r[1:RETIRE];
   logic              age_commit_r  [1:RETIRE];
   logic              age_clear_r   [1:RETIRE];
-  logic              age_host_r    [1:RETIRE];
   logic              age_mine_r    [1:RETIRE];  // host op on a meter table
   logic              age_host_ok_r [1:RETIRE];
   logic [       1:0] age_inject_r  [1:RETIRE];
@@ -212,7 +179,6 @@ module fv_hm_meter
         age_cfg_read_r[a] <= 1'b0;
         age_commit_r[a] <= 1'b0;
         age_clear_r[a] <= 1'b0;
-        age_host_r[a] <= 1'b0;
         age_mine_r[a] <= 1'b0;
       end
     end else begin
@@ -220,14 +186,12 @@ module fv_hm_meter
       age_cfg_read_r[1] <= is_cfg_read;
       age_commit_r[1] <= is_commit;
       age_clear_r[1] <= is_clear;
-      age_host_r[1] <= issue && (i_op.kind == OP_HOST);
       age_mine_r[1] <= is_host;
       for (int a = 2; a <= RETIRE; a++) begin
         age_st_r[a] <= age_st_r[a-1];
         age_cfg_read_r[a] <= age_cfg_read_r[a-1];
         age_commit_r[a] <= age_commit_r[a-1];
         age_clear_r[a] <= age_clear_r[a-1];
-        age_host_r[a] <= age_host_r[a-1];
         age_mine_r[a] <= age_mine_r[a-1];
       end
     end
@@ -241,13 +205,6 @@ module fv_hm_meter
       age_host_ok_r[a] <= age_host_ok_r[a-1];
       age_inject_r[a]  <= age_inject_r[a-1];
       age_meter_r[a]   <= age_meter_r[a-1];
-    end
-  end
-
-  always_comb begin
-    host_busy = 1'b0;
-    for (int a = 1; a <= RETIRE; a++) begin
-      host_busy |= age_host_r[a];
     end
   end
 

@@ -1,4 +1,6 @@
 // Formal wrapper of the top level that follows every dispatched op to the end of the pipeline.
+`include "fv_common.svh"
+
 module fv_hm_order
   import hm_pkg::*;
 #(
@@ -222,16 +224,7 @@ module fv_hm_order
 
 `ifdef FORMAL
   // RESET AT START
-  logic first_r = 1'b1;
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  `FV_RESET_AT_START(i_rst_n)
 
   // PROOF LEMMAS
   // Formal only. The synchronizer holds the reset input of the last two

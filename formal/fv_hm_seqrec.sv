@@ -1,4 +1,6 @@
 // Formal wrapper of sequence recovery against the one-op-at-a-time reference step.
+`include "fv_common.svh"
+
 module fv_hm_seqrec
   import hm_pkg::*;
   import seqrec_ref_pkg::*;
@@ -48,29 +50,10 @@ module fv_hm_seqrec
   } step_op_t;
 
   // RESET
-  // The first cycle is a reset by construction, and the reset input is free
-  // after it.
   logic rst_n;
 
-`ifdef FORMAL
-  logic first_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  assign rst_n = i_rst_n && !first_r;
-`else
-  assign rst_n = i_rst_n;
-`endif
-
-  // Cycles since reset, saturating
-  logic [5:0] since_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) since_r <= '0;
-    else if (since_r != '1) since_r <= since_r + 1'b1;
-  end
+  `FV_RESET_FIRST(rst_n, i_rst_n)
+  `FV_SINCE_RESET
 
   // INIT AND ISSUE
   logic               init_busy;
@@ -87,16 +70,12 @@ module fv_hm_seqrec
       .o_done (init_done)
   );
 
-  // A host command is loaded while none is in flight, shown at stage 8 at
-  // least one cycle later and held until its response, or on another table
-  // until the response time has passed.
-  cmd_t       cmd_r;
-  logic       cmd_loaded_r;
-  logic       cmd_busy_r;
-  logic [5:0] cmd_age_r;
-  logic       issue;
-  logic       host_issue;
-  logic       dispatched_after_reset;
+  // A host command is shown at stage 8 at least one cycle after its load
+  `FV_HOST_CMD_STATE
+
+  logic issue;
+  logic host_issue;
+  logic dispatched_after_reset;
 
   // An op shown at stage 8 was dispatched 8 cycles before, after the reset,
   // unless the tick is free and its history therefore does not matter
@@ -376,54 +355,26 @@ module fv_hm_seqrec
   end
 
   // Expected response of the command in flight
-  logic                rsp_due_r;
-  logic                rsp_none_r;
-  cmd_err_e            rsp_err_r;
-  logic                rsp_check_r;
-  logic                rsp_state_r;
-  logic     [ST_W-1:0] rsp_data_r;
-  logic     [ST_W-1:0] rsp_care_r;
-  logic     [ST_W-1:0] rsp_shadow_r;  // state row the read's step saw
-  logic     [ST_W-1:0] rsp_shadow_care_r;
+  logic            rsp_check_r;
+  logic            rsp_state_r;
+  logic [ST_W-1:0] rsp_data_r;
+  logic [ST_W-1:0] rsp_care_r;
+  logic [ST_W-1:0] rsp_shadow_r;  // state row the read's step saw
+  logic [ST_W-1:0] rsp_shadow_care_r;
+
+  `FV_HOST_CMD_TRACK(exp_rsp, exp_err, NO_RSP_WAIT)
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      cmd_r <= '0;
-      cmd_loaded_r <= 1'b0;
-      cmd_busy_r <= 1'b0;
-      cmd_age_r <= '0;
-      rsp_due_r <= 1'b0;
-      rsp_none_r <= 1'b0;
-      rsp_err_r <= CERR_NONE;
       rsp_check_r <= 1'b0;
       rsp_state_r <= 1'b0;
-      rsp_data_r <= '0;
-      rsp_care_r <= '0;
-    end else begin
-      if (!cmd_loaded_r && !cmd_busy_r && i_cmd_load) begin
-        cmd_r <= i_cmd;
-        cmd_loaded_r <= 1'b1;
-      end
-      if (host_issue) begin
-        cmd_loaded_r <= 1'b0;
-        cmd_busy_r <= 1'b1;
-        cmd_age_r <= '0;
-        rsp_due_r <= exp_rsp;
-        rsp_none_r <= !exp_rsp;
-        rsp_err_r <= exp_err;
-        rsp_check_r <= exp_check;
-        rsp_state_r <= exp_step.read;
-        rsp_data_r <= exp_data;
-        rsp_care_r <= exp_care;
-      end else if (cmd_busy_r) begin
-        cmd_age_r <= cmd_age_r + 1'b1;
-        if (rsp.valid || (rsp_none_r && cmd_age_r == 6'(NO_RSP_WAIT))) begin
-          cmd_busy_r <= 1'b0;
-          rsp_due_r <= 1'b0;
-          rsp_none_r <= 1'b0;
-          cmd_r <= '0;
-        end
-      end
+      rsp_data_r  <= '0;
+      rsp_care_r  <= '0;
+    end else if (host_issue) begin
+      rsp_check_r <= exp_check;
+      rsp_state_r <= exp_step.read;
+      rsp_data_r  <= exp_data;
+      rsp_care_r  <= exp_care;
     end
   end
 

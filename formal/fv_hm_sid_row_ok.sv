@@ -1,4 +1,6 @@
 // Formal wrapper of stream identification: where the row enables of a lookup can be read.
+`include "fv_common.svh"
+
 module fv_hm_sid_row_ok
   import hm_pkg::*;
 #(
@@ -97,16 +99,7 @@ module fv_hm_sid_row_ok
 
 `ifdef FORMAL
   // RESET AT START
-  logic first_r = 1'b1;
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  `FV_RESET_AT_START(i_rst_n)
 
   // PROPERTIES
   always_comb begin

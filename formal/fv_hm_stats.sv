@@ -1,4 +1,6 @@
 // Formal wrapper of the statistics with a shadow of one chosen counter.
+`include "fv_common.svh"
+
 module fv_hm_stats
   import hm_pkg::*;
 #(
@@ -486,17 +488,15 @@ module fv_hm_stats
 `endif
 
   // RESET AT START, ONE COUNTER CHOSEN
-  logic first_r = 1'b1;
+  `FV_RESET_AT_START(i_rst_n)
+
   logic [TRACK_W-1:0] track_first_r;
   always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
     track_first_r <= i_track;
   end
 
   always_comb begin
-    if (first_r) begin
-      assume (!i_rst_n);
-    end else begin
+    if (!first_r) begin
       assume (i_track == track_first_r);
     end
     assume (track_legal);

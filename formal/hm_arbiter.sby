@@ -19,3 +19,4 @@ prep -top fv_hm_arbiter
 ../rtl/hm_pkg.sv
 ../rtl/hm_arbiter.sv
 fv_hm_arbiter.sv
+fv_common.svh

@@ -83,3 +83,4 @@ abstract/hm_ecc_dec.sv
 ../rtl/hm_ats.sv
 fv_hm_ats.sv
 fv_hm_ats_step.sv
+fv_common.svh

@@ -46,3 +46,4 @@ abstract/hm_ecc_dec.sv
 ../rtl/hm_gate_slot_scrub.sv
 ../rtl/hm_gate_decide.sv
 fv_hm_gate_octets.sv
+fv_common.svh

@@ -32,3 +32,4 @@ prep -top fv_hm_ingress
 ../rtl/hm_ingress.sv
 ../rtl/hm_init.sv
 fv_hm_ingress.sv
+fv_common.svh

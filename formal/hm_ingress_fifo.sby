@@ -23,3 +23,4 @@ prep -top fv_hm_ingress_fifo
 [files]
 ../rtl/hm_ingress_fifo.sv
 fv_hm_ingress_fifo.sv
+fv_common.svh

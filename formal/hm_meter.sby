@@ -50,3 +50,4 @@ abstract/hm_ecc_dec.sv
 ../rtl/hm_meter_wb.sv
 ../rtl/hm_meter.sv
 fv_hm_meter.sv
+fv_common.svh

@@ -109,3 +109,4 @@ prep -top fv_hm_order
 ../rtl/hm_csr.sv
 ../rtl/hm_psfp.sv
 fv_hm_order.sv
+fv_common.svh

@@ -63,3 +63,4 @@ abstract/hm_ecc_dec.sv
 ../rtl/hm_seqrec.sv
 fv_hm_seqrec.sv
 fv_hm_seqrec_step.sv
+fv_common.svh

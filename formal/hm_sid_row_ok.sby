@@ -35,3 +35,4 @@ prep -top fv_hm_sid_row_ok
 ../rtl/hm_sid_host.sv
 ../rtl/hm_sid.sv
 fv_hm_sid_row_ok.sv
+fv_common.svh

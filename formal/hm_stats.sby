@@ -58,3 +58,4 @@ opt_clean
 ../rtl/hm_stats.sv
 fv_hm_stats_pipe.sv
 fv_hm_stats.sv
+fv_common.svh
