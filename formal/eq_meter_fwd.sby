@@ -28,3 +28,4 @@ prep -top eq_meter_fwd
 ../rtl/hm_assert_off.sv
 ../rtl/hm_meter_fwd.sv
 eq_meter_fwd.sv
+fv_common.svh

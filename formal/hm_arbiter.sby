@@ -20,3 +20,4 @@ prep -top fv_hm_arbiter
 ../rtl/hm_assert_off.sv
 ../rtl/hm_arbiter.sv
 fv_hm_arbiter.sv
+fv_common.svh

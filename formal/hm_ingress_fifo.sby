@@ -24,3 +24,4 @@ prep -top fv_hm_ingress_fifo
 ../rtl/hm_assert_off.sv
 ../rtl/hm_ingress_fifo.sv
 fv_hm_ingress_fifo.sv
+fv_common.svh
