@@ -821,6 +821,11 @@ The model classes are the same ones that the top-level scoreboard calls. They
 were written from the interface specification without reading the RTL, and
 expected values always come from them.
 
+The unit testbenches share their driver steps, host command tasks, ECC event
+checks, size selection and verdict through the include files
+``dv/unit/tb_unit_*.svh``. Each testbench declares its own slot type and the
+fields that differ between units (``op_fields``).
+
 Reference model
 ~~~~~~~~~~~~~~~
 
