@@ -2,15 +2,23 @@
 set -euo pipefail
 
 main() {
-  if [ $# -lt 3 ]; then
-    echo "usage: tools/eq_rtl.sh BLOCK REVISION OUT_DIR MACRO.." >&2
+  if [ $# -lt 4 ]; then
+    echo "usage: tools/eq_rtl.sh BLOCK PARAMS|- REVISION OUT_DIR MACRO.." >&2
     exit 2
   fi
   block=$1
-  revision=$2
-  out=$(realpath -m "$3")
-  shift 3
+  parameters=$2
+  revision=$3
+  out=$(realpath -m "$4")
+  shift 4
   macros=("$@")
+  parameter_args=()
+  if [ "$parameters" != "-" ]; then
+    IFS=, read -ra pairs <<< "$parameters"
+    for pair in "${pairs[@]}"; do
+      parameter_args+=(-G "$pair")
+    done
+  fi
 
   : "${PDK_ROOT:?PDK_ROOT is not set}"
   cores=${NUM_CORES:-2}
@@ -82,7 +90,7 @@ reference() {
   local name=$2
   local sources=()
   mapfile -t sources < <(grep -v -e '^\s*$' -e '^\s*#' -e '^\s*//' "$tree/rtl/hm_psfp.f" | sed "s#^#$tree/#")
-  gatesyn ref --top "$block" "${lib_args[@]}" -o "$out/in/$name.v" --findings "$out/in/$name.found" \
+  gatesyn ref --top "$block" "${lib_args[@]}" "${parameter_args[@]}" -o "$out/in/$name.v" --findings "$out/in/$name.found" \
     "${sources[@]}" > "$out/ref_$name.log" 2>&1 \
     || { echo "eq_rtl: reference of $block ($name) failed, see $out/ref_$name.log" >&2; exit 1; }
 }
