@@ -173,7 +173,7 @@ pnr-top-paths:
 # register, for a change that must keep every cycle (outside CI)
 eq-rtl-%:
 	@test -n "$(BASE)" || { echo "BASE must name the revision to compare with"; exit 1; }
-	NUM_CORES=$(JOBS) $(EQ_RTL_CMD) $* $(BASE) $(BUILD)/eq_rtl/$* $(SRAM_MACROS)
+	NUM_CORES=$(JOBS) $(EQ_RTL_CMD) $* $(or $(PNR_PARAMS_$*),-) $(BASE) $(BUILD)/eq_rtl/$* $(SRAM_MACROS)
 
 # The full-size synthesis netlist in the top-level testbench
 netlist-sim: synth
