@@ -87,33 +87,16 @@ Verification
 - The ``cg_ecc`` bins of the meter state depend on which row the design logs
   when an op finds a bad configuration row and a bad state row together. The
   specification leaves this free, and the test accepts either.
-- CI within 60 minutes on two cores is not met. A full run of ``.ci/run``
-  on a clean clone with an empty HOME passed (325 passed, 0 failed) in 48.7
-  minutes pinned to six cores of the 8-core machine while layouts and other
-  runs loaded it, with 8,557 s of CPU (``make ci``). On two cores that CPU
-  time alone takes at least 71 minutes. A run pinned to two cores was
-  started and stopped unfinished. The top-level coverage tests now run in
-  two Verilator builds with the runtime library through ccache, which took
-  the coverage step of the tree before ATS from 6,144 s to 5,757 s of CPU,
-  and ATS added 16 top-level tests, 9 formal tasks and 10 planted faults.
-  The coverage step is still the largest share (5,420 s of CPU in the run
-  above).
-- The cover group figures of ``make coverage`` before every group was read
-  at the end of a test counted some bins from freed memory in Verilator
-  builds that never sampled the group. The current figure (351 of 351
-  bins) comes from a full run whose last 152 tests were rerun and merged
-  after that run was stopped, not from one uninterrupted run.
+- In ``make ci`` the top-level tests run once, in the Verilator coverage
+  build, which also gives their verdicts. The simulator runs the unit and
+  tiled lists and every mutant there, and all lists in ``make test``. It was
+  not seen to fail on the top-level tests, which are left out of its CI run
+  to keep CI within 60 minutes on two cores (see ``tools/README.rst``).
 - The formal time limits count wall time: 600 s for the meter and codec
   tasks and 2,000 s for the gate octet tasks (the ``timeout`` of their
-  ``.sby`` files), and 2,400 s for every task. In the last CI run every task
-  passed, the slowest in 164 s (``hm_seqrec.fwd``, ``make ci``).
-- The Verilator build of the whole top-level testbench needed 14 to 20 GB,
-  and runs of ``.ci/run`` lost it to the out-of-memory killer. It is now
-  built once per group of at most 15 tests. The verilation of the group of
-  recovery tests takes 4.6 GB, and ``make ci`` with the coverage overlapping
-  the other checks never held more than 5.4 GB on two cores. With more cores,
-  up to three builds run at once.
-
+  ``.sby`` files), and 2,400 s for every task. In the last two-core CI run
+  every task passed, the slowest in 217 s (``hm_stats.rows4_prove``, ``make
+  ci``).
 - The statistics proofs are unbounded only with the SECDED decoders cut free.
   That every word read from a counter RAM is a code word rests on the RAM
   wrapper as written, and is checked in simulation and by the 13-step
