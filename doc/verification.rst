@@ -2197,8 +2197,8 @@ tests), and all tests together needed more than 12 GB to verilate, so the
 tests were built in groups of at most 15. The task now waits with
 ``while (host_served <= ticket) @(host_served)``, one trigger for every copy.
 The verilation of the coverage build of ``tb_top`` with all 80 tests takes
-55 s of CPU and 985 MB (``make coverage``), against 30 s and 0.4 GB for
-``basic`` alone. Every build compiles the C++ of the three instances of the
+52 s of CPU and 1.0 GB (``make coverage`` in the CI run of Run time below),
+against 30 s and 0.4 GB for ``basic`` alone. Every build compiles the C++ of the three instances of the
 design again, so one build of all tests replaced five.
 
 .. list-table::
@@ -2361,83 +2361,13 @@ Run time
 ``make ci`` runs every step in one make with ``JOBS`` slots, coverage
 included, and starts the longest first: the coverage builds, then the
 slowest formal tasks (``FORMAL_FIRST`` in the ``Makefile``). Each top-level
-test runs once, in its coverage build, and the simulator runs only the unit
-and tiled lists there. The closing line adds the tests of ``make test`` and
-of the coverage run.
+test runs once, in the coverage build, which also gives its verdict, and the
+simulator runs the unit and tiled lists and every mutant. The closing line
+adds the tests of ``make test`` and of the coverage run.
 
-We measured on clean clones with an empty ``HOME``, with the run pinned to two
-cores of the 8-core machine (``taskset -c 6,7``, so ``JOBS=2``). Other work
-shared the machine and its load average was 7 to 30, so wall times are
-longer than on an idle 2-core machine. The CPU times are the steadier
-figure.
-
-Before the change (commit ``aa8f049``), each step alone:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Wall
-     - CPU
-     - Notes
-   * - ``make lint``
-     - 7 s
-     - 7 s
-     -
-   * - ``make elab``
-     - 1 s
-     - 1 s
-     -
-   * - ``make test``
-     - 751 s
-     - 1,070 s
-     - 166 runs, of which the 58 top-level runs took 708 s of CPU
-   * - ``make mutants``
-     - 98 s
-     - 163 s
-     - 38 rows
-   * - ``make formal``
-     - 2,188 s
-     - 2,171 s
-     - run on one core (``-j1``), every task passed
-   * - ``make coverage``
-     - not run alone
-     - 7,829 s
-     - the earlier full run on 8 cores, 13 builds of which 8 of ``tb_top``
-
-The full ``.ci/run`` after the change (commit ``2016fed``) passed in 49.9
-minutes of wall time and 5,905 s of CPU, and closed with
-``264 passed, 0 failed``. The steps overlap, so only their CPU time is given.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - CPU
-     - Notes
-   * - ``make coverage``
-     - 3,474 s
-     - 9 builds in 2,479 s, 158 runs (the top-level runs in 701 s)
-   * - ``make formal``
-     - about 2,000 s
-     - slowest tasks ``hm_gate_octets.bmc`` (363 s) and
-       ``hm_stats.rows2_bmc`` (356 s)
-   * - ``make test``
-     - 273 s
-     - 107 runs of the unit and tiled lists
-   * - ``make mutants``
-     - 121 s
-     - 34 caught, 2 proved, 2 waived
-   * - ``make lint``, ``make elab``
-     - 8 s
-     -
-
-The run kept both cores busy, with 5,905 s of CPU in 2,994 s of wall time,
-and its processes never held more than 5.4 GB together.
-
-Two more full runs were made on the integrated tree, with the faster formal
-tasks, the chip boundary and its reset tests, pinned to two cores in the same
-way:
+We measure a full ``.ci/run`` on a clean clone with an empty ``HOME``,
+pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
+``JOBS=2``), and take the wall and CPU time from ``/usr/bin/time``.
 
 .. list-table::
    :header-rows: 1
@@ -2446,73 +2376,57 @@ way:
      - Wall
      - CPU
      - Result
-   * - the integrated tree before one testbench fix
-     - 38.8 min
-     - 4,646 s
-     - ``274 passed, 1 failed``: ``tb_top.reset_first_cycle`` read the
-       response cycles of the bus monitor at the same edge at which its
-       driver returned, which Verilator orders the other way. The test now
-       reads them one edge later, and passes in both simulators.
-   * - the tree with the registered chip boundary
-     - 46.8 min
-     - 5,584 s
-     - ``275 passed, 0 failed``, exit 0. A full-size layout ran on the other
-       six cores, and until it was pinned away its processes also shared
-       the two cores of the run for about 35 minutes.
+   * - the registered chip boundary, five ``tb_top`` builds of up to 15
+       tests, the rest of the machine idle
+     - 67.4 min
+     - 5,672 s in the coverage step alone
+     - passed
+   * - with ATS, one ``tb_top`` build, other work loading the other six
+       cores (load average up to 25)
+     - 44.3 min
+     - 5,248 s
+     - exit 0, ``326 passed, 0 failed``
+   * - the current tree (``893cb03``), the rest of the machine idle
+     - 41.1 min
+     - 4,927 s
+     - exit 0, ``327 passed, 0 failed``, every formal task passed, mutants
+       46 caught, 2 proved, 2 waived
 
-In the final run the coverage builds took 2,491 s of wall time with their
-runs (the five ``tb_top`` groups 327 to 546 s each), and every formal task
-passed, the slowest ``hm_seqrec.fwd``. No process of the run held more than
-3.1 GB.
-
-Since then the top-level tests run in two Verilator builds, the recovery
-tests apart, with the Verilator runtime library shared through ccache, and
-ATS added 16 top-level tests, 9 formal tasks and 10 planted faults. A full
-two-core run of that tree was started and stopped unfinished on the loaded
-machine, so no two-core figure is given for it. A run pinned to six cores
-passed (``325 passed, 0 failed``) in 48.7 minutes with 8,557 s of CPU, of
-which the coverage step took 5,420 s (see doc/known_issues.rst).
-
-The coverage builds were the following. Verilator's report gives the
-verilation time and memory, and the build time covers verilation and C++.
+The run of the current tree kept both cores busy, and no process of it held
+more than 2.5 GB. Its CPU time went to the following steps, as the logs of
+the run give them:
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
-     - Tests
-     - Verilation
-     - Verilator memory
-     - Build, CPU
-   * - ``tb_top.g4``
-     - 15 (``seq_commands`` to ``seq_scrub_inject``)
-     - 298 s
-     - 4,586 MB
-     - 790 s
-   * - ``tb_top.g1`` to ``tb_top.g3``
-     - 14 each
-     - 30 to 45 s
-     - 490 to 996 MB
-     - 341 to 405 s
-   * - ``tb_hm_gate``, ``tb_hm_seqrec``
-     - 34, 25
-     - 23 s, 22 s
-     - 291 MB, 183 MB
-     - 158 s, 180 s
-   * - ``tb_hm_meter``, ``tb_hm_ram``, ``tb_hm_ram_tiles``
-     - 24, 8, 8
-     - 2 to 4 s
-     - 87 to 97 MB
-     - 75 to 88 s
+   * - Step
+     - CPU
+     - Notes
+   * - ``make coverage``
+     - about 2,400 s
+     - 7 builds in 1,321 s (``tb_top.g1`` with all 80 top-level tests
+       698 s, its verilation 52 s and 1.0 GB), 197 runs in 1,066 s (the 82
+       top-level runs in 671 s)
+   * - ``make formal``
+     - about 1,700 s
+     - 46 tasks, the slowest ``hm_stats.rows4_prove`` (217 s) and
+       ``hm_seqrec.fwd`` (159 s)
+   * - ``make test``
+     - 454 s
+     - 131 runs of the unit and tiled lists
+   * - ``make mutants``
+     - 260 s of runs
+     - 46 caught, 2 proved, 2 waived
+   * - ``make lint``, ``make elab``
+     - not timed
+     - a few seconds each when run alone
 
-Most of a top-level build is the C++ of the design, which every group
-compiles again. The groups were therefore made as large as memory allows.
-The recovery tests grow a build fastest. Built together with the 14 tests
-before them, they took over 650 s and 9.4 GB to verilate before we stopped
-it, so the groups hold at most 15 tests and the largest group starts first.
-A top-level test takes about the same CPU time in the coverage build as in
-the simulator (``basic`` 5.9 s against 7.0 s, ``line_rate`` 21.3 s against
-20.7 s, measured one at a time).
+The five ``tb_top`` builds of the first row compiled the C++ of the design
+five times (500 to 722 s of CPU each). The single build of the current tree
+compiles 120 MB of C++ once. The simulator takes 1,317 s of CPU for the 82
+top-level runs (``make test SIM_LISTS=dv/tests_top.list``) against 671 s in
+the coverage build, so they are left out of its CI run (see
+``tools/README.rst``).
 
 Mutants
 -------
