@@ -56,15 +56,15 @@ BUILD_TIMEOUT = 7200
 # trigger of its own, evaluated at every step, which made the verilation of
 # all tests need more than 12 GB and ran a test two to three times slower in
 # a build of 47 tests than in one of 13. With one trigger for all copies
-# (host_request in dv/top/tb_top_host.svh), all 62 tests verilate in 52 CPU s
-# and 0.8 GB. Every build compiles the C++ of the three instances of the
-# design again (50 MB of C++ for one test, 98 MB for all 62), so a top-level
+# (host_request in dv/top/tb_top_host.svh), all 80 tests verilate in 52 CPU s
+# and 1.0 GB. Every build compiles the C++ of the three instances of the
+# design again (50 MB of C++ for one test, 120 MB for all 80), so a top-level
 # testbench is built once for up to GROUP_TESTS of its tests, and in groups
 # of that many at most, in list order, beyond.
 GROUP_TESTS = 120
 
 # Builds that run at once, each on one slot. The verilation of tb_top with
-# every test reaches 0.8 GB and the compiler on a unit testbench 2.4 GB.
+# every test reaches 1.0 GB and the compiler on a unit testbench 2.4 GB.
 PARALLEL_BUILDS = 3
 
 # Lint waivers for dv/ only, so the RTL keeps every warning. The model and
