@@ -28,10 +28,14 @@ set chip_ports(hm_ingress) {i_desc* i_ptp_* o_desc_ready* o_disp_*}
 set chip_ports(hm_csr) {i_axi_* o_axi_* o_irq}
 set chip_ports(hm_action) {o_result*}
 
-# Unit outputs with logic behind their registers, and the inputs they drive
+# Unit outputs with logic behind their registers, and the inputs they drive.
+# The pass bit after ATS is the action unit's registered verdict gated by the
+# ATS drop of the same cycle, and recovery registers it within one mux.
 set grant_outputs(hm_ingress) {o_host_gnt o_sweep_gnt o_scrub_gnt}
+set grant_outputs(hm_action) {o_ats_pass}
 set grant_inputs(hm_csr) {i_host_gnt}
 set grant_inputs(hm_sweep) {i_gnt}
+set grant_inputs(hm_seqrec) {i_ats_pass}
 
 # Unit inputs behind logic of the top level (the interrupt cause OR)
 set glue_inputs(hm_csr) {i_irq_evt*}
