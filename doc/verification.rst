@@ -2386,15 +2386,21 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 44.3 min
      - 5,248 s
      - exit 0, ``326 passed, 0 failed``
-   * - the current tree (``893cb03``), the rest of the machine idle
+   * - the tree before the layout commits (``893cb03``), the rest of the
+       machine idle
      - 41.1 min
      - 4,927 s
      - exit 0, ``327 passed, 0 failed``, every formal task passed, mutants
        46 caught, 2 proved, 2 waived
+   * - the current tree (``3484e5f``, later commits change documents only),
+       the rest of the machine idle
+     - 42.8 min
+     - 5,134 s
+     - the same
 
-The run of the current tree kept both cores busy, and no process of it held
-more than 2.5 GB. Its CPU time went to the following steps, as the logs of
-the run give them:
+The runs of the last two rows kept both cores busy, and no process of them
+held more than 2.5 GB. The CPU time of the run of ``893cb03`` went to the
+following steps, as the logs of the run give them:
 
 .. list-table::
    :header-rows: 1
