@@ -159,22 +159,18 @@ module hm_ats_cfg
     (i_read || i_write) |-> (32'(i_addr) < DEPTH));
 
   // Reference copy of the last row written, kept beside the RAM
-  logic [WIDTH-1:0] ref_row   [DEPTH];
-  logic [WIDTH-1:0] read_q    [1:LAG];
-  logic             was_read_q[1:LAG];
+  logic [WIDTH-1:0] ref_row [DEPTH];
+  logic [WIDTH-1:0] read_q  [1:LAG];
+  logic             was_read;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 1; s <= LAG; s++) begin
-        was_read_q[s] <= 1'b0;
-      end
-    end else begin
-      was_read_q[1] <= re;
-      for (int s = 2; s <= LAG; s++) begin
-        was_read_q[s] <= was_read_q[s-1];
-      end
-    end
-  end
+  hm_assert_track #(
+      .DEPTH(LAG)
+  ) u_read_track (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_event  (re),
+      .o_delayed(was_read)
+  );
 
   always_ff @(posedge i_clk) begin
     if (init_wr) begin
@@ -190,7 +186,7 @@ module hm_ats_cfg
 
   a_read_sees_writes :
   assert property (@(posedge i_clk)
-    (was_read_q[LAG] && !o_uncorr) |-> (o_data == read_q[LAG]));
+    (was_read && !o_uncorr) |-> (o_data == read_q[LAG]));
 
   c_drain :
   cover property (@(posedge i_clk) drain);

@@ -653,10 +653,10 @@ module hm_seqrec
   hm_assert_track #(
       .DEPTH(S_WB - S_MAP)
   ) u_assert_track (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_command     (host_mine),
-      .o_response_due(rsp_due)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_event  (host_mine),
+      .o_delayed(rsp_due)
   );
 
   always_comb begin

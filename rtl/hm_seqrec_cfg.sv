@@ -137,22 +137,18 @@ module hm_seqrec_cfg
   assert property (@(posedge i_clk) drain |-> !(i_read || i_write));
 
   // Reference copy of the last row written, kept beside the RAM
-  seq_cfg_t ref_cfg   [            FUNCS];
-  seq_cfg_t read_q    [S_CFG+1:S_CFG_OUT];
-  logic     was_read_q[S_CFG+1:S_CFG_OUT];
+  seq_cfg_t ref_cfg [            FUNCS];
+  seq_cfg_t read_q  [S_CFG+1:S_CFG_OUT];
+  logic     was_read;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = S_CFG + 1; s <= S_CFG_OUT; s++) begin
-        was_read_q[s] <= 1'b0;
-      end
-    end else begin
-      was_read_q[S_CFG+1] <= re;
-      for (int s = S_CFG + 2; s <= S_CFG_OUT; s++) begin
-        was_read_q[s] <= was_read_q[s-1];
-      end
-    end
-  end
+  hm_assert_track #(
+      .DEPTH(S_CFG_OUT - S_CFG)
+  ) u_read_track (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_event  (re),
+      .o_delayed(was_read)
+  );
 
   always_ff @(posedge i_clk) begin
     if (init_wr) begin
@@ -168,7 +164,7 @@ module hm_seqrec_cfg
 
   a_read_sees_writes :
   assert property (@(posedge i_clk)
-    (was_read_q[S_CFG_OUT] && !o_uncorr) |-> (o_cfg == read_q[S_CFG_OUT]));
+    (was_read && !o_uncorr) |-> (o_cfg == read_q[S_CFG_OUT]));
 
   c_drain :
   cover property (@(posedge i_clk) drain);
