@@ -217,16 +217,10 @@ class hm_ref_ats;
 
   // A load that held in the cycle before the sampled one, which had no op
   function void load_before(logic [7:0] high);
-    atime_t value;
-    if (!step_valid) begin
-      load(high);
-      return;
-    end
-    value = {high, held_mid, held_lo};
-    window_on = 1;
-    window_start = value;
-    now_last = value;
-    now = value + inc_last;
+    load(high);
+    if (!step_valid) return;
+    now_last = now;
+    now = now + inc_last;
   endfunction
 
   // A PTP step acts in the sampled cycle

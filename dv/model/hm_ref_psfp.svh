@@ -289,9 +289,12 @@ class hm_ref_psfp;
   endfunction
 
   // SWEEP AND SCRUB
-  // The refresh of row r visits recovery function r, ATS scheduler r and
-  // ATS group r; the meter refresh is applied by its caller.
-  function void sweep_visit(int unsigned row, logic [TICK_W-1:0] tick);
+  // The refresh of row r, dispatched at local time t_local, refreshes meter r
+  // one refresh lag earlier and visits recovery function r, ATS scheduler r
+  // and ATS group r.
+  function void sweep_visit(int unsigned row, longint unsigned t_local,
+                            logic [TICK_W-1:0] tick);
+    if (row < meters) meter.refresh(row, t_local - (64'd1 << REFRESH_LAG_LOG2));
     seq.visit(row, tick);
     if (seq.latent_raised) int_status[IRQ_LATENT] = 1;
     ats.visit(row);

@@ -279,10 +279,7 @@ function automatic void ats_replay(logic [7:0] high);
       end
       OP_SWEEP: begin
         if (ats_kept_index < model.sweep_rows()) begin
-          if (ats_kept_index < model.meters) begin
-            model.meter.refresh(ats_kept_index, ats_kept_local - (64'd1 << REFRESH_LAG_LOG2));
-          end
-          model.sweep_visit(ats_kept_index, ats_kept_tick);
+          model.sweep_visit(ats_kept_index, ats_kept_local, ats_kept_tick);
           ats_redone_count(ats_kept_index);
         end
       end

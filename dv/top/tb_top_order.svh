@@ -147,21 +147,14 @@ function automatic void order_op(op_kind_e kind, logic [INDEX_W-1:0] index, bit 
           check(cycle - sweep_last_cycle <= sweep_period + SLOT_SLACK, $sformatf(
                 "refresh %0d cycles after the previous one", cycle - sweep_last_cycle));
         end
-        if (index < model.meters) begin
-          model.meter.refresh(index, t_local - (64'd1 << REFRESH_LAG_LOG2));
-          if (index < watched_meters) begin
-            watched_rebases += model.meter.step_rebased;
-            watched_caps += model.meter.step_capped;
-          end
-          if (early_model != null)
-            early_model.meter.refresh(index, t_local - (64'd1 << REFRESH_LAG_LOG2));
-          if (late_model != null)
-            late_model.meter.refresh(index, t_local - (64'd1 << REFRESH_LAG_LOG2));
+        model.sweep_visit(index, t_local, seq_tick);
+        if (index < model.meters && index < watched_meters) begin
+          watched_rebases += model.meter.step_rebased;
+          watched_caps += model.meter.step_capped;
         end
-        model.sweep_visit(index, seq_tick);
         seq_visit_seen(index);
-        if (early_model != null) early_model.sweep_visit(index, seq_tick);
-        if (late_model != null) late_model.sweep_visit(index, seq_tick);
+        if (early_model != null) early_model.sweep_visit(index, t_local, seq_tick);
+        if (late_model != null) late_model.sweep_visit(index, t_local, seq_tick);
       end
       sweep_seen = 1;
       sweep_last = index;
