@@ -2,6 +2,7 @@
 set -euo pipefail
 
 main() {
+  source tools/block_inputs.sh
   if [ $# -lt 4 ]; then
     echo "usage: tools/eq_rtl.sh BLOCK PARAMS|- REVISION OUT_DIR MACRO.." >&2
     exit 2
@@ -12,33 +13,22 @@ main() {
   out=$(realpath -m "$4")
   shift 4
   macros=("$@")
-  parameter_args=()
-  if [ "$parameters" != "-" ]; then
-    IFS=, read -ra pairs <<< "$parameters"
-    for pair in "${pairs[@]}"; do
-      parameter_args+=(-G "$pair")
-    done
-  fi
+  block_parameters "$parameters"
 
   : "${PDK_ROOT:?PDK_ROOT is not set}"
   cores=${NUM_CORES:-2}
   wall=${EQ_WALL_S:-1800}
-  libs=$PDK_ROOT/ihp-sg13g2/libs.ref
-  cell_lib=$libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
   rm -rf "$out"
   mkdir -p "$out/base" "$out/in"
   git archive "$revision" rtl | tar -x -C "$out/base"
 
   # LIBRARIES
-  lib_args=(--lib "$cell_lib")
-  cp "$cell_lib" "$out/in/"
-  names=("'in/$(basename "$cell_lib")'")
-  for macro in "${macros[@]}"; do
-    macro_lib=$libs/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib
-    lib_args+=(--lib "$macro_lib")
-    cp "$macro_lib" "$out/in/"
-    names+=("'in/$(basename "$macro_lib")'")
+  block_libraries "${macros[@]}"
+  names=()
+  for lib in "${lib_files[@]}"; do
+    cp "$lib" "$out/in/"
+    names+=("'in/$(basename "$lib")'")
   done
 
   # REFERENCES

@@ -16,6 +16,7 @@ set -euo pipefail
 # stops bash from reading on, so an edit during a long layout cannot change
 # what the running copy does
 main() {
+  source tools/block_inputs.sh
   if [ $# -lt 4 ]; then
     echo "usage: tools/pnr_block.sh BLOCK PARAMETERS OUT_DIR MACRO.." >&2
     exit 2
@@ -35,8 +36,6 @@ main() {
   unit_paths=${PNR_UNIT_PATHS:-0}
   read -ra units <<< "${PNR_UNITS:-}"
   repo=$(pwd)
-  libs=$PDK_ROOT/ihp-sg13g2/libs.ref
-  cell_lib=$libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
   mkdir -p "$out"
   results=$out/flow/results/ihp-sg13g2/$block/base
@@ -109,20 +108,8 @@ check() {
   # each check runs in a real folder with every input copied one level below.
   eq=$out/eq
   rm -rf "$eq"
-  lib_args=(--lib "$cell_lib")
-  lib_files=("$cell_lib")
-  for macro in "${macros[@]}"; do
-    macro_lib=$libs/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib
-    lib_args+=(--lib "$macro_lib")
-    lib_files+=("$macro_lib")
-  done
-  parameter_args=()
-  if [ "$parameters" != "-" ]; then
-    IFS=, read -ra pairs <<< "$parameters"
-    for pair in "${pairs[@]}"; do
-      parameter_args+=(-G "$pair")
-    done
-  fi
+  block_libraries "${macros[@]}"
+  block_parameters "$parameters"
 
   # check_job FOLDER, with the job's own lines on stdin, prints the exit status
   check_job() {
