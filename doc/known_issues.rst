@@ -95,7 +95,7 @@ Verification
 - The formal time limits count wall time: 600 s for the meter and codec
   tasks and 2,000 s for the gate octet tasks (the ``timeout`` of their
   ``.sby`` files), and 2,400 s for every task. In the last two-core CI run
-  every task passed, the slowest in 185 s (``hm_stats.rows4_prove``, ``make
+  every task passed, the slowest in 201 s (``hm_stats.rows4_prove``, ``make
   ci``).
 - The statistics proofs are unbounded only with the SECDED decoders cut free.
   That every word read from a counter RAM is a code word rests on the RAM

@@ -2392,13 +2392,18 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 4,927 s
      - exit 0, ``327 passed, 0 failed``, every formal task passed, mutants
        46 caught, 2 proved, 2 waived
-   * - the current tree (``3484e5f``, later commits change documents only),
-       the rest of the machine idle
+   * - the tree with the unit layouts (``3484e5f``), the rest of the machine
+       idle
      - 42.8 min
      - 5,134 s
      - the same
+   * - the current tree (``64b26bd``, later commits change documents only),
+       the rest of the machine idle
+     - 42.1 min
+     - 5,040 s
+     - the same
 
-The runs of the last two rows kept both cores busy, and no process of them
+The runs of the last three rows kept both cores busy, and no process of them
 held more than 2.5 GB. The CPU time of the run of ``893cb03`` went to the
 following steps, as the logs of the run give them:
 
