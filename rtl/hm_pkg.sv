@@ -34,6 +34,8 @@ package hm_pkg;
   localparam int unsigned ST_SID_OUT = 8;
   localparam int unsigned ST_FLT_OUT = 16;
   localparam int unsigned ST_GATE_OUT = 23;
+  localparam int unsigned ENV_STAGES = 8;  // C4 to C1, then E4 to E1
+  localparam int unsigned ST_ENV_FIRST = ST_GATE_OUT + 1;
   localparam int unsigned ST_MTR_OUT = 26;
   localparam int unsigned ST_ACT_OUT = 27;
   localparam int unsigned ST_ATS_OUT = 29;
@@ -304,7 +306,9 @@ package hm_pkg;
     TBL_ATS_ST     = 5'd20,
     TBL_ATS_GRP_CFG = 5'd21,
     TBL_ATS_GRP_ST = 5'd22,
-    TBL_ATS_CNT    = 5'd23
+    TBL_ATS_CNT    = 5'd23,
+    TBL_ENV_CFG    = 5'd24,
+    TBL_ENV_ST     = 5'd25
   } table_e;
 
   typedef enum logic [2:0] {
@@ -452,6 +456,32 @@ package hm_pkg;
     logic [BUCKET_W-1:0] e_bucket;
     logic [TIME_W-1:0]   t_last;
   } meter_state_t;
+
+  // ENVELOPES
+  // Meters 4e to 4e + 3 form group e, member k has rank 4 - k
+  localparam int unsigned ENV_RANKS = 4;
+  localparam int unsigned NUM_ENVELOPES = NUM_METERS / ENV_RANKS;
+  localparam int unsigned ENV_W = 8;
+  localparam int unsigned ENV_ELAPSED_W = 51;  // elapsed saturates at 2^51 - 1 ns
+  localparam int unsigned ENV_PRODUCT_LOG2 = 61;  // products saturate at 2^61 nano-bits
+  localparam logic [RATE_W-1:0] ENV_RATE_MIN = 36'd1_000;  // least nonzero member rate
+
+  typedef struct packed {
+    logic [RATE_W-1:0] cir_max;
+    logic [RATE_W-1:0] eir_max;
+  } env_member_cfg_t;
+
+  // Member k at index k
+  typedef struct packed {
+    logic                             cf0;
+    env_member_cfg_t [ENV_RANKS-1:0]  member;
+  } env_cfg_t;
+
+  typedef struct packed {
+    logic [TIME_W-1:0]                  t_last;
+    logic [ENV_RANKS-1:0][BUCKET_W-1:0] c_bucket;
+    logic [ENV_RANKS-1:0][BUCKET_W-1:0] e_bucket;
+  } env_state_t;
 
   // STREAM GATES
   localparam int unsigned INTERVAL_W = 32;
