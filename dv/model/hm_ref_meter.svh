@@ -6,13 +6,16 @@ class hm_ref_meter;
   localparam longint unsigned NB_PER_BYTE = 64'd8_000_000_000;
   localparam longint unsigned ELAPSED_MAX = (64'd1 << ELAPSED_W) - 1;
   localparam longint unsigned REBASE_SPAN = 64'd1 << REBASE_LOG2;
+  localparam longint unsigned LATCH_NONE = '1;
+  localparam int unsigned LATCH_STAGE = ST_ENV_FIRST;  // standalone test and set
 
   int unsigned     num_meters;
   meter_cfg_t      cfg_q            [];
   wide_t           c_q              [];
   wide_t           e_q              [];
   longint unsigned t_last_q         [];
-  bit              latch_q          [];
+  longint unsigned latch_at         [];  // cycle in which the set reaches later ops, LATCH_NONE when clear
+  longint unsigned op_cycle;  // dispatch cycle of the op being applied
 
   // GREEN-BYTES BOUND
   // One epoch per meter, restarted by a commit, a rebase and an ECC restart
@@ -37,7 +40,8 @@ class hm_ref_meter;
     c_q = new[meters];
     e_q = new[meters];
     t_last_q = new[meters];
-    latch_q = new[meters];
+    latch_at = new[meters];
+    op_cycle = 0;
     bound_open = new[meters];
     bound_t0 = new[meters];
     bound_green = new[meters];
@@ -52,7 +56,7 @@ class hm_ref_meter;
       c_q[m] = '0;
       e_q[m] = '0;
       t_last_q[m] = 0;
-      latch_q[m] = 1'b0;
+      latch_at[m] = LATCH_NONE;
       bound_open[m] = 1'b0;
     end
   endfunction
@@ -159,7 +163,7 @@ class hm_ref_meter;
     charge = charge_nb(length, cfg.overhead);
     in_yellow = cfg.color_aware && dei;
 
-    if (latch_q[m]) begin
+    if (latched(m, LATCH_STAGE)) begin
       color = COLOR_RED;
     end else if (cfg.mode == MODE_RFC2698) begin
       if (e_q[m] < charge) begin
@@ -184,16 +188,31 @@ class hm_ref_meter;
       end
     end
 
-    if (color == COLOR_RED && cfg.mark_red_en && !latch_q[m]) begin
-      latch_q[m] = 1'b1;
-      latch_set  = 1'b1;
+    if (color == COLOR_RED && cfg.mark_red_en && !latched(m, LATCH_STAGE)) begin
+      latch_set = set_latch(m, LATCH_STAGE);
     end
     drop = (color == COLOR_RED) || (color == COLOR_YELLOW && cfg.drop_yellow);
     if (color == COLOR_GREEN) bound_green_frame(m, charge);
   endfunction
 
+  // MARK-ALL-RED LATCH
+  // A red frame dispatched in cycle a with its decision in stage s reaches
+  // an op dispatched in cycle b that tests the latch in stage u when
+  // a + s < b + u. A clear drops every set of an op dispatched before it.
+  function bit latched(int unsigned m, int unsigned stage);
+    return latch_at[m] != LATCH_NONE && latch_at[m] < op_cycle + stage;
+  endfunction
+
+  // Returns whether the latch went from clear to set
+  function bit set_latch(int unsigned m, int unsigned stage);
+    bit was_clear;
+    was_clear = latch_at[m] == LATCH_NONE;
+    if (was_clear || op_cycle + stage < latch_at[m]) latch_at[m] = op_cycle + stage;
+    return was_clear;
+  endfunction
+
   function void clear_latch(int unsigned m);
-    latch_q[m] = 1'b0;
+    latch_at[m] = LATCH_NONE;
   endfunction
 
   // A lost state row restarts empty. A restart no earlier than the last
@@ -215,7 +234,7 @@ class hm_ref_meter;
   endfunction
 
   function bit latch(int unsigned m);
-    return latch_q[m];
+    return latch_at[m] != LATCH_NONE;
   endfunction
 
   function meter_cfg_t cfg(int unsigned m);

@@ -3,5 +3,6 @@ package hm_ref_pkg;
 
   `include "hm_ref_meter.svh"
   `include "hm_ref_gate.svh"
+  `include "hm_ref_env.svh"
 
 endpackage

@@ -20,6 +20,17 @@ class hm_ref_psfp;
   hm_ref_gate                 gate;
   hm_ref_seqrec               seq;
   hm_ref_ats                  ats;
+  hm_ref_env                  env;
+
+  // Dispatch cycle and local time of the op being applied, set by the
+  // monitor, for the reach of mark-all-red and for scrubs
+  longint unsigned            op_cycle;
+  longint unsigned            op_local;
+
+  // Last red frame that set a meter's latch, for the reach counts
+  longint unsigned            red_cycle       [];
+  bit                         red_valid       [];
+  bit                         red_member      [];
 
   // Registers
   logic         [NUM_IRQ-1:0] int_status;
@@ -29,6 +40,7 @@ class hm_ref_psfp;
   logic         [       31:0] multi_hit_count;
   logic         [        1:0] ecc_inject;
   bit                         meter_cfg_poison[];
+  bit                         meter_st_poison [];
 
   // Filter row and time of the last descriptor, for its ATS step
   bit                         ats_named;
@@ -61,6 +73,9 @@ class hm_ref_psfp;
     gate = new(gates, list_len);
     seq = new(streams, seq_funcs);
     ats = new(ats_scheds, ats_groups);
+    env = new(meters / ENV_RANKS);
+    op_cycle = 0;
+    op_local = 0;
     ats_named = 0;
     int_status = '0;
     int_enable = '0;
@@ -69,6 +84,10 @@ class hm_ref_psfp;
     multi_hit_count = '0;
     ecc_inject = '0;
     meter_cfg_poison = new[meters];
+    meter_st_poison = new[meters];
+    red_cycle = new[meters];
+    red_valid = new[meters];
+    red_member = new[meters];
   endfunction
 
   // A copy that runs on independently of this model
@@ -92,6 +111,7 @@ class hm_ref_psfp;
     c.gate = gate.copy();
     c.seq = seq.copy();
     c.ats = ats.copy();
+    c.env = env.copy();
     return c;
   endfunction
 
@@ -234,6 +254,10 @@ class hm_ref_psfp;
     fcfg = filter.cfg[f];
     ats_named = fcfg.ats_valid;
     ats_named_id = fcfg.ats_id;
+    if (fcfg.meter_valid && meter_restart(fcfg.meter_id, t_local)) begin
+      stats.update(upd);
+      return ecc_drop(res);
+    end
     if (fcfg.meter_valid && meter_cfg_poison[fcfg.meter_id]) begin
       stats.update(upd);
       return ecc_drop(res);
@@ -259,11 +283,27 @@ class hm_ref_psfp;
       upd.filter_inc[FCNT_NOT_PASS] = !gate_pass;
     end
 
-    // Meter
-    if (fcfg.meter_valid) begin
+    // Meter, or the envelope of an enabled group
+    meter.op_cycle = op_cycle;
+    env.op_cycle = op_cycle;
+    if (fcfg.meter_valid && env.enable[fcfg.meter_id/ENV_RANKS]) begin
+      if (!member_frame(fcfg.meter_id, t, range_ok, t_local, filter_pass && gate_pass, d, color,
+                        colored, meter_drop)) begin
+        stats.update(upd);
+        return ecc_drop(res);
+      end
+    end else if (fcfg.meter_valid) begin
+      if (filter_pass && gate_pass) begin
+        red_reach(fcfg.meter_id, 0, meter.latched(fcfg.meter_id, hm_ref_meter::LATCH_STAGE));
+      end
       meter.frame(fcfg.meter_id, t, range_ok, filter_pass && gate_pass, d.length, d.dei, color,
                   colored, meter_drop, latch_set);
-      if (latch_set) int_status[IRQ_MARK_RED] = 1;
+      if (latch_set) begin
+        int_status[IRQ_MARK_RED] = 1;
+        red_seen(fcfg.meter_id, 0);
+      end
+    end
+    if (fcfg.meter_valid) begin
       if (colored) begin
         upd.meter_valid = 1;
         upd.meter_id = fcfg.meter_id;
@@ -282,6 +322,138 @@ class hm_ref_psfp;
     return res;
   endfunction
 
+  // A lost meter state row is rewritten empty by the op that finds it
+  function bit meter_restart(int unsigned m, logic [TIME_W-1:0] t_local);
+    if (!meter_st_poison[m]) return 0;
+    meter_st_poison[m] = 0;
+    meter.ecc_reinit(m, t_local + (64'd1 << 10));
+    return 1;
+  endfunction
+
+  // ENVELOPES
+  function void group_rows(int unsigned e, output meter_cfg_t rows[ENV_RANKS],
+                           output bit lost[ENV_RANKS], output bit any_lost);
+    any_lost = env.cfg_poison[e];
+    for (int k = 0; k < ENV_RANKS; k++) begin
+      rows[k] = meter.cfg(e * ENV_RANKS + k);
+      lost[k] = meter_cfg_poison[e*ENV_RANKS+k];
+      any_lost |= lost[k];
+    end
+  endfunction
+
+  // A member's own row is stepped as for a frame that is not colored, and
+  // the envelope colors the frame. Returns 0 for a drop with reason ECC.
+  function bit member_frame(int unsigned m, logic [TIME_W-1:0] t, bit range_ok,
+                            logic [TIME_W-1:0] t_local, bit colorable, desc_t d,
+                            output color_e color, output bit colored, output bit drop);
+    meter_cfg_t             rows    [ENV_RANKS];
+    bit                     lost    [ENV_RANKS];
+    bit                     any_lost;
+    bit                     own_colored;
+    bit                     own_drop;
+    bit                     latch_set;
+    bit                     latched;
+    bit                     red;
+    int unsigned            e;
+    int unsigned            k;
+    hm_ref_env::wide_t      charge;
+    e = m / ENV_RANKS;
+    k = m % ENV_RANKS;
+    colored = 0;
+    drop = 0;
+    meter.frame(m, t, range_ok, 0, d.length, d.dei, color, own_colored, own_drop, latch_set);
+
+    group_rows(e, rows, lost, any_lost);
+    if (any_lost) begin
+      env.count(hm_ref_env::OUT_ECC_CFG, k);
+      return 0;
+    end
+    if (env.restart_if_lost(e, t_local)) return 0;
+
+    latched = colorable && meter.latched(m, ST_ENV_FIRST + k);
+    if (colorable) red_reach(m, 1, latched);
+    charge = hm_ref_env::wide_t'(hm_ref_meter::charge_nb(d.length, rows[k].overhead));
+    env.update(e, env.desc_time(t, range_ok, t_local), rows, k, colorable, latched, charge, d.dei,
+               color, red);
+    if (red && rows[k].mark_red_en) begin
+      env.count(hm_ref_env::OUT_LATCH_SET, k);
+      if (meter.set_latch(m, ST_ENV_FIRST + ENV_RANKS + k)) begin
+        int_status[IRQ_MARK_RED] = 1;
+        red_seen(m, 1);
+      end
+    end
+    colored = colorable;
+    drop = color == COLOR_RED || (color == COLOR_YELLOW && rows[k].drop_yellow);
+    return 1;
+  endfunction
+
+  function void red_seen(int unsigned m, bit member);
+    red_cycle[m]  = op_cycle;
+    red_valid[m]  = 1;
+    red_member[m] = member;
+  endfunction
+
+  function void red_reach(int unsigned m, bit member, bit latched);
+    longint unsigned distance;
+    int unsigned     path;
+    if (!red_valid[m]) return;
+    distance = op_cycle - red_cycle[m];
+    if (distance < 1 || distance > 8) return;
+    path = red_member[m] ? (member ? 0 : 1) : 2;
+    env.behind[path][distance][latched]++;
+  endfunction
+
+  function cmd_err_e env_command(cmd_t c, logic [TIME_W-1:0] t_local,
+                                 output logic [DATA_W-1:0] rdata, output bit rdata_valid);
+    meter_cfg_t               rows    [ENV_RANKS];
+    bit                       lost    [ENV_RANKS];
+    bit                       any_lost;
+    int unsigned              e;
+    bit                       enable_bit;
+    rdata = '0;
+    rdata_valid = 0;
+    if (c.tbl == TBL_ENV_CFG) begin
+      e = c.index;
+      if (c.op == CMD_READ) begin
+        rdata_valid = env.read_cfg(e, rdata);
+        return CERR_NONE;
+      end
+      enable_bit = c.wdata[$bits(env_cfg_t)];
+      group_rows(e, rows, lost, any_lost);
+      if (enable_bit) begin
+        for (int k = 0; k < ENV_RANKS; k++) begin
+          if (lost[k] || !hm_ref_env::member_ok(rows[k])) begin
+            env.count(hm_ref_env::OUT_REFUSED);
+            return CERR_RANGE;
+          end
+        end
+      end
+      env.commit_row(e, env_cfg_t'(c.wdata[$bits(env_cfg_t)-1:0]), enable_bit,
+                     c.wdata[COMMIT_REFILL_BIT], double_inject(), t_local, rows);
+      return CERR_NONE;
+    end
+
+    e = c.index / 2;
+    if (c.op == CMD_READ) begin
+      rdata_valid = env.read_state(e, c.index % 2, t_local, rdata);
+    end else begin
+      group_rows(e, rows, lost, any_lost);
+      env.reset_state(e, t_local, rows, lost, double_inject());
+    end
+    return CERR_NONE;
+  endfunction
+
+  // The envelope steps with the old member row before the meter installs
+  // the new one
+  function void env_member_commit(cmd_t c, meter_cfg_t row, logic [TIME_W-1:0] t_local);
+    meter_cfg_t rows[ENV_RANKS];
+    bit         lost[ENV_RANKS];
+    bit         any_lost;
+    group_rows(c.index / ENV_RANKS, rows, lost, any_lost);
+    env.member_commit(c.index / ENV_RANKS, c.index % ENV_RANKS, rows, row,
+                      c.wdata[COMMIT_REFILL_BIT], any_lost, t_local);
+  endfunction
+
   static function result_t ecc_drop(result_t res);
     res.pass   = 0;
     res.reason = REASON_ECC;
@@ -294,13 +466,19 @@ class hm_ref_psfp;
   // and ATS group r.
   function void sweep_visit(int unsigned row, longint unsigned t_local,
                             logic [TICK_W-1:0] tick);
-    if (row < meters) meter.refresh(row, t_local - (64'd1 << REFRESH_LAG_LOG2));
+    if (row < meters) begin
+      void'(meter_restart(row, t_local));
+      meter.refresh(row, t_local - (64'd1 << REFRESH_LAG_LOG2));
+    end
     seq.visit(row, tick);
     if (seq.latent_raised) int_status[IRQ_LATENT] = 1;
     ats.visit(row);
   endfunction
 
+  // A scrub that finds a lost envelope state row restarts it
   function void scrub(int unsigned row, logic [TICK_W-1:0] tick);
+    if (row < env.envelopes) void'(env.restart_if_lost(row, op_local));
+    if (row < meters) void'(meter_restart(row, op_local));
     seq.scrub(row, tick);
     ats.scrub(row);
   endfunction
@@ -335,6 +513,8 @@ class hm_ref_psfp;
       TBL_ATS_GRP_CFG: return ats.rows(tbl);
       TBL_ATS_GRP_ST:  return ats.rows(tbl);
       TBL_ATS_CNT:     return ats.rows(tbl);
+      TBL_ENV_CFG:     return env.envelopes;
+      TBL_ENV_ST:      return 2 * env.envelopes;
       default:         return 0;
     endcase
   endfunction
@@ -356,6 +536,8 @@ class hm_ref_psfp;
       TBL_SEQ_MAP, TBL_SEQ_CFG, TBL_SEQ_ST, TBL_SEQ_CNT: return hm_ref_seqrec::op_allowed(tbl, op);
       TBL_ATS_CFG, TBL_ATS_ST, TBL_ATS_GRP_CFG, TBL_ATS_GRP_ST, TBL_ATS_CNT:
       return hm_ref_ats::op_allowed(tbl, op);
+      TBL_ENV_CFG: return op inside {CMD_READ, CMD_COMMIT};
+      TBL_ENV_ST: return op inside {CMD_READ, CMD_RESET};
       default: return 0;
     endcase
   endfunction
@@ -363,7 +545,7 @@ class hm_ref_psfp;
   // Errors found from the command alone, before any table is touched
   // Checked in the order table, op, index; a lookup's index is its port.
   function cmd_err_e static_error(cmd_t c);
-    if (c.tbl inside {TBL_GATE_WIN, TBL_GATE_CNT, TBL_GATE_ENG} || c.tbl > TBL_ATS_CNT) begin
+    if (c.tbl inside {TBL_GATE_WIN, TBL_GATE_CNT, TBL_GATE_ENG} || c.tbl > TBL_ENV_ST) begin
       return CERR_TABLE;
     end
     if (!op_allowed(c.tbl, c.op)) return CERR_OP;
@@ -380,6 +562,9 @@ class hm_ref_psfp;
   function bit row_range_ok(cmd_t c);
     filter_idx_t entry;
     filter_cfg_t cfg;
+    if (c.tbl == TBL_ENV_CFG && c.op == CMD_COMMIT) begin
+      return hm_ref_env::caps_ok(env_cfg_t'(c.wdata[$bits(env_cfg_t)-1:0]));
+    end
     if (c.op != CMD_WRITE) return 1;
     if (c.tbl == TBL_FILTER_IDX) begin
       entry = filter_idx_t'(c.wdata);
@@ -423,6 +608,8 @@ class hm_ref_psfp;
 
     rdata = '0;
     rdata_valid = 0;
+    meter.op_cycle = op_cycle;
+    env.op_cycle = op_cycle;
     err = static_error(c);
     if (err == CERR_NONE && !row_range_ok(c)) err = CERR_RANGE;
     if (err == CERR_NONE) begin
@@ -480,19 +667,27 @@ class hm_ref_psfp;
             mcfg = meter_cfg_t'(c.wdata);
             if (!meter_cfg_ok(mcfg)) begin
               err = CERR_RANGE;
+            end else if (env.enable[c.index/ENV_RANKS] && !hm_ref_env::member_ok(mcfg)) begin
+              err = CERR_RANGE;
+              env.count(hm_ref_env::OUT_REFUSED);
             end else begin
+              void'(meter_restart(c.index, t_local));
+              if (env.enable[c.index/ENV_RANKS]) env_member_commit(c, mcfg, t_local);
               meter.commit(c.index, mcfg, c.wdata[COMMIT_REFILL_BIT],
                            t_local - (1 << REFRESH_LAG_LOG2), meter_cfg_poison[c.index]);
               meter_cfg_poison[c.index] = double_inject();
+              meter_st_poison[c.index] = double_inject();
             end
           end
         end
         TBL_METER_ST: begin
+          void'(meter_restart(c.index, t_local));
           if (c.op == CMD_READ) begin
             rdata = DATA_W'({meter.latch(c.index), meter.state(c.index)});
             rdata_valid = 1;
           end else begin
             meter.clear_latch(c.index);
+            red_valid[c.index] = 0;
           end
         end
         TBL_GATE_ADMIN, TBL_GATE_OPER: begin
@@ -546,6 +741,7 @@ class hm_ref_psfp;
         TBL_ATS_CFG, TBL_ATS_ST, TBL_ATS_GRP_CFG, TBL_ATS_GRP_ST, TBL_ATS_CNT: begin
           ats.command(c, double_inject(), rdata, rdata_valid);
         end
+        TBL_ENV_CFG, TBL_ENV_ST: err = env_command(c, t_local, rdata, rdata_valid);
         default: ;
       endcase
     end
