@@ -768,6 +768,7 @@ module tb_top;
     lost_in_reset = expected.size();
     foreach (accepted[p]) lost_in_reset += accepted[p].size();
     ats_harvest();
+    env_harvest();
     model.reset();
     bus_aw.delete();
     bus_w.delete();
@@ -796,6 +797,7 @@ module tb_top;
     expected.delete();
     init_seen   = 0;
     ports_muted = 1;
+    env_cycle_end();
   endfunction
 
   // Results due by this cycle, exactly LATENCY cycles after dispatch and in
@@ -895,12 +897,14 @@ module tb_top;
     end
     if (init_seen) ports_muted = 0;
     bus_step();
+    env_cycle_begin();
     seq_tick_begin();
     ats_time_begin();
 
     // A step acts one cycle after its strobe, and a descriptor dispatched in
     // that cycle already sees the new local time.
     if (ptp_step_local) begin
+      env_strobe();
       model.gate.step(ptp_now());
       ats_ptp_step();
       order_step(ptp_now());
@@ -959,6 +963,7 @@ module tb_top;
     seq_cover_step();
     seq_tick_end();
     ats_time_end();
+    env_cycle_end();
   endtask
 
   function automatic void compare_result(tb_expect_t entry);
@@ -1105,6 +1110,8 @@ module tb_top;
   `include "tb_top_seqrec_scrub.svh"
   `include "tb_top_ats_tests.svh"
   `include "tb_top_ats_tests2.svh"
+  `include "tb_top_envelope.svh"
+  `include "tb_top_envelope_tests.svh"
 
   // Every cover group is read once at the end. A Verilator build whose
   // tests never sample a group drops its handle otherwise, and the bins

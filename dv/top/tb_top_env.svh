@@ -343,6 +343,7 @@ task automatic finish_test();
   bound_errors = model.meter.violations();
   if (bound_errors != 0) fail($sformatf("green-bytes bound exceeded %0d times", bound_errors));
   ats_finish();
+  env_finish();
 
   $display("MEASURE %s dispatched=%0d results=%0d lost=%0d", test_name, dispatched, results, lost);
   if (results > 0)

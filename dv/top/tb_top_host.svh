@@ -251,7 +251,7 @@ task automatic host_run_cmd(input cmd_op_e op, input table_e tbl, input int unsi
 
     // Meter, gate and recovery state are compared by their own checks
     if (data_valid && tbl == TBL_SEQ_ST) seq_state_compare(index, rdata, exp_data);
-    if (data_valid && !(tbl inside {TBL_METER_ST, TBL_GATE_ST, TBL_SEQ_ST})) begin
+    if (data_valid && !(tbl inside {TBL_METER_ST, TBL_GATE_ST, TBL_SEQ_ST, TBL_ENV_ST})) begin
       for (int k = 0; k < words; k++) begin
         check(rdata[32*k+:32] == exp_data[32*k+:32], $sformatf(
               "%s of %s[%0d] word %0d: 0x%08h, expected 0x%08h",

@@ -82,6 +82,17 @@
 `define TB_TEST_ats_recovery
 `define TB_TEST_ats_ecc_group
 `define TB_TEST_ats_load_traffic
+`define TB_TEST_env_ranks_back_to_back
+`define TB_TEST_env_caps_coupling
+`define TB_TEST_env_exact_bucket
+`define TB_TEST_env_commit_traffic
+`define TB_TEST_env_mark_red
+`define TB_TEST_env_ptp_step
+`define TB_TEST_env_zero_octet
+`define TB_TEST_env_sweep
+`define TB_TEST_env_ecc
+`define TB_TEST_line_rate_env
+`define TB_TEST_env_random
 `endif
 // Each test runs as a process of its own, so that Verilator builds it as a
 // coroutine of its own instead of inlining every test into one.
@@ -204,6 +215,7 @@ task automatic run_test(string name);
     `endif
     default:
       if (name.substr(0, 3) == "ats_" || name == "line_rate_ats") ats_test(name);
+      else if (name.substr(0, 3) == "env_" || name == "line_rate_env") env_test(name);
       else order_test(name);
   endcase
   // verilog_format: on
