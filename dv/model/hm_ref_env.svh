@@ -600,12 +600,12 @@ class hm_ref_env;
     restart_bounds(e);
   endfunction
 
-  // Stored row as the host reads it; a lost row is restarted by the read and
-  // its data is not known
+  // Stored row as the host reads it; a lost row is read as the read itself
+  // rewrites it
   function bit read_state(int unsigned e, int unsigned part, longint unsigned t_local,
                           output logic [DATA_W-1:0] data);
     data = '0;
-    if (restart_if_lost(e, t_local)) return 0;
+    void'(restart_if_lost(e, t_local));
     if (part == 0) begin
       for (int k = 0; k < ENV_RANKS; k++) begin
         data[64*k+:64] = 64'(c_q[e*ENV_RANKS+k]);
@@ -617,11 +617,12 @@ class hm_ref_env;
     return 1;
   endfunction
 
+  // A lost row reads back its stored data bits, which injection leaves alone
   function bit read_cfg(int unsigned e, output logic [DATA_W-1:0] data);
     data = '0;
     data[$bits(env_cfg_t)-1:0] = cfg[e];
     data[$bits(env_cfg_t)] = enable[e];
-    return !cfg_poison[e];
+    return 1;
   endfunction
 
   function wide_t c_bucket(int unsigned e, int unsigned k);

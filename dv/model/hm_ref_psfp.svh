@@ -206,6 +206,8 @@ class hm_ref_psfp;
     res.ipv = d.pcp;
     res.de = d.dei;
     upd = '0;
+    meter.op_cycle = op_cycle;
+    env.op_cycle = op_cycle;
     gate.advance(t_local);
 
     if (malformed(port, d)) begin
@@ -255,10 +257,18 @@ class hm_ref_psfp;
     ats_named = fcfg.ats_valid;
     ats_named_id = fcfg.ats_id;
     if (fcfg.meter_valid && meter_restart(fcfg.meter_id, t_local)) begin
+      if (env.enable[fcfg.meter_id/ENV_RANKS]) begin
+        void'(member_frame(fcfg.meter_id, t, range_ok, t_local, 0, d, color, colored, meter_drop,
+                           1));
+      end
       stats.update(upd);
       return ecc_drop(res);
     end
     if (fcfg.meter_valid && meter_cfg_poison[fcfg.meter_id]) begin
+      if (env.enable[fcfg.meter_id/ENV_RANKS]) begin
+        void'(member_frame(fcfg.meter_id, t, range_ok, t_local, 0, d, color, colored, meter_drop,
+                           1));
+      end
       stats.update(upd);
       return ecc_drop(res);
     end
@@ -345,7 +355,8 @@ class hm_ref_psfp;
   // the envelope colors the frame. Returns 0 for a drop with reason ECC.
   function bit member_frame(int unsigned m, logic [TIME_W-1:0] t, bit range_ok,
                             logic [TIME_W-1:0] t_local, bit colorable, desc_t d,
-                            output color_e color, output bit colored, output bit drop);
+                            output color_e color, output bit colored, output bit drop,
+                            input bit own_lost = 0);
     meter_cfg_t             rows    [ENV_RANKS];
     bit                     lost    [ENV_RANKS];
     bit                     any_lost;
@@ -361,14 +372,16 @@ class hm_ref_psfp;
     k = m % ENV_RANKS;
     colored = 0;
     drop = 0;
-    meter.frame(m, t, range_ok, 0, d.length, d.dei, color, own_colored, own_drop, latch_set);
+    if (!own_lost) begin
+      meter.frame(m, t, range_ok, 0, d.length, d.dei, color, own_colored, own_drop, latch_set);
+    end
 
+    if (env.restart_if_lost(e, t_local)) return 0;
     group_rows(e, rows, lost, any_lost);
     if (any_lost) begin
       env.count(hm_ref_env::OUT_ECC_CFG, k);
       return 0;
     end
-    if (env.restart_if_lost(e, t_local)) return 0;
 
     latched = colorable && meter.latched(m, ST_ENV_FIRST + k);
     if (colorable) red_reach(m, 1, latched);
@@ -683,7 +696,7 @@ class hm_ref_psfp;
         TBL_METER_ST: begin
           void'(meter_restart(c.index, t_local));
           if (c.op == CMD_READ) begin
-            rdata = DATA_W'({meter.latch(c.index), meter.state(c.index)});
+            rdata = DATA_W'({meter.latched(c.index, hm_ref_meter::LATCH_STAGE), meter.state(c.index)});
             rdata_valid = 1;
           end else begin
             meter.clear_latch(c.index);
