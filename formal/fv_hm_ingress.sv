@@ -109,6 +109,8 @@ module fv_hm_ingress
       .o_op           (),
       .o_local_ns     (),
       .o_ptp_step     (),
+      .o_env_jump     (),
+      .o_env_window   (),
       .o_evt_malformed(),
       .o_evt_range    ()
   );

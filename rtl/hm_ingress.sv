@@ -42,6 +42,8 @@ module hm_ingress
     output op_t               o_op,
     output logic [TIME_W-1:0] o_local_ns,
     output logic              o_ptp_step,
+    output logic [TIME_W-1:0] o_env_jump,
+    output logic              o_env_window,
     output logic              o_evt_malformed,
     output logic              o_evt_range
 );
@@ -52,6 +54,9 @@ module hm_ingress
   localparam logic signed [NS_DIFF_W-1:0] BEHIND = NS_DIFF_W'(1) << RANGE_BEHIND_LOG2;
   localparam logic signed [NS_DIFF_W-1:0] AHEAD = NS_DIFF_W'(1) << RANGE_AHEAD_LOG2;
   localparam logic signed [NS_DIFF_W-1:0] SEC_NS = NS_DIFF_W'(NS_PER_SEC);
+  // A descriptor can be this far behind the local time, so its timestamp may
+  // lie before a step for this long after the strobe
+  localparam int unsigned STEP_WINDOW_LOG2 = RANGE_BEHIND_LOG2;
 
   // End of initialization, registered
   logic                        init_done_r;
@@ -121,6 +126,16 @@ module hm_ingress
   logic                        s2_evt_range_r;
   logic        [   TIME_W-1:0] op_time;
   logic        [   TIME_W-1:0] local_time;
+  logic        [   TIME_W-1:0] local_next;
+
+  // Envelope timeline
+  logic        [   TIME_W-1:0] jump_r;
+  logic        [   TIME_W-1:0] jump_nxt;
+  logic        [   TIME_W-1:0] step_local_r;
+  logic        [   TIME_W-1:0] since_step;
+  logic                        step_seen_r;
+  logic                        window_r;
+  logic                        window_nxt;
 
   // INIT
   // The end of initialization enters the unit in a register, and only that
@@ -251,20 +266,25 @@ module hm_ingress
 
   // Op time, lagged for host, sweep and scrub
   hm_linearize u_lin_op (
-      .i_clk (i_clk),
-      .i_sec (op_sec),
-      .i_ns  (op_ns),
-      .i_lag (!s0_is_desc),
-      .o_time(op_time)
+      .i_clk      (i_clk),
+      .i_sec      (op_sec),
+      .i_ns       (op_ns),
+      .i_lag      (!s0_is_desc),
+      .o_time     (op_time),
+      // Only the local time is needed a cycle early
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_time_next()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Local time
   hm_linearize u_lin_local (
-      .i_clk (i_clk),
-      .i_sec (ptp_sec_r),
-      .i_ns  (ptp_ns_r),
-      .i_lag (1'b0),
-      .o_time(local_time)
+      .i_clk      (i_clk),
+      .i_sec      (ptp_sec_r),
+      .i_ns       (ptp_ns_r),
+      .i_lag      (1'b0),
+      .o_time     (local_time),
+      .o_time_next(local_next)
   );
 
   // Malformed and second tests
@@ -338,6 +358,33 @@ module hm_ingress
     s2_in_range_r <= s1_in_range;
   end
 
+  // ENVELOPE TIMELINE
+  // Both registers are loaded one stage early from the local time of the
+  // next op, so that they leave the unit aligned with the op. Between two
+  // strobes the jump sum holds, so the envelope time since the last strobe
+  // equals the local time since it.
+  assign jump_nxt = s1_step_r ? jump_r + local_next - local_time : jump_r;
+  assign since_step = local_next - step_local_r;
+  assign window_nxt = s1_step_r || (step_seen_r && (since_step < (TIME_W'(1) << STEP_WINDOW_LOG2)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jump_r <= '0;
+      step_seen_r <= 1'b0;
+      window_r <= 1'b0;
+    end else begin
+      jump_r <= jump_nxt;
+      step_seen_r <= step_seen_r || s1_step_r;
+      window_r <= window_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_step_r) begin
+      step_local_r <= local_next;
+    end
+  end
+
   // OUTPUTS
   always_comb begin
     o_op.valid = s2_valid_r;
@@ -357,6 +404,8 @@ module hm_ingress
 
   assign o_local_ns = local_time;
   assign o_ptp_step = s2_step_r;
+  assign o_env_jump = jump_r;
+  assign o_env_window = window_r;
   assign o_evt_malformed = s2_evt_malformed_r;
   assign o_evt_range = s2_evt_range_r;
 
@@ -424,6 +473,45 @@ module hm_ingress
     (o_evt_malformed || o_evt_range) |-> (o_op.valid && o_op.kind == OP_DESC));
   a_events_exclusive :
   assert property (@(posedge i_clk) !(o_evt_malformed && o_evt_range));
+
+  // Envelope timeline, checked on the envelope time itself
+  logic [TIME_W-1:0] env_time;
+  logic [TIME_W-1:0] env_time_prev_r;
+  logic [TIME_W-1:0] env_jump_prev_r;
+  logic [TIME_W-1:0] env_step_time_r;
+  logic              env_step_seen_r;
+
+  assign env_time = o_local_ns - o_env_jump;
+
+  always_ff @(posedge i_clk) begin
+    env_time_prev_r <= env_time;
+    env_jump_prev_r <= o_env_jump;
+    if (o_ptp_step) begin
+      env_step_time_r <= env_time;
+    end
+    if (!i_rst_n) begin
+      env_step_seen_r <= 1'b0;
+    end else if (o_ptp_step) begin
+      env_step_seen_r <= 1'b1;
+    end
+  end
+
+  a_env_jump_zero :
+  assert property (@(posedge i_clk) !(env_step_seen_r || o_ptp_step) |-> (o_env_jump == '0));
+  a_env_jump_held :
+  assert property (@(posedge i_clk) !o_ptp_step |-> (o_env_jump == env_jump_prev_r));
+  a_env_time_still :
+  assert property (@(posedge i_clk) o_ptp_step |-> (env_time == env_time_prev_r));
+  a_env_window_opens :
+  assert property (@(posedge i_clk) o_ptp_step |-> o_env_window);
+  a_env_window_closed :
+  assert property (@(posedge i_clk) !(env_step_seen_r || o_ptp_step) |-> !o_env_window);
+  a_env_window_span :
+  assert property (@(posedge i_clk)
+    (env_step_seen_r && !o_ptp_step)
+    |-> (o_env_window == ((env_time - env_step_time_r) < (TIME_W'(1) << STEP_WINDOW_LOG2))));
+  c_env_window_closes :
+  cover property (@(posedge i_clk) env_step_seen_r && !o_env_window);
 `endif
 
 endmodule

@@ -6,7 +6,8 @@ module hm_linearize
     input  logic [PTP_SEC_W-1:0] i_sec,
     input  logic [ PTP_NS_W-1:0] i_ns,
     input  logic                 i_lag,
-    output logic [   TIME_W-1:0] o_time
+    output logic [   TIME_W-1:0] o_time,
+    output logic [   TIME_W-1:0] o_time_next  // o_time of the next cycle
 );
 
   localparam logic [TIME_W-1:0] LAG = TIME_W'(1) << REFRESH_LAG_LOG2;
@@ -16,6 +17,7 @@ module hm_linearize
   logic [TIME_W-1:0] part_lo;
   logic [TIME_W-1:0] part_hi_r;
   logic [TIME_W-1:0] part_lo_r;
+  logic [TIME_W-1:0] time_nxt;
   logic [TIME_W-1:0] time_r;
 
   // PARTIAL SUMS
@@ -27,13 +29,16 @@ module hm_linearize
                  - (i_lag ? LAG : '0);
 
   // STAGES
+  assign time_nxt = part_hi_r + part_lo_r;
+
   always_ff @(posedge i_clk) begin
     part_hi_r <= part_hi;
     part_lo_r <= part_lo;
-    time_r <= part_hi_r + part_lo_r;
+    time_r <= time_nxt;
   end
 
   assign o_time = time_r;
+  assign o_time_next = time_nxt;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

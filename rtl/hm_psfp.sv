@@ -146,6 +146,8 @@ module hm_psfp
   op_t                op_lin;
   logic [TIME_W-1:0]  local_ns;
   logic               ptp_step;
+  logic [TIME_W-1:0]  env_jump;
+  logic               env_window;
   logic               evt_malformed;
   logic               evt_range;
 
@@ -246,6 +248,8 @@ module hm_psfp
     .o_op           (op_lin),
     .o_local_ns     (local_ns),
     .o_ptp_step     (ptp_step),
+    .o_env_jump     (env_jump),
+    .o_env_window   (env_window),
     .o_evt_malformed(evt_malformed),
     .o_evt_range    (evt_range)
   );
