@@ -53,6 +53,8 @@ module hm_cmd_ctrl
   localparam int unsigned SID_WAY_ROWS = SID_WAYS * SID_ROWS;
   localparam int unsigned FILTER_IDX_ROWS = HANDLES * NUM_PRIOS;
   localparam int unsigned GATE_LIST_ROWS = GATES * GATE_LIST_LEN;
+  localparam int unsigned ENVELOPES = METERS / ENV_RANKS;
+  localparam int unsigned ENV_PARTS = 2;  // buckets, then t_last
   localparam int unsigned FILTER_SLOT_W = 3;
   localparam int unsigned METER_SLOT_W = 2;
   localparam int unsigned SEQ_SLOT_W = 3;
@@ -93,10 +95,12 @@ module hm_cmd_ctrl
   seq_map_t                  data_seq_map;
   seq_cfg_t                  data_seq_cfg;
   ats_cfg_t                  data_ats_cfg;
+  env_cfg_t                  data_env_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      seq_cfg_bad;
   logic                      seq_lat_bad;
   logic                      ats_cfg_bad;
+  logic                      env_cfg_bad;
 
   assign data_filter_idx = filter_idx_t'(i_wdata[$bits(filter_idx_t)-1:0]);
   assign data_filter = filter_cfg_t'(i_wdata[$bits(filter_cfg_t)-1:0]);
@@ -106,10 +110,11 @@ module hm_cmd_ctrl
   assign data_seq_map = seq_map_t'(i_wdata[$bits(seq_map_t)-1:0]);
   assign data_seq_cfg = seq_cfg_t'(i_wdata[$bits(seq_cfg_t)-1:0]);
   assign data_ats_cfg = ats_cfg_t'(i_wdata[$bits(ats_cfg_t)-1:0]);
+  assign data_env_cfg = env_cfg_t'(i_wdata[$bits(env_cfg_t)-1:0]);
 
   // Tables 12 to 14 exist only in the error log
   assign tbl_known = (i_tbl <= TABLE_W'(TBL_METER_CNT))
-      || ((i_tbl >= TABLE_W'(TBL_SEQ_MAP)) && (i_tbl <= TABLE_W'(TBL_ATS_CNT)));
+      || ((i_tbl >= TABLE_W'(TBL_SEQ_MAP)) && (i_tbl <= TABLE_W'(TBL_ENV_ST)));
 
   always_comb begin
     op_allowed = 1'b0;
@@ -127,6 +132,8 @@ module hm_cmd_ctrl
       op_allowed = i_op inside {CMD_READ, CMD_WRITE};
       TBL_ATS_ST, TBL_ATS_GRP_ST: op_allowed = i_op inside {CMD_READ, CMD_RESET};
       TBL_SEQ_ST: op_allowed = i_op inside {CMD_READ, CMD_CLEAR, CMD_RESET};
+      TBL_ENV_CFG: op_allowed = i_op inside {CMD_READ, CMD_COMMIT};
+      TBL_ENV_ST: op_allowed = i_op inside {CMD_READ, CMD_RESET};
       default: op_allowed = 1'b0;
     endcase
   end
@@ -155,6 +162,8 @@ module hm_cmd_ctrl
       TBL_ATS_CFG, TBL_ATS_ST: index_ok = 32'(i_index) < ATS_SCHEDS;
       TBL_ATS_GRP_CFG, TBL_ATS_GRP_ST: index_ok = 32'(i_index) < ATS_GROUPS;
       TBL_ATS_CNT: index_ok = 32'(i_index) < (ATS_SCHEDS << ATS_SLOT_W);
+      TBL_ENV_CFG: index_ok = 32'(i_index) < ENVELOPES;
+      TBL_ENV_ST: index_ok = 32'(i_index) < ENVELOPES * ENV_PARTS;
       default: index_ok = 1'b0;
     endcase
   end
@@ -169,6 +178,19 @@ module hm_cmd_ctrl
   assign ats_cfg_bad = (32'(data_ats_cfg.group_id) >= ATS_GROUPS)
       || (data_ats_cfg.enable && ((data_ats_cfg.byte_time < ATS_BYTE_TIME_MIN)
       || (data_ats_cfg.byte_time > ATS_BYTE_TIME_MAX) || (data_ats_cfg.cbs > BURST_MAX)));
+
+  // A cap is 0 or within the rates of a meter
+  function automatic logic env_cap_out(logic [RATE_W-1:0] cap);
+    return (cap != '0) && ((cap < ENV_RATE_MIN) || (cap > RATE_MAX));
+  endfunction
+
+  always_comb begin
+    env_cfg_bad = 1'b0;
+    for (int k = 0; k < ENV_RANKS; k++) begin
+      env_cfg_bad |= env_cap_out(data_env_cfg.member[k].cir_max);
+      env_cfg_bad |= env_cap_out(data_env_cfg.member[k].eir_max);
+    end
+  end
 
   always_comb begin
     range_bad = 1'b0;
@@ -199,6 +221,9 @@ module hm_cmd_ctrl
     end
     if (i_tbl == TBL_ATS_CFG && i_op == CMD_WRITE) begin
       range_bad = ats_cfg_bad;
+    end
+    if (i_tbl == TBL_ENV_CFG && i_op == CMD_COMMIT) begin
+      range_bad = env_cfg_bad;
     end
   end
 
