@@ -167,6 +167,8 @@
 #define HM_TBL_ATS_GRP_CFG                       21u
 #define HM_TBL_ATS_GRP_ST                        22u
 #define HM_TBL_ATS_CNT                           23u
+#define HM_TBL_ENV_CFG                           24u
+#define HM_TBL_ENV_ST                            25u
 
 /* Row indices */
 #define HM_SID_WAY_INDEX(way, row, rows)         ((way) * (rows) + (row))
@@ -176,6 +178,13 @@
 #define HM_METER_CNT_INDEX(meter, color)         ((meter) * 4u + (color))
 #define HM_SEQ_CNT_INDEX(func, counter)          ((func) * 8u + (counter))
 #define HM_ATS_CNT_INDEX(sched, counter)         ((sched) * 2u + (counter))
+#define HM_ENV_ST_INDEX(env, part)               ((env) * 2u + (part))
+
+/* Envelope groups: meter 4e + k is member k of group e, with rank 4 - k */
+#define HM_ENV_RANKS                             4u
+#define HM_ENV_MEMBER(env, k)                    ((env) * 4u + (k))
+#define HM_ENV_ST_PART_BUCKETS                   0u
+#define HM_ENV_ST_PART_TIME                      1u
 
 #define HM_FCNT_MATCH                            0u
 #define HM_FCNT_PASS                             1u
@@ -237,6 +246,7 @@
 #define HM_ATS_CBS_MAX                           16777216u
 #define HM_ATS_RATE_MIN                          1000ull
 #define HM_ATS_RATE_MAX                          40000000000ull
+#define HM_ENV_RATE_MIN                          1000ull
 
 /* ROW FIELDS
  * Bit positions in the 512-bit command data, DATA[k] holding bits
@@ -518,6 +528,28 @@
 #define HM_ATS_GROUP_STATE_GROUP_ELIG_LSB        0u
 #define HM_ATS_GROUP_STATE_GROUP_ELIG_WIDTH      72u
 
+/* env_cfg_t (TBL_ENV_CFG), member k = 0..3. A cap is 0 or
+ * HM_ENV_RATE_MIN..HM_RATE_MAX. */
+#define HM_ENV_CFG_BITS                          289u
+#define HM_ENV_CFG_CF0_LSB                       288u
+#define HM_ENV_CFG_CF0_WIDTH                     1u
+#define HM_ENV_CFG_MEMBER_BITS                   72u
+#define HM_ENV_CFG_CIR_MAX_LSB(k)                (72u * (k) + 36u)
+#define HM_ENV_CFG_CIR_MAX_WIDTH                 36u
+#define HM_ENV_CFG_EIR_MAX_LSB(k)                (72u * (k))
+#define HM_ENV_CFG_EIR_MAX_WIDTH                 36u
+
+/* TBL_ENV_ST part 0: the eight buckets, each right aligned in a 64-bit lane,
+ * lane k holding C and lane 4 + k holding E of member k */
+#define HM_ENV_ST_LANE_BITS                      64u
+#define HM_ENV_ST_C_BUCKET_LSB(k)                (64u * (k))
+#define HM_ENV_ST_E_BUCKET_LSB(k)                (64u * (4u + (k)))
+#define HM_ENV_ST_BUCKET_WIDTH                   57u
+
+/* TBL_ENV_ST part 1: t_last on the envelope timeline */
+#define HM_ENV_ST_T_LAST_LSB                     0u
+#define HM_ENV_ST_T_LAST_WIDTH                   64u
+
 /* Counters (TBL_FILTER_CNT, TBL_METER_CNT, TBL_SEQ_CNT, TBL_ATS_CNT) */
 #define HM_COUNTER_BITS                          48u
 #define HM_COUNTER_COUNT_LSB                     0u
@@ -527,6 +559,8 @@
 #define HM_FILTER_CFG_BLOCKED_BIT                45u
 #define HM_METER_STATE_MARK_RED_BIT              178u
 #define HM_METER_CFG_COMMIT_REFILL_BIT           511u
+#define HM_ENV_CFG_ENABLE_BIT                    289u
+#define HM_ENV_CFG_COMMIT_REFILL_BIT             511u
 
 /* ATS RATE
  * Octet time P = ceil(8 x 10^9 x 2^20 / rate) for ats_cfg_t.byte_time, with the
