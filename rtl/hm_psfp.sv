@@ -77,6 +77,7 @@ module hm_psfp
 
   localparam int unsigned NUM_RSP = 8;
   localparam int unsigned NUM_ECC_SRC = 8;
+  localparam int unsigned ENVELOPES = METERS / ENV_RANKS;
   // A sweep row refreshes a meter and visits a recovery function, an ATS
   // scheduler and an ATS group
   localparam int unsigned SWEEP_ROWS_MS = (METERS > SEQ_FUNCS) ? METERS : SEQ_FUNCS;
@@ -84,14 +85,16 @@ module hm_psfp
   // Deepest pipeline table, which the scrubber walks
   localparam int unsigned SCRUB_ROWS_SF = (SID_ROWS > FILTERS) ? SID_ROWS : FILTERS;
   localparam int unsigned SCRUB_ROWS_HM = (NUM_STREAMS > SWEEP_ROWS) ? NUM_STREAMS : SWEEP_ROWS;
-  localparam int unsigned SCRUB_ROWS = (SCRUB_ROWS_SF > SCRUB_ROWS_HM) ? SCRUB_ROWS_SF
+  localparam int unsigned SCRUB_ROWS_SE = (SCRUB_ROWS_SF > ENVELOPES) ? SCRUB_ROWS_SF : ENVELOPES;
+  localparam int unsigned SCRUB_ROWS = (SCRUB_ROWS_SE > SCRUB_ROWS_HM) ? SCRUB_ROWS_SE
       : SCRUB_ROWS_HM;
   // Deepest table that initialization writes
   localparam int unsigned INIT_ROWS_G = GATES * GATE_LIST_LEN;
   localparam int unsigned INIT_ROWS_S = (NUM_STREAMS > SEQ_FUNCS) ? NUM_STREAMS : SEQ_FUNCS;
   localparam int unsigned INIT_ROWS_A = (ATS_SCHEDS > ATS_GROUPS) ? ATS_SCHEDS : ATS_GROUPS;
   localparam int unsigned INIT_ROWS_SA = (INIT_ROWS_S > INIT_ROWS_A) ? INIT_ROWS_S : INIT_ROWS_A;
-  localparam int unsigned INIT_ROWS = (INIT_ROWS_G > INIT_ROWS_SA) ? INIT_ROWS_G : INIT_ROWS_SA;
+  localparam int unsigned INIT_ROWS_GE = (INIT_ROWS_G > ENVELOPES) ? INIT_ROWS_G : ENVELOPES;
+  localparam int unsigned INIT_ROWS = (INIT_ROWS_GE > INIT_ROWS_SA) ? INIT_ROWS_GE : INIT_ROWS_SA;
   // Cycles of the shortest recovery timeout or period: 1,024 ticks of 96
   localparam int unsigned SEQ_MIN_PERIOD_CYCLES = SEQ_PERIOD_MIN * (32'(TICK_DIV_MIN) + 1);
 
@@ -99,6 +102,11 @@ module hm_psfp
   // can fall due twice, or the sweep could miss a reset or a latent test.
   if (SWEEP_ROWS * SWEEP_PERIOD + CAL_SLOTS >= SEQ_MIN_PERIOD_CYCLES) begin : g_sweep_bound
     $error("hm_psfp: max(METERS, SEQ_FUNCS, ATS_SCHEDS) x SWEEP_PERIOD + 32 must stay below 98,304 cycles");
+  end
+
+  // Envelope groups take the meters by four
+  if (METERS % ENV_RANKS != 0) begin : g_meter_groups
+    $error("hm_psfp: METERS must be a multiple of 4");
   end
 
   // A group beyond the sweep rows would never be raised to its floor
