@@ -89,9 +89,9 @@ module fv_hm_meter
   assign st_we = u_dut.u_st_ram.i_we;
   assign st_waddr = u_dut.u_st_ram.i_waddr;
   assign st_wdata = meter_state_t'(u_dut.u_st_ram.i_wdata[ST_W-1:0]);
-  assign cfg_we = u_dut.u_cfg_ram.i_we;
-  assign cfg_waddr = u_dut.u_cfg_ram.i_waddr;
-  assign cfg_wdata = meter_cfg_t'(u_dut.u_cfg_ram.i_wdata[CFG_W-1:0]);
+  assign cfg_we = u_dut.cfg_we;
+  assign cfg_waddr = u_dut.cfg_waddr;
+  assign cfg_wdata = meter_cfg_t'(u_dut.cfg_wrow[CFG_W-1:0]);
   assign used_t = u_dut.u_time.t_prev;
   assign used_c = 64'(u_dut.u_bucket.x);
   assign used_e = 64'(u_dut.u_bucket.y);

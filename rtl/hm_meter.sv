@@ -25,6 +25,8 @@ module hm_meter
 );
 
   localparam int unsigned ADDR_W = (METERS > 1) ? $clog2(METERS) : 1;
+  localparam int unsigned GROUPS = (METERS + ENV_RANKS - 1) / ENV_RANKS;
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
   if (S_PRE != ST_GATE_OUT || S_OUT != ST_MTR_OUT) begin : g_stage_check
     $error("meter stages do not line up with the pipeline stages of hm_pkg");
@@ -32,8 +34,9 @@ module hm_meter
 
   // OP CLASSES AND STAGE FLAGS
   logic                                   rd_st_op;
-  logic                                   rd_cfg_op;
   logic       [   ADDR_W-1:0]             rd_meter;
+  logic                                   rd_grp;
+  logic       [  GROUP_W-1:0]             rd_group;
   logic                                   host_mine;
   cmd_err_e                               host_err;
   logic                                   host_write;
@@ -59,8 +62,9 @@ module hm_meter
   logic       [  LIMIT_W-1:0]             cmt_ebs_nb;
 
   hm_meter_stage #(
-      .METERS(METERS),
-      .ADDR_W(ADDR_W)
+      .METERS (METERS),
+      .ADDR_W (ADDR_W),
+      .GROUP_W(GROUP_W)
   ) u_stage (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -70,8 +74,9 @@ module hm_meter
       .i_gate      (i_gate),
       .i_cmd       (i_cmd),
       .o_rd_meter  (rd_meter),
+      .o_rd_grp    (rd_grp),
+      .o_rd_group  (rd_group),
       .o_rd_st_op  (rd_st_op),
-      .o_rd_cfg_op (rd_cfg_op),
       .o_host      (host_mine),
       .o_host_err  (host_err),
       .o_host_write(host_write),
@@ -103,7 +108,6 @@ module hm_meter
 
   // RAMS
   logic [ ST_ROW_W-1:0] st_rdata;
-  logic [CFG_ROW_W-1:0] cfg_rdata;
   logic                 init_wr;
   logic                 st_we;
   logic [   ADDR_W-1:0] st_waddr;
@@ -127,21 +131,6 @@ module hm_meter
       .i_wmask('1)
   );
 
-  hm_ram_2p #(
-      .DEPTH(METERS),
-      .WIDTH(CFG_ROW_W)
-  ) u_cfg_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_re   (rd_cfg_op),
-      .i_raddr(rd_meter),
-      .o_rdata(cfg_rdata),
-      .i_we   (cfg_we),
-      .i_waddr(cfg_waddr),
-      .i_wdata(cfg_wrow),
-      .i_wmask('1)
-  );
-
   // DECODE
   meter_state_t dec_st;
   logic         dec_st_corr;
@@ -158,16 +147,6 @@ module hm_meter
       .o_data  (dec_st),
       .o_corr  (dec_st_corr),
       .o_uncorr(dec_st_uncorr)
-  );
-
-  hm_ecc_dec #(
-      .DATA_W(CFG_W)
-  ) u_cfg_dec (
-      .i_data  (cfg_rdata[CFG_W-1:0]),
-      .i_code  (cfg_rdata[CFG_W+:CFG_CODE_W]),
-      .o_data  (dec_cfg),
-      .o_corr  (dec_cfg_corr),
-      .o_uncorr(dec_cfg_uncorr)
   );
 
   // WRITE-BACK BUS
@@ -212,6 +191,38 @@ module hm_meter
       older_t[k] = t_r[S_MUL+k];
     end
   end
+
+  // CONFIGURATION BANKS
+  meter_cfg_t [ENV_RANKS-1:0] grp_cfg;
+  logic       [ENV_RANKS-1:0] grp_cfg_bad;
+
+  hm_meter_cfg #(
+      .METERS (METERS),
+      .ADDR_W (ADDR_W),
+      .GROUPS (GROUPS),
+      .GROUP_W(GROUP_W),
+      .OLDER  (S_WB - S_DEC)
+  ) u_cfg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rd_re       (rd_grp),
+      .i_rd_group    (rd_group),
+      .i_meter       (meter_r[S_DEC]),
+      .i_older_meter (older_meter),
+      .i_older_commit(older_commit),
+      .i_cmt_cfg     (cmt_cfg),
+      .i_inject      (inject),
+      .i_init_wr     (init_wr),
+      .i_init_idx    (i_init_idx),
+      .i_we          (cfg_we),
+      .i_waddr       (cfg_waddr),
+      .i_wrow        (cfg_wrow),
+      .o_dec_cfg     (dec_cfg),
+      .o_dec_corr    (dec_cfg_corr),
+      .o_dec_uncorr  (dec_cfg_uncorr),
+      .o_grp_cfg     (grp_cfg),
+      .o_grp_bad     (grp_cfg_bad)
+  );
 
   hm_meter_fwd #(
       .ADDR_W(ADDR_W),
@@ -536,6 +547,35 @@ module hm_meter
   a_cfg_sees_commits :
   assert property (@(posedge i_clk)
     (cfg_op_r[S_TIME] && !cfg_bad) |-> (cfg_r == ref_cfg[meter_r[S_TIME]]));
+
+  // The group rows against the same reference copies
+  logic               grp_q      [S_RD+1:S_TIME];
+  logic [GROUP_W-1:0] grp_group_q[S_RD+1:S_TIME];
+
+  always_ff @(posedge i_clk) begin
+    grp_q[S_RD+1] <= rd_grp;
+    grp_group_q[S_RD+1] <= rd_group;
+    for (int s = S_RD + 2; s <= S_TIME; s++) begin
+      grp_q[s] <= grp_q[s-1];
+      grp_group_q[s] <= grp_group_q[s-1];
+    end
+  end
+
+  for (genvar k = 0; k < ENV_RANKS; k++) begin : g_grp_check
+    logic [31:0] grp_meter;
+
+    assign grp_meter = ENV_RANKS * 32'(grp_group_q[S_TIME]) + k;
+
+    a_grp_cfg_sees_commits :
+    assert property (@(posedge i_clk)
+      (grp_q[S_TIME] && (grp_meter < METERS) && !grp_cfg_bad[k])
+          |-> (grp_cfg[k] == ref_cfg[ADDR_W'(grp_meter)]));
+  end
+
+  a_own_row_in_group :
+  assert property (@(posedge i_clk)
+    (cfg_op_r[S_TIME] && !cfg_bad)
+        |-> (grp_cfg[32'(meter_r[S_TIME]) % ENV_RANKS] == cfg_r));
   a_no_init_overlap :
   assert property (@(posedge i_clk) i_init_busy |-> !(wb_st || i_op.valid));
 

@@ -3,8 +3,9 @@ module hm_meter_stage
   import hm_pkg::*;
   import hm_meter_pkg::*;
 #(
-    parameter int unsigned METERS = NUM_METERS,
-    parameter int unsigned ADDR_W = 10
+    parameter int unsigned METERS  = NUM_METERS,
+    parameter int unsigned ADDR_W  = 10,
+    parameter int unsigned GROUP_W = 8
 ) (
     input logic      i_clk,
     input logic      i_rst_n,
@@ -15,16 +16,17 @@ module hm_meter_stage
     input cmd_t      i_cmd,
 
     // Read stage
-    output logic     [ADDR_W-1:0] o_rd_meter,
-    output logic                  o_rd_st_op,
-    output logic                  o_rd_cfg_op,
-    output logic                  o_host,        // command on a meter table
-    output cmd_err_e              o_host_err,
-    output logic                  o_host_write,  // accepted commit or clear
-    output logic                  o_cfg_read,
-    output logic                  o_st_read,
-    output logic                  o_desc,        // descriptor on a meter of this unit
-    output logic     [       1:0] o_inject,
+    output logic     [ ADDR_W-1:0] o_rd_meter,
+    output logic                   o_rd_grp,      // reads the group rows
+    output logic     [GROUP_W-1:0] o_rd_group,
+    output logic                   o_rd_st_op,
+    output logic                   o_host,        // command on a meter table
+    output cmd_err_e               o_host_err,
+    output logic                   o_host_write,  // accepted commit or clear
+    output logic                   o_cfg_read,
+    output logic                   o_st_read,
+    output logic                   o_desc,        // descriptor on a meter of this unit
+    output logic     [        1:0] o_inject,
 
     // Stage flags
     output logic [  S_WB:S_RD+1][ADDR_W-1:0] o_meter,
@@ -128,8 +130,9 @@ module hm_meter_stage
   end
 
   assign o_rd_meter = rd_meter;
+  assign o_rd_grp = rd_cfg_op;
+  assign o_rd_group = GROUP_W'(32'(rd_meter) >> $clog2(ENV_RANKS));
   assign o_rd_st_op = rd_st_op;
-  assign o_rd_cfg_op = rd_cfg_op;
   assign o_host = host_mine;
   assign o_host_err = host_err;
   assign o_host_write = rd_commit || rd_clear;
