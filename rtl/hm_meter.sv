@@ -28,7 +28,7 @@ module hm_meter
   localparam int unsigned GROUPS = (METERS + ENV_RANKS - 1) / ENV_RANKS;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
-  if (S_PRE != ST_GATE_OUT || S_OUT != ST_MTR_OUT) begin : g_stage_check
+  if (S_PRE != ST_GATE_OUT || S_BKT != ST_ENV_FIRST || S_RES > S_ENV_RES) begin : g_stage_check
     $error("meter stages do not line up with the pipeline stages of hm_pkg");
   end
 

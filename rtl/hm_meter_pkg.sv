@@ -10,7 +10,10 @@ package hm_meter_pkg;
   localparam int unsigned S_PRE = S_MUL + 3;  // product out, gate result in
   localparam int unsigned S_BKT = S_PRE + 1;  // bucket step
   localparam int unsigned S_WB = S_BKT + 1;  // write-back
-  localparam int unsigned S_OUT = S_WB + 1;
+  localparam int unsigned S_RES = S_WB + 1;  // standalone verdict
+  localparam int unsigned S_LANE = ST_ENV_FIRST + ENV_RANKS;  // excess stage of envelope member 0
+  localparam int unsigned S_ENV_RES = ST_MTR_OUT - 1;  // envelope verdict
+  localparam int unsigned S_OUT = ST_MTR_OUT;
 
   // ROWS
   localparam int unsigned CFG_W = $bits(meter_cfg_t);

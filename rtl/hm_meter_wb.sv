@@ -171,9 +171,6 @@ module hm_meter_wb
   // RESPONSE AND RESULT
   meter_cfg_t host_cfg_r;
   cmd_rsp_t   rsp_nxt;
-  cmd_rsp_t   rsp_r;
-  mtr_res_t   mtr_r;
-  logic       mark_red_r;
 
   always_ff @(posedge i_clk) begin
     if (rd_cfg_r[S_TIME]) begin
@@ -194,24 +191,52 @@ module hm_meter_wb
     end
   end
 
+  // OUTPUT DELAY
+  // One host command is in flight, so its response waits in one register
+  // while only the valid bit travels to the output stage.
+  cmd_rsp_t rsp_hold_r;
+  logic     rsp_vld_r  [    S_RES:S_OUT];
+  mtr_res_t mtr_r      [S_RES:S_ENV_RES];
+  mtr_res_t mtr_out_r;
+  logic     mark_red_r [    S_RES:S_OUT];
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r <= '0;
-      mtr_r <= '0;
-      mark_red_r <= 1'b0;
-    end else begin
-      rsp_r <= rsp_nxt;
-      mtr_r.metered <= i_metered;
-      mtr_r.color <= i_color;
-      mtr_r.drop <= i_drop;
-      mtr_r.ecc_err <= desc_r[S_WB] && (i_reinit || i_hold);
-      mark_red_r <= i_latch_set;
+    if (rsp_nxt.valid) begin
+      rsp_hold_r <= rsp_nxt;
     end
   end
 
-  assign o_rsp = rsp_r;
-  assign o_mtr = mtr_r;
-  assign o_evt_mark_red = mark_red_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = S_RES; s <= S_OUT; s++) begin
+        rsp_vld_r[s]  <= 1'b0;
+        mark_red_r[s] <= 1'b0;
+      end
+      for (int s = S_RES; s <= S_ENV_RES; s++) begin
+        mtr_r[s] <= '0;
+      end
+      mtr_out_r <= '0;
+    end else begin
+      rsp_vld_r[S_RES] <= rsp_nxt.valid;
+      mtr_r[S_RES].metered <= i_metered;
+      mtr_r[S_RES].color <= i_color;
+      mtr_r[S_RES].drop <= i_drop;
+      mtr_r[S_RES].ecc_err <= desc_r[S_WB] && (i_reinit || i_hold);
+      mark_red_r[S_RES] <= i_latch_set;
+      for (int s = S_RES + 1; s <= S_OUT; s++) begin
+        rsp_vld_r[s]  <= rsp_vld_r[s-1];
+        mark_red_r[s] <= mark_red_r[s-1];
+      end
+      for (int s = S_RES + 1; s <= S_ENV_RES; s++) begin
+        mtr_r[s] <= mtr_r[s-1];
+      end
+      mtr_out_r <= mtr_r[S_ENV_RES];
+    end
+  end
+
+  assign o_rsp = rsp_vld_r[S_OUT] ? rsp_hold_r : '0;
+  assign o_mtr = mtr_out_r;
+  assign o_evt_mark_red = mark_red_r[S_OUT];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

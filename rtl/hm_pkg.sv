@@ -36,11 +36,11 @@ package hm_pkg;
   localparam int unsigned ST_GATE_OUT = 23;
   localparam int unsigned ENV_STAGES = 8;  // C4 to C1, then E4 to E1
   localparam int unsigned ST_ENV_FIRST = ST_GATE_OUT + 1;
-  localparam int unsigned ST_MTR_OUT = 26;
-  localparam int unsigned ST_ACT_OUT = 27;
-  localparam int unsigned ST_ATS_OUT = 29;
-  localparam int unsigned ST_SEQ_OUT = 31;
-  localparam int unsigned LATENCY = 32;
+  localparam int unsigned ST_MTR_OUT = ST_ENV_FIRST + ENV_STAGES + 1;
+  localparam int unsigned ST_ACT_OUT = ST_MTR_OUT + 1;
+  localparam int unsigned ST_ATS_OUT = ST_ACT_OUT + 2;
+  localparam int unsigned ST_SEQ_OUT = ST_ATS_OUT + 2;
+  localparam int unsigned LATENCY = ST_SEQ_OUT + 1;
 
   // TIME
   localparam int unsigned TIME_W = 64;
