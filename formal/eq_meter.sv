@@ -18,67 +18,103 @@ module eq_meter
 );
 
   // ORIGINAL
-  op_t       gold_op;
-  sid_res_t  gold_sid;
-  flt_res_t  gold_flt;
-  gate_res_t gold_gate;
-  mtr_res_t  gold_mtr;
-  cmd_rsp_t  gold_rsp;
-  ecc_rep_t  gold_ecc;
-  logic      gold_mark_red;
+  op_t                                     gold_op;
+  sid_res_t                                gold_sid;
+  flt_res_t                                gold_flt;
+  gate_res_t                               gold_gate;
+  mtr_res_t                                gold_mtr;
+  cmd_rsp_t                                gold_rsp;
+  ecc_rep_t                                gold_ecc;
+  logic                                    gold_mark_red;
+  meter_cfg_t [             ENV_RANKS-1:0] gold_grp_cfg;
+  logic       [             ENV_RANKS-1:0] gold_grp_cfg_bad;
+  logic                                    gold_mtr_commit;
+  logic       [hm_meter_pkg::CHARGE_W-1:0] gold_charge;
+  logic                                    gold_colored;
+  logic       [                METERS-1:0] gold_latch;
 
   hm_meter #(
       .METERS(METERS)
   ) gold (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init_busy   (i_init_busy),
-      .i_init_idx    (i_init_idx),
-      .i_op          (i_op),
-      .i_sid         (i_sid),
-      .i_flt         (i_flt),
-      .i_gate        (i_gate),
-      .i_cmd         (i_cmd),
-      .o_op          (gold_op),
-      .o_sid         (gold_sid),
-      .o_flt         (gold_flt),
-      .o_gate        (gold_gate),
-      .o_mtr         (gold_mtr),
-      .o_rsp         (gold_rsp),
-      .o_ecc         (gold_ecc),
-      .o_evt_mark_red(gold_mark_red)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_busy      (i_init_busy),
+      .i_init_idx       (i_init_idx),
+      .i_op             (i_op),
+      .i_sid            (i_sid),
+      .i_flt            (i_flt),
+      .i_gate           (i_gate),
+      .i_cmd            (i_cmd),
+      .o_op             (gold_op),
+      .o_sid            (gold_sid),
+      .o_flt            (gold_flt),
+      .o_gate           (gold_gate),
+      .o_mtr            (gold_mtr),
+      .o_rsp            (gold_rsp),
+      .o_ecc            (gold_ecc),
+      .o_evt_mark_red   (gold_mark_red),
+      .i_env_enable     ('0),
+      .o_grp_cfg        (gold_grp_cfg),
+      .o_grp_cfg_bad    (gold_grp_cfg_bad),
+      .o_mtr_commit     (gold_mtr_commit),
+      .i_env_member     (1'b0),
+      .o_charge         (gold_charge),
+      .o_colored        (gold_colored),
+      .o_latch          (gold_latch),
+      .i_env_latch_set  ('0),
+      .i_env_latch_meter('0),
+      .i_env_mtr        ('0),
+      .i_env_mtr_valid  (1'b0)
   );
 
   // FAULTY COPY
-  op_t       mutant_op;
-  sid_res_t  mutant_sid;
-  flt_res_t  mutant_flt;
-  gate_res_t mutant_gate;
-  mtr_res_t  mutant_mtr;
-  cmd_rsp_t  mutant_rsp;
-  ecc_rep_t  mutant_ecc;
-  logic      mutant_mark_red;
+  op_t                                     mutant_op;
+  sid_res_t                                mutant_sid;
+  flt_res_t                                mutant_flt;
+  gate_res_t                               mutant_gate;
+  mtr_res_t                                mutant_mtr;
+  cmd_rsp_t                                mutant_rsp;
+  ecc_rep_t                                mutant_ecc;
+  logic                                    mutant_mark_red;
+  meter_cfg_t [             ENV_RANKS-1:0] mutant_grp_cfg;
+  logic       [             ENV_RANKS-1:0] mutant_grp_cfg_bad;
+  logic                                    mutant_mtr_commit;
+  logic       [hm_meter_pkg::CHARGE_W-1:0] mutant_charge;
+  logic                                    mutant_colored;
+  logic       [                METERS-1:0] mutant_latch;
 
   hm_meter_mut #(
       .METERS(METERS)
   ) mutant (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init_busy   (i_init_busy),
-      .i_init_idx    (i_init_idx),
-      .i_op          (i_op),
-      .i_sid         (i_sid),
-      .i_flt         (i_flt),
-      .i_gate        (i_gate),
-      .i_cmd         (i_cmd),
-      .o_op          (mutant_op),
-      .o_sid         (mutant_sid),
-      .o_flt         (mutant_flt),
-      .o_gate        (mutant_gate),
-      .o_mtr         (mutant_mtr),
-      .o_rsp         (mutant_rsp),
-      .o_ecc         (mutant_ecc),
-      .o_evt_mark_red(mutant_mark_red)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_busy      (i_init_busy),
+      .i_init_idx       (i_init_idx),
+      .i_op             (i_op),
+      .i_sid            (i_sid),
+      .i_flt            (i_flt),
+      .i_gate           (i_gate),
+      .i_cmd            (i_cmd),
+      .o_op             (mutant_op),
+      .o_sid            (mutant_sid),
+      .o_flt            (mutant_flt),
+      .o_gate           (mutant_gate),
+      .o_mtr            (mutant_mtr),
+      .o_rsp            (mutant_rsp),
+      .o_ecc            (mutant_ecc),
+      .o_evt_mark_red   (mutant_mark_red),
+      .i_env_enable     ('0),
+      .o_grp_cfg        (mutant_grp_cfg),
+      .o_grp_cfg_bad    (mutant_grp_cfg_bad),
+      .o_mtr_commit     (mutant_mtr_commit),
+      .i_env_member     (1'b0),
+      .o_charge         (mutant_charge),
+      .o_colored        (mutant_colored),
+      .o_latch          (mutant_latch),
+      .i_env_latch_set  ('0),
+      .i_env_latch_meter('0),
+      .i_env_mtr        ('0),
+      .i_env_mtr_valid  (1'b0)
   );
 
   // ENVIRONMENT
@@ -125,6 +161,12 @@ module eq_meter
     assert (gold_rsp == mutant_rsp);
     assert (gold_ecc == mutant_ecc);
     assert (gold_mark_red == mutant_mark_red);
+    assert (gold_grp_cfg == mutant_grp_cfg);
+    assert (gold_grp_cfg_bad == mutant_grp_cfg_bad);
+    assert (gold_mtr_commit == mutant_mtr_commit);
+    assert (gold_charge == mutant_charge);
+    assert (gold_colored == mutant_colored);
+    assert (gold_latch == mutant_latch);
   end
 `endif
 

@@ -3,7 +3,8 @@ module hm_meter
   import hm_pkg::*;
   import hm_meter_pkg::*;
 #(
-    parameter int unsigned METERS = NUM_METERS
+    parameter int unsigned METERS = NUM_METERS,
+    localparam int unsigned ENVELOPES = (METERS + ENV_RANKS - 1) / ENV_RANKS
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -21,11 +22,25 @@ module hm_meter
     output mtr_res_t                o_mtr,
     output cmd_rsp_t                o_rsp,
     output ecc_rep_t                o_ecc,
-    output logic                    o_evt_mark_red
+    output logic                    o_evt_mark_red,
+
+    // Envelope
+    input  logic       [ENVELOPES-1:0]              i_env_enable,
+    output meter_cfg_t [ENV_RANKS-1:0]              o_grp_cfg,          // stage 19
+    output logic       [ENV_RANKS-1:0]              o_grp_cfg_bad,      // stage 19
+    output logic                                    o_mtr_commit,       // stage 19
+    input  logic                                    i_env_member,       // stage 19
+    output logic       [ CHARGE_W-1:0]              o_charge,           // stage 23
+    output logic                                    o_colored,          // stage 23
+    output logic       [   METERS-1:0]              o_latch,
+    input  logic       [ENV_RANKS-1:0]              i_env_latch_set,    // lane k at stage 28 + k
+    input  logic       [ENV_RANKS-1:0][METER_W-1:0] i_env_latch_meter,
+    input  mtr_res_t                                i_env_mtr,          // stage 32
+    input  logic                                    i_env_mtr_valid     // stage 32
 );
 
   localparam int unsigned ADDR_W = (METERS > 1) ? $clog2(METERS) : 1;
-  localparam int unsigned GROUPS = (METERS + ENV_RANKS - 1) / ENV_RANKS;
+  localparam int unsigned GROUPS = ENVELOPES;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
   if (S_PRE != ST_GATE_OUT || S_BKT != ST_ENV_FIRST || S_RES > S_ENV_RES) begin : g_stage_check
@@ -64,6 +79,7 @@ module hm_meter
   hm_meter_stage #(
       .METERS (METERS),
       .ADDR_W (ADDR_W),
+      .GROUPS (GROUPS),
       .GROUP_W(GROUP_W)
   ) u_stage (
       .i_clk       (i_clk),
@@ -73,6 +89,7 @@ module hm_meter
       .i_flt       (i_flt),
       .i_gate      (i_gate),
       .i_cmd       (i_cmd),
+      .i_env_enable(i_env_enable),
       .o_rd_meter  (rd_meter),
       .o_rd_grp    (rd_grp),
       .o_rd_group  (rd_group),
@@ -388,15 +405,70 @@ module hm_meter
       .o_charge  (charge)
   );
 
+  // MARK-ALL-RED LATCHES
+  logic                 pre_latch;
+  logic                 pre_lane;
+  logic                 clear_bkt_r;
+  logic                 latch_set;
+  logic [ENV_RANKS-1:0] lane_event;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_bkt_r <= 1'b0;
+    end else begin
+      clear_bkt_r <= st_op_r[S_PRE] && clear;
+    end
+  end
+
+  hm_meter_latch #(
+      .METERS(METERS),
+      .ADDR_W(ADDR_W)
+  ) u_latch (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_pre_meter (meter_r[S_PRE]),
+      .o_pre_latch (pre_latch),
+      .o_pre_lane  (pre_lane),
+      .i_bkt_clear (clear_bkt_r),
+      .i_bkt_meter (meter_r[S_BKT]),
+      .i_wb_set    (latch_set),
+      .i_wb_meter  (wb_meter),
+      .i_lane_set  (i_env_latch_set),
+      .i_lane_meter(i_env_latch_meter),
+      .o_latch     (o_latch),
+      .o_lane_event(lane_event)
+  );
+
+  // ENVELOPE MEMBERS
+  // A member's own row is stepped and refilled but never colored or charged
+  logic member_r[S_MUL:S_PRE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = S_MUL; s <= S_PRE; s++) begin
+        member_r[s] <= 1'b0;
+      end
+    end else begin
+      member_r[S_MUL] <= i_env_member;
+      for (int s = S_MUL + 1; s <= S_PRE; s++) begin
+        member_r[s] <= member_r[s-1];
+      end
+    end
+  end
+
+  assign o_grp_cfg = grp_cfg;
+  assign o_grp_cfg_bad = grp_cfg_bad;
+  assign o_mtr_commit = commit_r[S_TIME];
+  assign o_charge = charge;
+  assign o_colored = color_ok && i_gate.pass && !i_gate.ecc_err;
+
   // BUCKET STEP
-  logic   pre_latch;
   logic   pre_colored;
   logic   metered;
   color_e color;
   logic   drop;
-  logic   latch_set;
 
-  assign pre_colored = color_ok && !reinit[S_PRE] && !hold[S_PRE] && i_gate.pass && !i_gate.ecc_err;
+  assign pre_colored = o_colored && !reinit[S_PRE] && !hold[S_PRE] && !member_r[S_PRE];
 
   hm_meter_bucket #(
       .LIMIT_W (LIMIT_W),
@@ -429,6 +501,7 @@ module hm_meter
       .i_c          (pre_c),
       .i_e          (pre_e),
       .i_latch      (pre_latch),
+      .i_lane       (pre_lane),
       .o_c          (wb_c),
       .o_e          (wb_e),
       .o_latch      (wb_latch),
@@ -445,46 +518,46 @@ module hm_meter
       .METERS(METERS),
       .ADDR_W(ADDR_W)
   ) u_wb (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init_busy   (i_init_busy),
-      .i_init_idx    (i_init_idx),
-      .i_host        (host_mine),
-      .i_host_err    (host_err),
-      .i_cfg_read    (rd_cfg_read),
-      .i_st_read     (rd_st_read),
-      .i_desc        (desc_use),
-      .i_cfg         (cfg_r),
-      .i_cfg_meter   (meter_r[S_TIME]),
-      .i_fix_cfg     (fix_cfg),
-      .i_pre_st_op   (st_op_r[S_PRE]),
-      .i_pre_meter   (meter_r[S_PRE]),
-      .o_pre_latch   (pre_latch),
-      .i_st_op       (wb_st),
-      .i_commit      (wb_commit),
-      .i_meter       (wb_meter),
-      .i_reinit      (reinit[S_WB]),
-      .i_hold        (hold[S_WB]),
-      .i_c           (wb_c),
-      .i_e           (wb_e),
-      .i_t           (wb_t),
-      .i_latch       (wb_latch),
-      .i_metered     (metered),
-      .i_color       (color),
-      .i_drop        (drop),
-      .i_latch_set   (latch_set),
-      .i_cmt_cfg     (cmt_cfg),
-      .i_inject      (inject),
-      .o_init_wr     (init_wr),
-      .o_st_we       (st_we),
-      .o_st_waddr    (st_waddr),
-      .o_st_wrow     (st_wrow),
-      .o_cfg_we      (cfg_we),
-      .o_cfg_waddr   (cfg_waddr),
-      .o_cfg_wrow    (cfg_wrow),
-      .o_mtr         (o_mtr),
-      .o_rsp         (o_rsp),
-      .o_evt_mark_red(o_evt_mark_red)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init_busy    (i_init_busy),
+      .i_init_idx     (i_init_idx),
+      .i_host         (host_mine),
+      .i_host_err     (host_err),
+      .i_cfg_read     (rd_cfg_read),
+      .i_st_read      (rd_st_read),
+      .i_desc         (desc_use),
+      .i_cfg          (cfg_r),
+      .i_cfg_meter    (meter_r[S_TIME]),
+      .i_fix_cfg      (fix_cfg),
+      .i_st_op        (wb_st),
+      .i_commit       (wb_commit),
+      .i_meter        (wb_meter),
+      .i_reinit       (reinit[S_WB]),
+      .i_hold         (hold[S_WB]),
+      .i_c            (wb_c),
+      .i_e            (wb_e),
+      .i_t            (wb_t),
+      .i_latch        (wb_latch),
+      .i_metered      (metered),
+      .i_color        (color),
+      .i_drop         (drop),
+      .i_latch_set    (latch_set),
+      .i_cmt_cfg      (cmt_cfg),
+      .i_inject       (inject),
+      .i_lane_event   (lane_event),
+      .i_env_mtr      (i_env_mtr),
+      .i_env_mtr_valid(i_env_mtr_valid),
+      .o_init_wr      (init_wr),
+      .o_st_we        (st_we),
+      .o_st_waddr     (st_waddr),
+      .o_st_wrow      (st_wrow),
+      .o_cfg_we       (cfg_we),
+      .o_cfg_waddr    (cfg_waddr),
+      .o_cfg_wrow     (cfg_wrow),
+      .o_mtr          (o_mtr),
+      .o_rsp          (o_rsp),
+      .o_evt_mark_red (o_evt_mark_red)
   );
 
   // ASSERTIONS

@@ -34,6 +34,7 @@ module hm_meter_bucket
     input logic        [BUCKET_W-1:0] i_c,
     input logic        [BUCKET_W-1:0] i_e,
     input logic                       i_latch,
+    input logic                       i_lane,         // envelope set the latch in this cycle
 
     // Stage after the step
     output logic   [BUCKET_W-1:0] o_c,
@@ -182,11 +183,13 @@ module hm_meter_bucket
   logic [BUCKET_W-1:0] c_in_r;
   logic [BUCKET_W-1:0] e_in_r;
   logic                latch_in_r;
+  logic                lane_in_r;
 
   always_ff @(posedge i_clk) begin
     c_in_r <= i_c;
     e_in_r <= i_e;
     latch_in_r <= i_latch;
+    lane_in_r <= i_lane;
   end
 
   // STEP
@@ -216,10 +219,12 @@ module hm_meter_bucket
   logic                latch_fin;
   logic                latch_set;
 
-  // The only feedback is the previous op's result on the same meter
+  // The only feedback is the previous op's result on the same meter. An
+  // envelope set in the last cycle is missing from that result, so it is
+  // added here.
   assign x = bypass_r ? SW'(c_out_r) : SW'(c_in_r);
   assign y = bypass_r ? SW'(e_out_r) : SW'(e_in_r);
-  assign latch = latch_bypass_r ? latch_out_r : latch_in_r;
+  assign latch = (latch_bypass_r ? latch_out_r : latch_in_r) || lane_in_r;
 
   // Sums of the step, one carry-save layer and one carry chain each
   logic [SW-1:0] s_csat;

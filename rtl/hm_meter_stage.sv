@@ -5,6 +5,7 @@ module hm_meter_stage
 #(
     parameter int unsigned METERS  = NUM_METERS,
     parameter int unsigned ADDR_W  = 10,
+    parameter int unsigned GROUPS  = NUM_ENVELOPES,
     parameter int unsigned GROUP_W = 8
 ) (
     input logic      i_clk,
@@ -14,6 +15,8 @@ module hm_meter_stage
     input flt_res_t  i_flt,
     input gate_res_t i_gate,
     input cmd_t      i_cmd,
+
+    input logic [GROUPS-1:0] i_env_enable,
 
     // Read stage
     output logic     [ ADDR_W-1:0] o_rd_meter,
@@ -57,6 +60,8 @@ module hm_meter_stage
     output gate_res_t o_gate
 );
 
+  localparam int unsigned BANK_W = $clog2(ENV_RANKS);
+
   // OP CLASSES AT THE READ STAGE
   logic                    desc_use;
   logic                    sweep_use;
@@ -65,6 +70,7 @@ module hm_meter_stage
   logic                    host_op_ok;
   logic                    host_idx_ok;
   logic                    host_range_ok;
+  logic                    host_env_ok;
   cmd_err_e                host_err;
   logic                    host_ok;
   logic                    rd_commit;
@@ -100,8 +106,19 @@ module hm_meter_stage
   // The host interface checks these too; a refused command changes nothing
   assign host_range_ok = (i_cmd.op != CMD_COMMIT) || ((cmd_cfg.cir <= RATE_MAX)
       && (cmd_cfg.eir <= RATE_MAX) && (cmd_cfg.cbs <= BURST_MAX) && (cmd_cfg.ebs <= BURST_MAX));
+  // A member of an enabled group must stay in the CIR/EIR mode with rates
+  // the envelope saturation allows
+  logic cmd_member;
+  logic env_rates_ok;
+
+  assign cmd_member = host_idx_ok && i_env_enable[GROUP_W'(32'(i_cmd.index)>>BANK_W)];
+  assign env_rates_ok = (cmd_cfg.mode == MODE_MEF)
+      && ((cmd_cfg.cir == '0) || (cmd_cfg.cir >= ENV_RATE_MIN))
+      && ((cmd_cfg.eir == '0) || (cmd_cfg.eir >= ENV_RATE_MIN));
+  assign host_env_ok = (i_cmd.op != CMD_COMMIT) || !cmd_member || env_rates_ok;
+
   assign host_err = !host_op_ok ? CERR_OP : !host_idx_ok ? CERR_INDEX
-                  : !host_range_ok ? CERR_RANGE : CERR_NONE;
+                  : !(host_range_ok && host_env_ok) ? CERR_RANGE : CERR_NONE;
   assign host_ok = host_mine && (host_err == CERR_NONE);
 
   assign rd_commit = host_ok && (i_cmd.tbl == TBL_METER_CFG) && (i_cmd.op == CMD_COMMIT);
@@ -119,6 +136,16 @@ module hm_meter_stage
   assign rd_colorable = desc_use && !i_sid.ecc_err && !i_flt.ecc_err && !i_flt.sdu_fail
       && !i_flt.blocked;
 
+  // Host ops on the envelope tables read the group rows for the envelope
+  logic               env_host;
+  logic [GROUP_W-1:0] env_group;
+
+  assign env_host = i_op.valid && (i_op.kind == OP_HOST)
+      && (((i_cmd.tbl == TBL_ENV_CFG) && (32'(i_cmd.index) < GROUPS))
+      || ((i_cmd.tbl == TBL_ENV_ST) && (32'(i_cmd.index) < 2 * GROUPS)));
+  assign env_group = (i_cmd.tbl == TBL_ENV_CFG) ? GROUP_W'(i_cmd.index)
+      : GROUP_W'(32'(i_cmd.index) >> 1);
+
   always_comb begin
     if (i_op.kind == OP_DESC) begin
       rd_meter = ADDR_W'(i_flt.meter_id);
@@ -130,8 +157,8 @@ module hm_meter_stage
   end
 
   assign o_rd_meter = rd_meter;
-  assign o_rd_grp = rd_cfg_op;
-  assign o_rd_group = GROUP_W'(32'(rd_meter) >> $clog2(ENV_RANKS));
+  assign o_rd_grp = rd_cfg_op || env_host;
+  assign o_rd_group = env_host ? env_group : GROUP_W'(32'(rd_meter) >> BANK_W);
   assign o_rd_st_op = rd_st_op;
   assign o_host = host_mine;
   assign o_host_err = host_err;

@@ -23,11 +23,6 @@ module hm_meter_wb
     input logic       [ADDR_W-1:0] i_cfg_meter,
     input logic                    i_fix_cfg,    // corrected configuration row to write
 
-    // Gate stage
-    input  logic              i_pre_st_op,
-    input  logic [ADDR_W-1:0] i_pre_meter,
-    output logic              o_pre_latch,
-
     // Write-back stage
     input logic                      i_st_op,
     input logic                      i_commit,
@@ -44,6 +39,11 @@ module hm_meter_wb
     input logic                      i_latch_set,
     input meter_cfg_t                i_cmt_cfg,
     input logic       [         1:0] i_inject,
+
+    // Envelope
+    input logic     [ENV_RANKS-1:0] i_lane_event,    // lane k from stage S_LANE + k
+    input mtr_res_t                 i_env_mtr,       // stage S_ENV_RES
+    input logic                     i_env_mtr_valid,
 
     // RAM write ports
     output logic                 o_init_wr,
@@ -94,23 +94,6 @@ module hm_meter_wb
       host_err_r <= CERR_NONE;
     end else if (i_host) begin
       host_err_r <= i_host_err;
-    end
-  end
-
-  // MARK-ALL-RED LATCHES
-  logic latch_q[METERS];
-  logic snoop_latch;
-
-  assign snoop_latch = i_st_op && i_pre_st_op && (i_meter == i_pre_meter);
-  assign o_pre_latch = snoop_latch ? i_latch : latch_q[i_pre_meter];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int m = 0; m < METERS; m++) begin
-        latch_q[m] <= 1'b0;
-      end
-    end else if (i_st_op) begin
-      latch_q[i_meter] <= i_latch;
     end
   end
 
@@ -226,11 +209,14 @@ module hm_meter_wb
       for (int s = S_RES + 1; s <= S_OUT; s++) begin
         rsp_vld_r[s]  <= rsp_vld_r[s-1];
         mark_red_r[s] <= mark_red_r[s-1];
+        if ((s > S_LANE) && (s <= S_LANE + ENV_RANKS)) begin
+          mark_red_r[s] <= mark_red_r[s-1] || i_lane_event[s-S_LANE-1];
+        end
       end
       for (int s = S_RES + 1; s <= S_ENV_RES; s++) begin
         mtr_r[s] <= mtr_r[s-1];
       end
-      mtr_out_r <= mtr_r[S_ENV_RES];
+      mtr_out_r <= i_env_mtr_valid ? i_env_mtr : mtr_r[S_ENV_RES];
     end
   end
 
@@ -275,8 +261,31 @@ module hm_meter_wb
   assert property (@(posedge i_clk) o_rsp.valid |=> !o_rsp.valid);
   a_rsp_zero_idle :
   assert property (@(posedge i_clk) !o_rsp.valid |-> (o_rsp == '0));
-  a_latch_stored :
-  assert property (@(posedge i_clk) i_latch_set |=> latch_q[$past(i_meter)]);
+  // The delayed outputs against their values at the write-back, once the
+  // reset has passed through the delay
+  logic     [5:0] settled_q;
+  mtr_res_t       verdict_res;
+
+  assign verdict_res = mtr_r[S_RES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_q <= '0;
+    end else if (32'(settled_q) <= S_OUT - S_WB) begin
+      settled_q <= settled_q + 6'd1;
+    end
+  end
+
+  a_verdict_delayed :
+  assert property (@(posedge i_clk)
+    ((32'(settled_q) > S_OUT - S_WB) && !$past(i_env_mtr_valid))
+        |-> (o_mtr == $past(verdict_res, S_OUT - S_RES)));
+  a_env_verdict :
+  assert property (@(posedge i_clk)
+    ((32'(settled_q) > S_OUT - S_WB) && $past(i_env_mtr_valid)) |-> (o_mtr == $past(i_env_mtr)));
+  a_rsp_delayed :
+  assert property (@(posedge i_clk)
+    (32'(settled_q) > S_OUT - S_WB) |-> (o_rsp == $past(rsp_nxt, S_OUT - S_WB)));
   a_latch_set_needs_red :
   assert property (@(posedge i_clk)
     i_latch_set |-> (i_metered && (i_color == COLOR_RED) && i_latch));

@@ -50,6 +50,7 @@ rtl/hm_meter_bucket.sv
 rtl/hm_meter_fwd.sv
 rtl/hm_meter_stage.sv
 rtl/hm_meter_cfg.sv
+rtl/hm_meter_latch.sv
 rtl/hm_meter_ecc.sv
 rtl/hm_meter_carry.sv
 rtl/hm_meter_wb.sv
