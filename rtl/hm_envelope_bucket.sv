@@ -24,17 +24,11 @@ module hm_envelope_bucket
     output logic                    o_covered
 );
 
-  // Signed work width: o + Pn stays below 2^66, limits and caps below 2^62
-  localparam int unsigned SW = ENV_OFFER_W + 2;
+  localparam int unsigned SW = ENV_WORK_W;
 
-  typedef struct packed {
-    logic [SW-1:0] sum;
-    logic [SW-1:0] carry;
-  } redundant_t;
-
-  function automatic redundant_t csa(logic [SW-1:0] a, logic [SW-1:0] b, logic [SW-1:0] c,
-                                     logic cin);
-    redundant_t r;
+  function automatic env_redundant_t csa(logic [SW-1:0] a, logic [SW-1:0] b, logic [SW-1:0] c,
+                                         logic cin);
+    env_redundant_t r;
     r.sum = a ^ b ^ c;
     r.carry = ((a & b) | (a & c) | (b & c)) << 1;
     r.carry[0] = cin;
@@ -43,7 +37,7 @@ module hm_envelope_bucket
 
   function automatic logic [SW-1:0] add3(logic [SW-1:0] a, logic [SW-1:0] b, logic [SW-1:0] c,
                                          logic cin);
-    redundant_t r;
+    env_redundant_t r;
     r = csa(a, b, c, cin);
     return r.sum + r.carry;
   endfunction
@@ -51,18 +45,18 @@ module hm_envelope_bucket
   // TERMS WITHOUT THE BUCKET
   // Offers, caps and limits are exact within ENV_OFFER_W (products arrive
   // saturated at 2^61 and D at 2^51 - 1), so nothing here saturates.
-  logic       [         SW-1:0] offer;
-  logic       [         SW-1:0] take;
-  logic       [         SW-1:0] limit;
-  logic       [         SW-1:0] next_base;
-  logic       [         SW-1:0] next_cap;
-  logic       [         SW-1:0] charge;
-  redundant_t                   pass_terms;  // o + Pn - L
-  redundant_t                   take_terms;  // o + Pn - L - Cn
-  logic       [ENV_OFFER_W-1:0] base_take;  // min(Pn, Cn)
-  logic                         limit_covers;  // L >= T
-  logic       [         SW-1:0] limit_charged;  // L - T
-  logic       [         SW-1:0] limit_clamped;  // min(L, T)
+  logic           [         SW-1:0] offer;
+  logic           [         SW-1:0] take;
+  logic           [         SW-1:0] limit;
+  logic           [         SW-1:0] next_base;
+  logic           [         SW-1:0] next_cap;
+  logic           [         SW-1:0] charge;
+  env_redundant_t                   pass_terms;  // o + Pn - L
+  env_redundant_t                   take_terms;  // o + Pn - L - Cn
+  logic           [ENV_OFFER_W-1:0] base_take;  // min(Pn, Cn)
+  logic                             limit_covers;  // L >= T
+  logic           [         SW-1:0] limit_charged;  // L - T
+  logic           [         SW-1:0] limit_clamped;  // min(L, T)
 
   assign offer = SW'(i_offer);
   assign take = SW'(i_take);
