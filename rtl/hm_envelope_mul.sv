@@ -88,16 +88,21 @@ module hm_envelope_mul
   for (genvar p = 0; p < PRODUCTS; p++) begin : g_check
     logic [  P_FULL_W-1:0] exact;
     logic [ENV_PROD_W-1:0] expected;
+    logic [ENV_PROD_W-1:0] expected_q[3];
 
     assign exact = P_FULL_W'(rate[p]) * P_FULL_W'(i_elapsed);
     assign expected = (exact > P_FULL_W'(ENV_PROD_MAX)) ? ENV_PROD_MAX : ENV_PROD_W'(exact);
 
+    always @(posedge i_clk) begin
+      expected_q[0] <= expected;
+      expected_q[1] <= expected_q[0];
+      expected_q[2] <= expected_q[1];
+    end
+
     a_saturated_exact :
     assert property (@(posedge i_clk) g_product[p].prod_r <= ENV_PROD_MAX);
     a_product :
-    assert property (@(posedge i_clk) (filled == 2'd3) |-> (g_product[p].prod_r == $past(
-        expected, 3
-    )));
+    assert property (@(posedge i_clk) (filled == 2'd3) |-> (g_product[p].prod_r == expected_q[2]));
   end
 `endif
 
