@@ -71,21 +71,37 @@ module hm_envelope_wave
   env_member_t [  ENV_RANKS-1:0] members_r    [ S_MUL:S_WB];
   logic                          cf0_r        [ S_MUL:S_WB];
 
+  // The inputs are the registers of the product stage
+  always_comb begin
+    st_r[S_MUL] = i_st;
+    desc_r[S_MUL] = i_desc;
+    colorable_r[S_MUL] = i_colorable;
+    ecc_r[S_MUL] = i_ecc_err;
+    env_r[S_MUL] = i_env;
+    member_r[S_MUL] = i_member;
+    mode_r[S_MUL] = i_mode;
+    zero_r[S_MUL] = i_zero;
+    new_limit_r[S_MUL] = i_new_limit;
+    huge_r[S_MUL] = i_huge;
+    fresh_r[S_MUL] = i_fresh;
+    in_yellow_r[S_MUL] = i_color_aware && i_dei;
+    drop_yellow_r[S_MUL] = i_drop_yellow;
+    mark_red_r[S_MUL] = i_mark_red_en;
+    members_r[S_MUL] = i_members;
+    cf0_r[S_MUL] = i_cf0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = S_MUL; s <= S_WB; s++) begin
+      for (int s = S_MUL + 1; s <= S_WB; s++) begin
         st_r[s]   <= 1'b0;
         desc_r[s] <= 1'b0;
         ecc_r[s]  <= 1'b0;
       end
-      for (int s = S_MUL; s <= S_PRE; s++) begin
+      for (int s = S_MUL + 1; s <= S_PRE; s++) begin
         colorable_r[s] <= 1'b0;
       end
     end else begin
-      st_r[S_MUL] <= i_st;
-      desc_r[S_MUL] <= i_desc;
-      colorable_r[S_MUL] <= i_colorable;
-      ecc_r[S_MUL] <= i_ecc_err;
       for (int s = S_MUL + 1; s <= S_WB; s++) begin
         st_r[s]   <= st_r[s-1];
         desc_r[s] <= desc_r[s-1];
@@ -98,18 +114,6 @@ module hm_envelope_wave
   end
 
   always_ff @(posedge i_clk) begin
-    env_r[S_MUL] <= i_env;
-    member_r[S_MUL] <= i_member;
-    mode_r[S_MUL] <= i_mode;
-    zero_r[S_MUL] <= i_zero;
-    new_limit_r[S_MUL] <= i_new_limit;
-    huge_r[S_MUL] <= i_huge;
-    fresh_r[S_MUL] <= i_fresh;
-    in_yellow_r[S_MUL] <= i_color_aware && i_dei;
-    drop_yellow_r[S_MUL] <= i_drop_yellow;
-    mark_red_r[S_MUL] <= i_mark_red_en;
-    members_r[S_MUL] <= i_members;
-    cf0_r[S_MUL] <= i_cf0;
     for (int s = S_MUL + 1; s <= S_WB; s++) begin
       env_r[s] <= env_r[s-1];
       member_r[s] <= member_r[s-1];
