@@ -13,9 +13,7 @@ package hm_envelope_pkg;
   localparam int unsigned ENV_RATE_EIR = 2;
   localparam int unsigned ENV_RATE_EIR_MAX = 3;
   localparam logic [ENV_PROD_W-1:0] ENV_PROD_MAX = ENV_PROD_W'(1) << ENV_PRODUCT_LOG2;
-  localparam logic [ENV_ELAPSED_W-1:0] ENV_ELAPSED_MAX = '1;
   localparam int unsigned ENV_WORK_W = ENV_OFFER_W + 2;  // signed sums of offers and limits
-  localparam int unsigned ENV_OLDER_LOG2 = REBASE_LOG2;  // older-frame window, 2^20 ns
 
   // Carry-save pair of the bucket stage
   typedef struct packed {
