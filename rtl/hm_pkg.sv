@@ -461,7 +461,6 @@ package hm_pkg;
   // Meters 4e to 4e + 3 form group e, member k has rank 4 - k
   localparam int unsigned ENV_RANKS = 4;
   localparam int unsigned NUM_ENVELOPES = NUM_METERS / ENV_RANKS;
-  localparam int unsigned ENV_W = 8;
   localparam int unsigned ENV_ELAPSED_W = 51;  // elapsed saturates at 2^51 - 1 ns
   localparam int unsigned ENV_PRODUCT_LOG2 = 61;  // products saturate at 2^61 nano-bits
   localparam logic [RATE_W-1:0] ENV_RATE_MIN = 36'd1_000;  // least nonzero member rate
