@@ -1,6 +1,7 @@
 rtl/hm_pkg.sv
 rtl/hm_gate_pkg.sv
 rtl/hm_meter_pkg.sv
+rtl/hm_envelope_pkg.sv
 rtl/hm_assert_off.sv
 rtl/hm_assert_track.sv
 rtl/hm_ram_read.sv
@@ -55,6 +56,13 @@ rtl/hm_meter_ecc.sv
 rtl/hm_meter_carry.sv
 rtl/hm_meter_wb.sv
 rtl/hm_meter.sv
+rtl/hm_envelope_time.sv
+rtl/hm_envelope_mul.sv
+rtl/hm_envelope_bucket.sv
+rtl/hm_envelope_wave.sv
+rtl/hm_envelope_cfg.sv
+rtl/hm_envelope_state.sv
+rtl/hm_envelope.sv
 rtl/hm_sweep.sv
 rtl/hm_seqrec_pkg.sv
 rtl/hm_seqrec_tick.sv

@@ -122,15 +122,16 @@ module hm_psfp
   localparam int unsigned RST_FILTER = 3;
   localparam int unsigned RST_GATE = 4;
   localparam int unsigned RST_METER = 5;
-  localparam int unsigned RST_SWEEP = 6;
-  localparam int unsigned RST_ACTION = 7;
-  localparam int unsigned RST_ATS = 8;
-  localparam int unsigned RST_SEQREC = 9;
-  localparam int unsigned RST_STATS = 10;
-  localparam int unsigned RST_SCRUB = 11;
-  localparam int unsigned RST_ECC_LOG = 12;
-  localparam int unsigned RST_CSR = 13;
-  localparam int unsigned NUM_RST = 14;
+  localparam int unsigned RST_ENVELOPE = 6;
+  localparam int unsigned RST_SWEEP = 7;
+  localparam int unsigned RST_ACTION = 8;
+  localparam int unsigned RST_ATS = 9;
+  localparam int unsigned RST_SEQREC = 10;
+  localparam int unsigned RST_STATS = 11;
+  localparam int unsigned RST_SCRUB = 12;
+  localparam int unsigned RST_ECC_LOG = 13;
+  localparam int unsigned RST_CSR = 14;
+  localparam int unsigned NUM_RST = 15;
 
   logic               rst_next_n;
   logic [NUM_RST-1:0] unit_rst_n;
@@ -170,6 +171,20 @@ module hm_psfp
   flt_res_t           flt_mtr;
   gate_res_t          gate_mtr;
   mtr_res_t           mtr_mtr;
+
+  // ENVELOPES
+  logic [ENVELOPES-1:0]                    env_enable;
+  meter_cfg_t [ENV_RANKS-1:0]              grp_cfg;
+  logic [ENV_RANKS-1:0]                    grp_cfg_bad;
+  logic                                    mtr_commit;
+  logic                                    env_member;
+  logic [hm_meter_pkg::CHARGE_W-1:0]       mtr_charge;
+  logic                                    mtr_colored;
+  logic [METERS-1:0]                       mtr_latch;
+  logic [ENV_RANKS-1:0]                    env_latch_set;
+  logic [ENV_RANKS-1:0][METER_W-1:0]       env_latch_meter;
+  mtr_res_t                                env_mtr;
+  logic                                    env_mtr_valid;
   op_t                op_act;
   logic               act_pass;
   ats_res_t           ats_res;
@@ -345,7 +360,48 @@ module hm_psfp
     .o_mtr          (mtr_mtr),
     .o_rsp          (rsp[3]),
     .o_ecc          (ecc_evt[3]),
-    .o_evt_mark_red (evt_mark_red)
+    .o_evt_mark_red (evt_mark_red),
+    .i_env_enable     (env_enable),
+    .o_grp_cfg        (grp_cfg),
+    .o_grp_cfg_bad    (grp_cfg_bad),
+    .o_mtr_commit     (mtr_commit),
+    .i_env_member     (env_member),
+    .o_charge         (mtr_charge),
+    .o_colored        (mtr_colored),
+    .o_latch          (mtr_latch),
+    .i_env_latch_set  (env_latch_set),
+    .i_env_latch_meter(env_latch_meter),
+    .i_env_mtr        (env_mtr),
+    .i_env_mtr_valid  (env_mtr_valid)
+  );
+
+  hm_envelope #(
+    .METERS(METERS)
+  ) u_envelope (
+    .i_clk         (i_clk),
+    .i_rst_n       (unit_rst_n[RST_ENVELOPE]),
+    .i_init_busy   (init_busy),
+    .i_init_idx    (init_idx),
+    .i_env_jump    (env_jump),
+    .i_env_window  (env_window),
+    .i_op          (op_flt),
+    .i_sid         (sid_flt),
+    .i_flt         (flt_flt),
+    .i_cmd         (cmd),
+    .i_grp_cfg     (grp_cfg),
+    .i_grp_cfg_bad (grp_cfg_bad),
+    .i_mtr_commit  (mtr_commit),
+    .i_charge      (mtr_charge),
+    .i_colored     (mtr_colored),
+    .i_latch       (mtr_latch),
+    .o_latch_set   (env_latch_set),
+    .o_latch_meter (env_latch_meter),
+    .o_enable      (env_enable),
+    .o_member      (env_member),
+    .o_mtr         (env_mtr),
+    .o_mtr_valid   (env_mtr_valid),
+    .o_rsp         (rsp[5]),
+    .o_ecc         (ecc_evt[5])
   );
 
   hm_sweep #(
@@ -454,11 +510,6 @@ module hm_psfp
     .o_req      (scrub_req),
     .o_index    (scrub_index)
   );
-
-  // The scrubber reports through the units it visits, so its source and
-  // response stay idle
-  assign ecc_evt[5] = '0;
-  assign rsp[5] = '0;
 
   hm_ecc_log #(
     .SOURCES(NUM_ECC_SRC)
