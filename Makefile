@@ -129,7 +129,7 @@ synth:
 # Every block is laid out on its own from the same configuration and
 # constraints (syn/config.mk, syn/hm_psfp.sdc). A block with parameters here
 # is laid out at reduced table sizes, see syn/README.rst.
-PNR_BLOCKS ?= hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_ingress hm_sid hm_gate hm_seqrec hm_ats
+PNR_BLOCKS ?= hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_envelope hm_ingress hm_sid hm_gate hm_seqrec hm_ats
 PNR_PARAMS_hm_gate = GATES=16
 PNR_DIR = $(BUILD)/pnr
 PNR_CORES ?= 4
@@ -157,7 +157,7 @@ pnr-report:
 # of the top level goes with each of them. hm_sweep has two instances of
 # different sizes and stays in the logic of the top level. The worst path
 # between every pair of units goes to unit_paths.rpt.
-PNR_TOP_UNITS ?= hm_action hm_csr hm_filter hm_stats hm_meter hm_ingress hm_sid hm_gate hm_seqrec
+PNR_TOP_UNITS ?= hm_action hm_csr hm_filter hm_stats hm_meter hm_envelope hm_ingress hm_sid hm_gate hm_seqrec
 
 pnr-top:
 	NUM_CORES=$(PNR_CORES) PNR_UNIT_PATHS=1 PNR_UNITS="$(PNR_TOP_UNITS)" \
