@@ -536,7 +536,7 @@ module tb_top;
     cp_op: coverpoint op {bins op[] = {[CMD_READ : CMD_RESET]};}
     cp_table: coverpoint tbl {
       bins tbl[] = {[TBL_SID_WAY : TBL_METER_CNT], [TBL_SEQ_MAP : TBL_ATS_CNT]};
-      bins refused[] = {[TBL_GATE_WIN : TBL_GATE_ENG], [5'd24 : 5'd31]};
+      bins refused[] = {[TBL_GATE_WIN : TBL_GATE_ENG], [TBL_ENV_ST + 1 : 5'd31]};
     }
     cp_err: coverpoint err {bins err[] = {[CERR_NONE : CERR_TOO_LATE]};}
   endgroup

@@ -648,7 +648,7 @@ task automatic ats_cmd_errors();
   ats_cfg_t              c;
   ats_cfg_t              good;
   logic     [DATA_W-1:0] rdata;
-  simple_cmd(CMD_READ, table_e'(5'd24), 0, '0, 32, CERR_TABLE);
+  simple_cmd(CMD_READ, table_e'(TBL_ENV_ST + 1), 0, '0, 32, CERR_TABLE);
   simple_cmd(CMD_COMMIT, TBL_ATS_CFG, 0, '0, 32, CERR_OP);
   simple_cmd(CMD_RESET, TBL_ATS_CFG, 0, '0, 32, CERR_OP);
   simple_cmd(CMD_WRITE, TBL_ATS_ST, 0, '0, 32, CERR_OP);

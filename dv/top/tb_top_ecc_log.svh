@@ -190,7 +190,7 @@ task automatic test_ecc_log();
 
   // Log-only and unused table codes take no command
   for (int code = TBL_GATE_WIN; code < 32; code++) begin
-    if (code <= TBL_GATE_ENG || code > TBL_ATS_CNT) begin
+    if (code <= TBL_GATE_ENG || code > TBL_ENV_ST) begin
       simple_cmd(CMD_READ, table_e'(code), 0, '0, 32, CERR_TABLE);
     end
   end

@@ -228,7 +228,7 @@ task automatic host_run_cmd(input cmd_op_e op, input table_e tbl, input int unsi
   err = cmd_err_e'(status[6:4]);
   command_cover.sample(op, tbl, err);
   if (tbl inside {[TBL_SEQ_MAP : TBL_SEQ_CNT]}) seq_command_cover.sample(tbl, err);
-  if (tbl inside {[TBL_ATS_CFG : TBL_ATS_CNT], 5'd24}) begin
+  if (tbl inside {[TBL_ATS_CFG : TBL_ATS_CNT], TBL_ENV_ST + 1}) begin
     ats_command_cover.sample(ats_cmd_case(op, tbl, index, err));
   end
   check(!status[0], "command still busy after its held read");

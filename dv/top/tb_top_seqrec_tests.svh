@@ -36,7 +36,7 @@ task automatic test_seq_commands();
   start_block();
 
   // Table, op and index
-  simple_cmd(CMD_READ, table_e'(5'd24), 0, '0, 32, CERR_TABLE);
+  simple_cmd(CMD_READ, table_e'(TBL_ENV_ST + 1), 0, '0, 32, CERR_TABLE);
   simple_cmd(CMD_READ, table_e'(5'd31), 0, '0, 32, CERR_TABLE);
   simple_cmd(CMD_COMMIT, TBL_SEQ_MAP, 0, '0, 32, CERR_OP);
   simple_cmd(CMD_CLEAR, TBL_SEQ_CFG, 0, '0, 32, CERR_OP);
