@@ -50,23 +50,35 @@ module fv_hm_meter
   hm_meter #(
       .METERS(METERS)
   ) u_dut (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_init_busy   (init_busy),
-      .i_init_idx    (init_idx),
-      .i_op          (op),
-      .i_sid         (i_sid),
-      .i_flt         (i_flt),
-      .i_gate        (i_gate),
-      .i_cmd         (i_cmd),
-      .o_op          (out_op),
-      .o_sid         (out_sid),
-      .o_flt         (out_flt),
-      .o_gate        (out_gate),
-      .o_mtr         (out_mtr),
-      .o_rsp         (rsp),
-      .o_ecc         (),
-      .o_evt_mark_red(mark_red)
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_init_busy      (init_busy),
+      .i_init_idx       (init_idx),
+      .i_op             (op),
+      .i_sid            (i_sid),
+      .i_flt            (i_flt),
+      .i_gate           (i_gate),
+      .i_cmd            (i_cmd),
+      .o_op             (out_op),
+      .o_sid            (out_sid),
+      .o_flt            (out_flt),
+      .o_gate           (out_gate),
+      .o_mtr            (out_mtr),
+      .o_rsp            (rsp),
+      .o_ecc            (),
+      .o_evt_mark_red   (mark_red),
+      .i_env_enable     ('0),
+      .o_grp_cfg        (),
+      .o_grp_cfg_bad    (),
+      .o_mtr_commit     (),
+      .i_env_member     (1'b0),
+      .o_charge         (),
+      .o_colored        (),
+      .o_latch          (),
+      .i_env_latch_set  ('0),
+      .i_env_latch_meter('0),
+      .i_env_mtr        ('0),
+      .i_env_mtr_valid  (1'b0)
   );
 
   // PROBES
@@ -89,9 +101,9 @@ module fv_hm_meter
   assign st_we = u_dut.u_st_ram.i_we;
   assign st_waddr = u_dut.u_st_ram.i_waddr;
   assign st_wdata = meter_state_t'(u_dut.u_st_ram.i_wdata[ST_W-1:0]);
-  assign cfg_we = u_dut.u_cfg_ram.i_we;
-  assign cfg_waddr = u_dut.u_cfg_ram.i_waddr;
-  assign cfg_wdata = meter_cfg_t'(u_dut.u_cfg_ram.i_wdata[CFG_W-1:0]);
+  assign cfg_we = u_dut.cfg_we;
+  assign cfg_waddr = u_dut.cfg_waddr;
+  assign cfg_wdata = meter_cfg_t'(u_dut.cfg_wrow[CFG_W-1:0]);
   assign used_t = u_dut.u_time.t_prev;
   assign used_c = 64'(u_dut.u_bucket.x);
   assign used_e = 64'(u_dut.u_bucket.y);

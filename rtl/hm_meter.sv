@@ -3,7 +3,8 @@ module hm_meter
   import hm_pkg::*;
   import hm_meter_pkg::*;
 #(
-    parameter int unsigned METERS = NUM_METERS
+    parameter int unsigned METERS = NUM_METERS,
+    localparam int unsigned ENVELOPES = (METERS + ENV_RANKS - 1) / ENV_RANKS
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -21,19 +22,36 @@ module hm_meter
     output mtr_res_t                o_mtr,
     output cmd_rsp_t                o_rsp,
     output ecc_rep_t                o_ecc,
-    output logic                    o_evt_mark_red
+    output logic                    o_evt_mark_red,
+
+    // Envelope
+    input  logic       [ENVELOPES-1:0]              i_env_enable,
+    output meter_cfg_t [ENV_RANKS-1:0]              o_grp_cfg,          // stage 19
+    output logic       [ENV_RANKS-1:0]              o_grp_cfg_bad,      // stage 19
+    output logic                                    o_mtr_commit,       // stage 19
+    input  logic                                    i_env_member,       // stage 19
+    output logic       [ CHARGE_W-1:0]              o_charge,           // stage 23
+    output logic                                    o_colored,          // stage 23
+    output logic       [   METERS-1:0]              o_latch,
+    input  logic       [ENV_RANKS-1:0]              i_env_latch_set,    // lane k at stage 28 + k
+    input  logic       [ENV_RANKS-1:0][METER_W-1:0] i_env_latch_meter,
+    input  mtr_res_t                                i_env_mtr,          // stage 32
+    input  logic                                    i_env_mtr_valid     // stage 32
 );
 
   localparam int unsigned ADDR_W = (METERS > 1) ? $clog2(METERS) : 1;
+  localparam int unsigned GROUPS = ENVELOPES;
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
-  if (S_PRE != ST_GATE_OUT || S_OUT != ST_MTR_OUT) begin : g_stage_check
+  if (S_PRE != ST_GATE_OUT || S_BKT != ST_ENV_FIRST || S_RES > S_ENV_RES) begin : g_stage_check
     $error("meter stages do not line up with the pipeline stages of hm_pkg");
   end
 
   // OP CLASSES AND STAGE FLAGS
   logic                                   rd_st_op;
-  logic                                   rd_cfg_op;
   logic       [   ADDR_W-1:0]             rd_meter;
+  logic                                   rd_grp;
+  logic       [  GROUP_W-1:0]             rd_group;
   logic                                   host_mine;
   cmd_err_e                               host_err;
   logic                                   host_write;
@@ -59,8 +77,10 @@ module hm_meter
   logic       [  LIMIT_W-1:0]             cmt_ebs_nb;
 
   hm_meter_stage #(
-      .METERS(METERS),
-      .ADDR_W(ADDR_W)
+      .METERS (METERS),
+      .ADDR_W (ADDR_W),
+      .GROUPS (GROUPS),
+      .GROUP_W(GROUP_W)
   ) u_stage (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -69,9 +89,11 @@ module hm_meter
       .i_flt       (i_flt),
       .i_gate      (i_gate),
       .i_cmd       (i_cmd),
+      .i_env_enable(i_env_enable),
       .o_rd_meter  (rd_meter),
+      .o_rd_grp    (rd_grp),
+      .o_rd_group  (rd_group),
       .o_rd_st_op  (rd_st_op),
-      .o_rd_cfg_op (rd_cfg_op),
       .o_host      (host_mine),
       .o_host_err  (host_err),
       .o_host_write(host_write),
@@ -103,7 +125,6 @@ module hm_meter
 
   // RAMS
   logic [ ST_ROW_W-1:0] st_rdata;
-  logic [CFG_ROW_W-1:0] cfg_rdata;
   logic                 init_wr;
   logic                 st_we;
   logic [   ADDR_W-1:0] st_waddr;
@@ -127,21 +148,6 @@ module hm_meter
       .i_wmask('1)
   );
 
-  hm_ram_2p #(
-      .DEPTH(METERS),
-      .WIDTH(CFG_ROW_W)
-  ) u_cfg_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_re   (rd_cfg_op),
-      .i_raddr(rd_meter),
-      .o_rdata(cfg_rdata),
-      .i_we   (cfg_we),
-      .i_waddr(cfg_waddr),
-      .i_wdata(cfg_wrow),
-      .i_wmask('1)
-  );
-
   // DECODE
   meter_state_t dec_st;
   logic         dec_st_corr;
@@ -158,16 +164,6 @@ module hm_meter
       .o_data  (dec_st),
       .o_corr  (dec_st_corr),
       .o_uncorr(dec_st_uncorr)
-  );
-
-  hm_ecc_dec #(
-      .DATA_W(CFG_W)
-  ) u_cfg_dec (
-      .i_data  (cfg_rdata[CFG_W-1:0]),
-      .i_code  (cfg_rdata[CFG_W+:CFG_CODE_W]),
-      .o_data  (dec_cfg),
-      .o_corr  (dec_cfg_corr),
-      .o_uncorr(dec_cfg_uncorr)
   );
 
   // WRITE-BACK BUS
@@ -212,6 +208,38 @@ module hm_meter
       older_t[k] = t_r[S_MUL+k];
     end
   end
+
+  // CONFIGURATION BANKS
+  meter_cfg_t [ENV_RANKS-1:0] grp_cfg;
+  logic       [ENV_RANKS-1:0] grp_cfg_bad;
+
+  hm_meter_cfg #(
+      .METERS (METERS),
+      .ADDR_W (ADDR_W),
+      .GROUPS (GROUPS),
+      .GROUP_W(GROUP_W),
+      .OLDER  (S_WB - S_DEC)
+  ) u_cfg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rd_re       (rd_grp),
+      .i_rd_group    (rd_group),
+      .i_meter       (meter_r[S_DEC]),
+      .i_older_meter (older_meter),
+      .i_older_commit(older_commit),
+      .i_cmt_cfg     (cmt_cfg),
+      .i_inject      (inject),
+      .i_init_wr     (init_wr),
+      .i_init_idx    (i_init_idx),
+      .i_we          (cfg_we),
+      .i_waddr       (cfg_waddr),
+      .i_wrow        (cfg_wrow),
+      .o_dec_cfg     (dec_cfg),
+      .o_dec_corr    (dec_cfg_corr),
+      .o_dec_uncorr  (dec_cfg_uncorr),
+      .o_grp_cfg     (grp_cfg),
+      .o_grp_bad     (grp_cfg_bad)
+  );
 
   hm_meter_fwd #(
       .ADDR_W(ADDR_W),
@@ -377,15 +405,70 @@ module hm_meter
       .o_charge  (charge)
   );
 
+  // MARK-ALL-RED LATCHES
+  logic                 pre_latch;
+  logic                 pre_lane;
+  logic                 clear_bkt_r;
+  logic                 latch_set;
+  logic [ENV_RANKS-1:0] lane_event;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_bkt_r <= 1'b0;
+    end else begin
+      clear_bkt_r <= st_op_r[S_PRE] && clear;
+    end
+  end
+
+  hm_meter_latch #(
+      .METERS(METERS),
+      .ADDR_W(ADDR_W)
+  ) u_latch (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_pre_meter (meter_r[S_PRE]),
+      .o_pre_latch (pre_latch),
+      .o_pre_lane  (pre_lane),
+      .i_bkt_clear (clear_bkt_r),
+      .i_bkt_meter (meter_r[S_BKT]),
+      .i_wb_set    (latch_set),
+      .i_wb_meter  (wb_meter),
+      .i_lane_set  (i_env_latch_set),
+      .i_lane_meter(i_env_latch_meter),
+      .o_latch     (o_latch),
+      .o_lane_event(lane_event)
+  );
+
+  // ENVELOPE MEMBERS
+  // A member's own row is stepped and refilled but never colored or charged
+  logic member_r[S_MUL:S_PRE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = S_MUL; s <= S_PRE; s++) begin
+        member_r[s] <= 1'b0;
+      end
+    end else begin
+      member_r[S_MUL] <= i_env_member;
+      for (int s = S_MUL + 1; s <= S_PRE; s++) begin
+        member_r[s] <= member_r[s-1];
+      end
+    end
+  end
+
+  assign o_grp_cfg = grp_cfg;
+  assign o_grp_cfg_bad = grp_cfg_bad;
+  assign o_mtr_commit = commit_r[S_TIME];
+  assign o_charge = charge;
+  assign o_colored = color_ok && i_gate.pass && !i_gate.ecc_err;
+
   // BUCKET STEP
-  logic   pre_latch;
   logic   pre_colored;
   logic   metered;
   color_e color;
   logic   drop;
-  logic   latch_set;
 
-  assign pre_colored = color_ok && !reinit[S_PRE] && !hold[S_PRE] && i_gate.pass && !i_gate.ecc_err;
+  assign pre_colored = o_colored && !reinit[S_PRE] && !hold[S_PRE] && !member_r[S_PRE];
 
   hm_meter_bucket #(
       .LIMIT_W (LIMIT_W),
@@ -418,6 +501,7 @@ module hm_meter
       .i_c          (pre_c),
       .i_e          (pre_e),
       .i_latch      (pre_latch),
+      .i_lane       (pre_lane),
       .o_c          (wb_c),
       .o_e          (wb_e),
       .o_latch      (wb_latch),
@@ -434,46 +518,46 @@ module hm_meter
       .METERS(METERS),
       .ADDR_W(ADDR_W)
   ) u_wb (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init_busy   (i_init_busy),
-      .i_init_idx    (i_init_idx),
-      .i_host        (host_mine),
-      .i_host_err    (host_err),
-      .i_cfg_read    (rd_cfg_read),
-      .i_st_read     (rd_st_read),
-      .i_desc        (desc_use),
-      .i_cfg         (cfg_r),
-      .i_cfg_meter   (meter_r[S_TIME]),
-      .i_fix_cfg     (fix_cfg),
-      .i_pre_st_op   (st_op_r[S_PRE]),
-      .i_pre_meter   (meter_r[S_PRE]),
-      .o_pre_latch   (pre_latch),
-      .i_st_op       (wb_st),
-      .i_commit      (wb_commit),
-      .i_meter       (wb_meter),
-      .i_reinit      (reinit[S_WB]),
-      .i_hold        (hold[S_WB]),
-      .i_c           (wb_c),
-      .i_e           (wb_e),
-      .i_t           (wb_t),
-      .i_latch       (wb_latch),
-      .i_metered     (metered),
-      .i_color       (color),
-      .i_drop        (drop),
-      .i_latch_set   (latch_set),
-      .i_cmt_cfg     (cmt_cfg),
-      .i_inject      (inject),
-      .o_init_wr     (init_wr),
-      .o_st_we       (st_we),
-      .o_st_waddr    (st_waddr),
-      .o_st_wrow     (st_wrow),
-      .o_cfg_we      (cfg_we),
-      .o_cfg_waddr   (cfg_waddr),
-      .o_cfg_wrow    (cfg_wrow),
-      .o_mtr         (o_mtr),
-      .o_rsp         (o_rsp),
-      .o_evt_mark_red(o_evt_mark_red)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init_busy    (i_init_busy),
+      .i_init_idx     (i_init_idx),
+      .i_host         (host_mine),
+      .i_host_err     (host_err),
+      .i_cfg_read     (rd_cfg_read),
+      .i_st_read      (rd_st_read),
+      .i_desc         (desc_use),
+      .i_cfg          (cfg_r),
+      .i_cfg_meter    (meter_r[S_TIME]),
+      .i_fix_cfg      (fix_cfg),
+      .i_st_op        (wb_st),
+      .i_commit       (wb_commit),
+      .i_meter        (wb_meter),
+      .i_reinit       (reinit[S_WB]),
+      .i_hold         (hold[S_WB]),
+      .i_c            (wb_c),
+      .i_e            (wb_e),
+      .i_t            (wb_t),
+      .i_latch        (wb_latch),
+      .i_metered      (metered),
+      .i_color        (color),
+      .i_drop         (drop),
+      .i_latch_set    (latch_set),
+      .i_cmt_cfg      (cmt_cfg),
+      .i_inject       (inject),
+      .i_lane_event   (lane_event),
+      .i_env_mtr      (i_env_mtr),
+      .i_env_mtr_valid(i_env_mtr_valid),
+      .o_init_wr      (init_wr),
+      .o_st_we        (st_we),
+      .o_st_waddr     (st_waddr),
+      .o_st_wrow      (st_wrow),
+      .o_cfg_we       (cfg_we),
+      .o_cfg_waddr    (cfg_waddr),
+      .o_cfg_wrow     (cfg_wrow),
+      .o_mtr          (o_mtr),
+      .o_rsp          (o_rsp),
+      .o_evt_mark_red (o_evt_mark_red)
   );
 
   // ASSERTIONS
@@ -536,6 +620,35 @@ module hm_meter
   a_cfg_sees_commits :
   assert property (@(posedge i_clk)
     (cfg_op_r[S_TIME] && !cfg_bad) |-> (cfg_r == ref_cfg[meter_r[S_TIME]]));
+
+  // The group rows against the same reference copies
+  logic               grp_q      [S_RD+1:S_TIME];
+  logic [GROUP_W-1:0] grp_group_q[S_RD+1:S_TIME];
+
+  always_ff @(posedge i_clk) begin
+    grp_q[S_RD+1] <= rd_grp;
+    grp_group_q[S_RD+1] <= rd_group;
+    for (int s = S_RD + 2; s <= S_TIME; s++) begin
+      grp_q[s] <= grp_q[s-1];
+      grp_group_q[s] <= grp_group_q[s-1];
+    end
+  end
+
+  for (genvar k = 0; k < ENV_RANKS; k++) begin : g_grp_check
+    logic [31:0] grp_meter;
+
+    assign grp_meter = ENV_RANKS * 32'(grp_group_q[S_TIME]) + k;
+
+    a_grp_cfg_sees_commits :
+    assert property (@(posedge i_clk)
+      (grp_q[S_TIME] && (grp_meter < METERS) && !grp_cfg_bad[k])
+          |-> (grp_cfg[k] == ref_cfg[ADDR_W'(grp_meter)]));
+  end
+
+  a_own_row_in_group :
+  assert property (@(posedge i_clk)
+    (cfg_op_r[S_TIME] && !cfg_bad)
+        |-> (grp_cfg[32'(meter_r[S_TIME]) % ENV_RANKS] == cfg_r));
   a_no_init_overlap :
   assert property (@(posedge i_clk) i_init_busy |-> !(wb_st || i_op.valid));
 

@@ -77,6 +77,7 @@ module hm_psfp
 
   localparam int unsigned NUM_RSP = 8;
   localparam int unsigned NUM_ECC_SRC = 8;
+  localparam int unsigned ENVELOPES = METERS / ENV_RANKS;
   // A sweep row refreshes a meter and visits a recovery function, an ATS
   // scheduler and an ATS group
   localparam int unsigned SWEEP_ROWS_MS = (METERS > SEQ_FUNCS) ? METERS : SEQ_FUNCS;
@@ -84,14 +85,16 @@ module hm_psfp
   // Deepest pipeline table, which the scrubber walks
   localparam int unsigned SCRUB_ROWS_SF = (SID_ROWS > FILTERS) ? SID_ROWS : FILTERS;
   localparam int unsigned SCRUB_ROWS_HM = (NUM_STREAMS > SWEEP_ROWS) ? NUM_STREAMS : SWEEP_ROWS;
-  localparam int unsigned SCRUB_ROWS = (SCRUB_ROWS_SF > SCRUB_ROWS_HM) ? SCRUB_ROWS_SF
+  localparam int unsigned SCRUB_ROWS_SE = (SCRUB_ROWS_SF > ENVELOPES) ? SCRUB_ROWS_SF : ENVELOPES;
+  localparam int unsigned SCRUB_ROWS = (SCRUB_ROWS_SE > SCRUB_ROWS_HM) ? SCRUB_ROWS_SE
       : SCRUB_ROWS_HM;
   // Deepest table that initialization writes
   localparam int unsigned INIT_ROWS_G = GATES * GATE_LIST_LEN;
   localparam int unsigned INIT_ROWS_S = (NUM_STREAMS > SEQ_FUNCS) ? NUM_STREAMS : SEQ_FUNCS;
   localparam int unsigned INIT_ROWS_A = (ATS_SCHEDS > ATS_GROUPS) ? ATS_SCHEDS : ATS_GROUPS;
   localparam int unsigned INIT_ROWS_SA = (INIT_ROWS_S > INIT_ROWS_A) ? INIT_ROWS_S : INIT_ROWS_A;
-  localparam int unsigned INIT_ROWS = (INIT_ROWS_G > INIT_ROWS_SA) ? INIT_ROWS_G : INIT_ROWS_SA;
+  localparam int unsigned INIT_ROWS_GE = (INIT_ROWS_G > ENVELOPES) ? INIT_ROWS_G : ENVELOPES;
+  localparam int unsigned INIT_ROWS = (INIT_ROWS_GE > INIT_ROWS_SA) ? INIT_ROWS_GE : INIT_ROWS_SA;
   // Cycles of the shortest recovery timeout or period: 1,024 ticks of 96
   localparam int unsigned SEQ_MIN_PERIOD_CYCLES = SEQ_PERIOD_MIN * (32'(TICK_DIV_MIN) + 1);
 
@@ -99,6 +102,11 @@ module hm_psfp
   // can fall due twice, or the sweep could miss a reset or a latent test.
   if (SWEEP_ROWS * SWEEP_PERIOD + CAL_SLOTS >= SEQ_MIN_PERIOD_CYCLES) begin : g_sweep_bound
     $error("hm_psfp: max(METERS, SEQ_FUNCS, ATS_SCHEDS) x SWEEP_PERIOD + 32 must stay below 98,304 cycles");
+  end
+
+  // Envelope groups take the meters by four
+  if (METERS % ENV_RANKS != 0) begin : g_meter_groups
+    $error("hm_psfp: METERS must be a multiple of 4");
   end
 
   // A group beyond the sweep rows would never be raised to its floor
@@ -114,15 +122,16 @@ module hm_psfp
   localparam int unsigned RST_FILTER = 3;
   localparam int unsigned RST_GATE = 4;
   localparam int unsigned RST_METER = 5;
-  localparam int unsigned RST_SWEEP = 6;
-  localparam int unsigned RST_ACTION = 7;
-  localparam int unsigned RST_ATS = 8;
-  localparam int unsigned RST_SEQREC = 9;
-  localparam int unsigned RST_STATS = 10;
-  localparam int unsigned RST_SCRUB = 11;
-  localparam int unsigned RST_ECC_LOG = 12;
-  localparam int unsigned RST_CSR = 13;
-  localparam int unsigned NUM_RST = 14;
+  localparam int unsigned RST_ENVELOPE = 6;
+  localparam int unsigned RST_SWEEP = 7;
+  localparam int unsigned RST_ACTION = 8;
+  localparam int unsigned RST_ATS = 9;
+  localparam int unsigned RST_SEQREC = 10;
+  localparam int unsigned RST_STATS = 11;
+  localparam int unsigned RST_SCRUB = 12;
+  localparam int unsigned RST_ECC_LOG = 13;
+  localparam int unsigned RST_CSR = 14;
+  localparam int unsigned NUM_RST = 15;
 
   logic               rst_next_n;
   logic [NUM_RST-1:0] unit_rst_n;
@@ -146,6 +155,8 @@ module hm_psfp
   op_t                op_lin;
   logic [TIME_W-1:0]  local_ns;
   logic               ptp_step;
+  logic [TIME_W-1:0]  env_jump;
+  logic               env_window;
   logic               evt_malformed;
   logic               evt_range;
 
@@ -160,6 +171,20 @@ module hm_psfp
   flt_res_t           flt_mtr;
   gate_res_t          gate_mtr;
   mtr_res_t           mtr_mtr;
+
+  // ENVELOPES
+  logic [ENVELOPES-1:0]                    env_enable;
+  meter_cfg_t [ENV_RANKS-1:0]              grp_cfg;
+  logic [ENV_RANKS-1:0]                    grp_cfg_bad;
+  logic                                    mtr_commit;
+  logic                                    env_member;
+  logic [hm_meter_pkg::CHARGE_W-1:0]       mtr_charge;
+  logic                                    mtr_colored;
+  logic [METERS-1:0]                       mtr_latch;
+  logic [ENV_RANKS-1:0]                    env_latch_set;
+  logic [ENV_RANKS-1:0][METER_W-1:0]       env_latch_meter;
+  mtr_res_t                                env_mtr;
+  logic                                    env_mtr_valid;
   op_t                op_act;
   logic               act_pass;
   ats_res_t           ats_res;
@@ -246,6 +271,8 @@ module hm_psfp
     .o_op           (op_lin),
     .o_local_ns     (local_ns),
     .o_ptp_step     (ptp_step),
+    .o_env_jump     (env_jump),
+    .o_env_window   (env_window),
     .o_evt_malformed(evt_malformed),
     .o_evt_range    (evt_range)
   );
@@ -333,7 +360,48 @@ module hm_psfp
     .o_mtr          (mtr_mtr),
     .o_rsp          (rsp[3]),
     .o_ecc          (ecc_evt[3]),
-    .o_evt_mark_red (evt_mark_red)
+    .o_evt_mark_red (evt_mark_red),
+    .i_env_enable     (env_enable),
+    .o_grp_cfg        (grp_cfg),
+    .o_grp_cfg_bad    (grp_cfg_bad),
+    .o_mtr_commit     (mtr_commit),
+    .i_env_member     (env_member),
+    .o_charge         (mtr_charge),
+    .o_colored        (mtr_colored),
+    .o_latch          (mtr_latch),
+    .i_env_latch_set  (env_latch_set),
+    .i_env_latch_meter(env_latch_meter),
+    .i_env_mtr        (env_mtr),
+    .i_env_mtr_valid  (env_mtr_valid)
+  );
+
+  hm_envelope #(
+    .METERS(METERS)
+  ) u_envelope (
+    .i_clk         (i_clk),
+    .i_rst_n       (unit_rst_n[RST_ENVELOPE]),
+    .i_init_busy   (init_busy),
+    .i_init_idx    (init_idx),
+    .i_env_jump    (env_jump),
+    .i_env_window  (env_window),
+    .i_op          (op_flt),
+    .i_sid         (sid_flt),
+    .i_flt         (flt_flt),
+    .i_cmd         (cmd),
+    .i_grp_cfg     (grp_cfg),
+    .i_grp_cfg_bad (grp_cfg_bad),
+    .i_mtr_commit  (mtr_commit),
+    .i_charge      (mtr_charge),
+    .i_colored     (mtr_colored),
+    .i_latch       (mtr_latch),
+    .o_latch_set   (env_latch_set),
+    .o_latch_meter (env_latch_meter),
+    .o_enable      (env_enable),
+    .o_member      (env_member),
+    .o_mtr         (env_mtr),
+    .o_mtr_valid   (env_mtr_valid),
+    .o_rsp         (rsp[5]),
+    .o_ecc         (ecc_evt[5])
   );
 
   hm_sweep #(
@@ -442,11 +510,6 @@ module hm_psfp
     .o_req      (scrub_req),
     .o_index    (scrub_index)
   );
-
-  // The scrubber reports through the units it visits, so its source and
-  // response stay idle
-  assign ecc_evt[5] = '0;
-  assign rsp[5] = '0;
 
   hm_ecc_log #(
     .SOURCES(NUM_ECC_SRC)
