@@ -58,6 +58,7 @@ class hm_ref_env;
   } outcome_e;
 
   int unsigned            envelopes;
+  bit                     trace;
 
   // TABLES
   bit                     enable        [];
@@ -142,6 +143,7 @@ class hm_ref_env;
     bound_checks = 0;
     flow_checks = 0;
     violations = 0;
+    trace = 0;
     jump = 0;
     window_on = 0;
     window_start = 0;
@@ -470,13 +472,21 @@ class hm_ref_env;
   function void update(int unsigned e, longint unsigned t, meter_cfg_t rows[ENV_RANKS],
                        int member, bit colored, bit latched, wide_t charge, bit dei,
                        output color_e color, output bit red_by_buckets);
-    meter_cfg_t row;
-    bit         in_yellow;
+    meter_cfg_t      row;
+    bit              in_yellow;
+    longint unsigned elapsed;
     color = COLOR_GREEN;
     red_by_buckets = 0;
     count(OUT_UPDATE);
     if (member >= 0) desc_seen_at(e, member);
-    refill(e, time_step(e, t), rows);
+    elapsed = time_step(e, t);
+    refill(e, elapsed, rows);
+    if (trace) begin
+      $display("ENV cycle %0d envelope %0d member %0d t %0d D %0d C %0d %0d %0d %0d E %0d %0d %0d %0d",
+               op_cycle, e, member, t, elapsed, c_q[e*ENV_RANKS], c_q[e*ENV_RANKS+1],
+               c_q[e*ENV_RANKS+2], c_q[e*ENV_RANKS+3], e_q[e*ENV_RANKS], e_q[e*ENV_RANKS+1],
+               e_q[e*ENV_RANKS+2], e_q[e*ENV_RANKS+3]);
+    end
     if (member < 0) begin
       bounds(e, rows, -1, COLOR_RED, '0);
       return;
@@ -510,6 +520,8 @@ class hm_ref_env;
       default: count(OUT_RED, member);
     endcase
     bounds(e, rows, member, color, color == COLOR_RED ? '0 : charge);
+    if (trace) $display("ENV cycle %0d envelope %0d member %0d %s charge %0d", op_cycle, e, member,
+                        color.name(), charge);
   endfunction
 
   protected function void desc_seen_at(int unsigned e, int unsigned member);

@@ -273,6 +273,14 @@ class hm_ref_psfp;
       return ecc_drop(res);
     end
 
+    // The envelope finds its lost rows where the meter finds its own, so such
+    // a frame counts only as matching
+    if (fcfg.meter_valid && env.enable[fcfg.meter_id/ENV_RANKS] &&
+        member_lost(fcfg.meter_id, t, range_ok, t_local, d)) begin
+      stats.update(upd);
+      return ecc_drop(res);
+    end
+
     filter_pass = filter.check(f, d.length, filter_reason, sdu_ok, latch_set);
     if (latch_set) int_status[IRQ_BLOCKED] = 1;
     upd.filter_inc[FCNT_SDU_PASS] = sdu_ok;
@@ -382,6 +390,10 @@ class hm_ref_psfp;
       env.count(hm_ref_env::OUT_ECC_CFG, k);
       return 0;
     end
+    if (own_lost) begin
+      env.update(e, env.desc_time(t, range_ok, t_local), rows, k, 0, 0, '0, d.dei, color, red);
+      return 0;
+    end
 
     latched = colorable && meter.latched(m, ST_ENV_FIRST + k);
     if (colorable) red_reach(m, 1, latched);
@@ -414,6 +426,31 @@ class hm_ref_psfp;
     if (distance < 1 || distance > 8) return;
     path = red_member[m] ? (member ? 0 : 1) : 2;
     env.behind[path][distance][latched]++;
+  endfunction
+
+  // A lost envelope state row or group row drops the frame, after the
+  // member's own row has made its step
+  function bit member_lost(int unsigned m, logic [TIME_W-1:0] t, bit range_ok,
+                           logic [TIME_W-1:0] t_local, desc_t d);
+    meter_cfg_t rows    [ENV_RANKS];
+    bit         lost    [ENV_RANKS];
+    bit         any_lost;
+    color_e     color;
+    bit         own_colored;
+    bit         own_drop;
+    bit         latch_set;
+    int unsigned e;
+    e = m / ENV_RANKS;
+    group_rows(e, rows, lost, any_lost);
+    if (!st_lost_peek(e) && !any_lost) return 0;
+    meter.frame(m, t, range_ok, 0, d.length, d.dei, color, own_colored, own_drop, latch_set);
+    void'(env.restart_if_lost(e, t_local));
+    if (any_lost) env.count(hm_ref_env::OUT_ECC_CFG, m % ENV_RANKS);
+    return 1;
+  endfunction
+
+  function bit st_lost_peek(int unsigned e);
+    return env.st_poison[e];
   endfunction
 
   function cmd_err_e env_command(cmd_t c, logic [TIME_W-1:0] t_local,

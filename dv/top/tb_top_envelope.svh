@@ -25,6 +25,7 @@ end
 // The model takes the dispatch cycle and local time of the ops of each
 // sampled cycle, and the jump of the local time in a strobe cycle.
 function automatic void env_cycle_begin();
+  model.env.trace = trace;
   model.op_cycle = cycle;
   model.op_local = ptp_now();
   if (early_model != null) begin

@@ -304,7 +304,10 @@ task automatic test_env_mark_red();
   meter_cfg_t    row;
   env_cfg_t      caps;
   int            delay      [ENV_RANKS];
-  longint signed error;
+  longint        red_offset [ENV_RANKS];  // red frame after the burst is queued
+  longint        latency;  // commit dispatch after its issue
+  longint unsigned burst_cycle;
+  longint unsigned issue_cycle;
   int unsigned   k;
   int unsigned   m;
   bit            across;
@@ -317,7 +320,9 @@ task automatic test_env_mark_red();
   for (int i = 0; i < ENV_RANKS; i++) begin
     env_member_setup(24, i, row);
     delay[i] = 40;
+    red_offset[i] = -1;
   end
+  latency = 10;
 
   for (int round = 0; round < RED_ROUNDS; round++) begin
     k = round % ENV_RANKS;
@@ -330,24 +335,25 @@ task automatic test_env_mark_red();
     env_commit(24, caps, 1, 0);
 
     t = ptp_now();
+    burst_cycle = cycle;
     for (int i = 0; i < RED_BURST; i++) begin
       d = env_desc(24, k);
-      d.length = i % 6 == 5 ? 14'd1_500 : 14'(MIN_FRAME);
-      send(i % NUM_PORTS, d, t, 100);
+      d.length = i % NUM_PORTS < FAST_PORTS && (i / NUM_PORTS) % 2 == 1 ? 14'd1_500 : 14'(MIN_FRAME);
+      send(i % NUM_PORTS, d, t, 100 + $urandom_range(200), 0);
     end
+    // Aim the disable at 1 to 6 cycles after the red frame, from the red
+    // frames of earlier rounds and the latency of earlier commits
     if (across) begin
+      if (red_offset[k] >= 0) delay[k] = int'(red_offset[k] - latency) + $urandom_range(1, 6);
+      issue_cycle = cycle + (delay[k] > 0 ? delay[k] : 0);
       run_cycles(delay[k] > 0 ? delay[k] : 0);
       env_commit(24, caps, 0, 0);
-
-      // Aim the next disable of this member at 1 to 6 cycles after the red frame
-      if (model.red_valid[m] && model.red_member[m]) begin
-        error = longint'(model.env.commit_cycle[24]) - longint'(model.red_cycle[m]);
-        delay[k] -= int'(error) - int'($urandom_range(1, 6));
-      end else begin
-        delay[k] += 8;
-      end
+      latency = longint'(model.env.commit_cycle[24]) - longint'(issue_cycle);
     end
     drain();
+    if (model.red_valid[m] && model.red_member[m]) begin
+      red_offset[k] = longint'(model.red_cycle[m]) - longint'(burst_cycle);
+    end
     meter_state_check(m);
   end
   drain();
@@ -376,8 +382,8 @@ task automatic test_env_mark_red();
 endtask
 
 // PTP STEPS
-// Envelope 28 is busy, 29 is drained and then idle across each step, and 30
-// has light traffic. Steps of 5 s and of 3 us each way go by under traffic.
+// Envelope 28 is busy, 29 is drained from port 0 and then idle across each
+// step, and 30 has light traffic. Steps of 5 s and of 3 us each way go by under traffic.
 task automatic test_env_ptp_step();
   meter_cfg_t rows[ENV_RANKS];
   env_cfg_t   row;
@@ -386,23 +392,26 @@ task automatic test_env_ptp_step();
   start_block();
   for (int k = 0; k < ENV_RANKS; k++) rows[k] = mef_row(500 * MBPS, 20_000, 500 * MBPS, 20_000, k % 2);
   row = env_row(1, 1 * GBPS, 1 * GBPS);
-  for (int e = 28; e < 31; e++) env_group_setup(e, rows, row);
-  for (int p = 0; p < 4; p++) env_traffic_all(p, 28, 1, MIN_FRAME, 1_518, 200);
+  env_group_setup(28, rows, row);
+  env_group_setup(30, rows, row);
+  for (int k = 0; k < ENV_RANKS; k++) rows[k] = mef_row(500 * MBPS, 3_000, 500 * MBPS, 3_000, k % 2);
+  env_group_setup(29, rows, row);
+  for (int p = 1; p < 4; p++) env_traffic_all(p, 28, 1, MIN_FRAME, 1_518, 200);
   for (int p = 4; p < NUM_PORTS; p++) env_traffic_all(p, 30, 1, MIN_FRAME, 600, 3_000);
   steps = '{5 * longint'(NS_PER_S), -5 * longint'(NS_PER_S), 3_000, -3_000, -5 * longint'(NS_PER_S),
             5 * longint'(NS_PER_S)};
 
   foreach (steps[i]) begin
-    // Drain envelope 29, then leave it idle across the step
-    for (int j = 0; j < 40; j++) begin
+    // Drain envelope 29 from port 0, then leave it idle across the step
+    for (int j = 0; j < 20; j++) begin
       d = env_desc(29, j % ENV_RANKS);
       d.length = 14'd1_500;
-      send(4 + j % 8, d, ptp_now(), 200);
+      send(0, d, ptp_now(), 200, 0);
     end
     run_cycles(3_000);
     step_request = steps[i];
     run_cycles(3_000);
-    for (int j = 0; j < 8; j++) send(4 + j % 8, env_desc(29, j % ENV_RANKS), ptp_now(), 200);
+    for (int j = 0; j < 8; j++) send(0, env_desc(29, j % ENV_RANKS), ptp_now(), 200, 0);
     run_cycles(2_000);
     env_state_check(29);
   end
