@@ -57,53 +57,53 @@ class hm_ref_env;
     OUT_KINDS
   } outcome_e;
 
-  int unsigned            envelopes;
-  bit                     trace;
+  int unsigned envelopes;
+  bit trace;
 
   // TABLES
-  bit                     enable        [];
-  env_cfg_t               cfg           [];
-  bit                     cfg_poison    [];
-  bit                     st_poison     [];
-  longint unsigned        t_last        [];
-  wide_t                  c_q [];
-  wide_t                  e_q [];
+  bit enable[];
+  env_cfg_t cfg[];
+  bit cfg_poison[];
+  bit st_poison[];
+  longint unsigned t_last[];
+  wide_t c_q[];
+  wide_t e_q[];
 
   // TIMELINE
-  longint unsigned        jump;
-  bit                     window_on;
-  longint unsigned        window_start;
+  longint unsigned jump;
+  bit window_on;
+  longint unsigned window_start;
 
   // DISPATCH HISTORY
-  longint unsigned        op_cycle;  // dispatch cycle of the op being applied
-  longint unsigned        desc_cycle [];  // last frame of each member
-  bit                     desc_seen [];
-  longint unsigned        commit_cycle  [];  // last commit of the envelope row
+  longint unsigned op_cycle;  // dispatch cycle of the op being applied
+  longint unsigned desc_cycle[];  // last frame of each member
+  bit desc_seen[];
+  longint unsigned commit_cycle[];  // last commit of the envelope row
 
   // Frames on a meter 1 to 8 cycles behind a red frame that set its latch,
   // by path (envelope behind envelope, standalone behind envelope,
   // standalone behind standalone), distance and whether they were latched
-  longint unsigned        behind        [3][9][2];
+  longint unsigned behind[3][9][2];
 
   // SELF-CHECKS
-  bit                     track_open [];
-  longint unsigned        track_t0 [];
-  wide_t                  track_sum [];
-  swide_t                 track_min [];
-  wide_t                  track_limit [];
-  wide_t                  track_rate [];
-  bit                     track_started [];
-  longint unsigned        bound_checks;
-  longint unsigned        flow_checks;
-  longint unsigned        violations;
-  string                  notes         [$];
+  bit track_open[];
+  longint unsigned track_t0[];
+  wide_t track_sum[];
+  swide_t track_min[];
+  wide_t track_limit[];
+  wide_t track_rate[];
+  bit track_started[];
+  longint unsigned bound_checks;
+  longint unsigned flow_checks;
+  longint unsigned violations;
+  string notes[$];
 
-  longint unsigned        outcomes      [OUT_KINDS][ENV_RANKS];
+  longint unsigned outcomes[OUT_KINDS][ENV_RANKS];
 
   // Flows of the last refill, recorded for the token balance
-  wide_t                  flow_before   [BUCKETS];
-  wide_t                  flow_after    [BUCKETS];
-  wide_t                  flow_over     [BUCKETS];
+  wide_t flow_before[BUCKETS];
+  wide_t flow_after[BUCKETS];
+  wide_t flow_over[BUCKETS];
 
   function new(int unsigned envelopes);
     this.envelopes = envelopes;
@@ -316,7 +316,7 @@ class hm_ref_env;
   // nonnegative amount and keep no more than its cap allows, and the rates
   // must equal what was kept, discarded and lost at the ends of the chains.
   protected function void check_flows(int unsigned e, wide_t d, meter_cfg_t rows[ENV_RANKS]);
-    swide_t inflow[BUCKETS];
+    swide_t inflow    [BUCKETS];
     swide_t kept;
     swide_t discarded;
     swide_t lost;
@@ -359,21 +359,34 @@ class hm_ref_env;
       limit = n < ENV_RANKS ? burst_nb(rows[k].cbs) : burst_nb(rows[k].ebs);
       if (flow_after[n] < flow_before[n] || flow_after[n] - flow_before[n] > cap ||
           flow_after[n] > limit) begin
-        note($sformatf("envelope %0d bucket %0d went from %0d to %0d, cap %0d limit %0d", e, n,
-                       flow_before[n], flow_after[n], cap, limit));
+        note($sformatf(
+             "envelope %0d bucket %0d went from %0d to %0d, cap %0d limit %0d",
+             e,
+             n,
+             flow_before[n],
+             flow_after[n],
+             cap,
+             limit
+             ));
       end
       kept += swide_t'(flow_after[n]) - swide_t'(flow_before[n]);
       balance = inflow[n] - (swide_t'(flow_after[n]) - swide_t'(flow_before[n])) -
           swide_t'(flow_over[n]);
       if (balance < 0) begin
-        note($sformatf("envelope %0d bucket %0d gained %0d nano-bits it was not offered", e, n,
-                       -balance));
+        note($sformatf(
+             "envelope %0d bucket %0d gained %0d nano-bits it was not offered", e, n, -balance));
       end
       discarded += balance;
     end
     if (offered != kept + discarded + lost) begin
-      note($sformatf("envelope %0d: rates offered %0d, kept %0d, discarded %0d, lost %0d", e,
-                     offered, kept, discarded, lost));
+      note($sformatf(
+           "envelope %0d: rates offered %0d, kept %0d, discarded %0d, lost %0d",
+           e,
+           offered,
+           kept,
+           discarded,
+           lost
+           ));
     end
   endfunction
 
@@ -391,9 +404,9 @@ class hm_ref_env;
     wide_t both_sum;
     wide_t cir_sum;
     wide_t both_rate;
-    cbs_sum = '0;
-    both_sum = '0;
-    cir_sum = '0;
+    cbs_sum   = '0;
+    both_sum  = '0;
+    cir_sum   = '0;
     both_rate = '0;
     for (int k = 0; k < ENV_RANKS; k++) begin
       track_limit[e*TRACKS+TRACK_GREEN+k] = burst_nb(rows[k].cbs);
@@ -407,9 +420,9 @@ class hm_ref_env;
       both_rate += wide_t'(rows[k].cir) + wide_t'(rows[k].eir);
     end
     track_limit[e*TRACKS+TRACK_ENV_GREEN] = cbs_sum;
-    track_rate[e*TRACKS+TRACK_ENV_GREEN] = cir_sum;
-    track_limit[e*TRACKS+TRACK_ENV_BOTH] = both_sum;
-    track_rate[e*TRACKS+TRACK_ENV_BOTH] = both_rate;
+    track_rate[e*TRACKS+TRACK_ENV_GREEN]  = cir_sum;
+    track_limit[e*TRACKS+TRACK_ENV_BOTH]  = both_sum;
+    track_rate[e*TRACKS+TRACK_ENV_BOTH]   = both_rate;
     for (int j = 0; j < TRACKS; j++) begin
       track_open[e*TRACKS+j] = 1;
       track_t0[e*TRACKS+j] = t_last[e];
@@ -425,14 +438,20 @@ class hm_ref_env;
     swide_t end_term;
     offset = swide_t'(track_rate[e*TRACKS+j] * wide_t'(t - track_t0[e*TRACKS+j]));
     start_term = swide_t'(track_sum[e*TRACKS+j]) - offset;
-    if (!track_started[e*TRACKS+j] || start_term < track_min[e*TRACKS+j]) track_min[e*TRACKS+j] = start_term;
+    if (!track_started[e*TRACKS+j] || start_term < track_min[e*TRACKS+j])
+      track_min[e*TRACKS+j] = start_term;
     track_started[e*TRACKS+j] = 1;
     track_sum[e*TRACKS+j] += charge;
     end_term = swide_t'(track_sum[e*TRACKS+j]) - offset;
     bound_checks++;
     if (end_term - track_min[e*TRACKS+j] > swide_t'(track_limit[e*TRACKS+j])) begin
-      note($sformatf("envelope %0d bound %0d exceeded at t=%0d by %0d nano-bits", e, j, t,
-                     end_term - track_min[e*TRACKS+j] - swide_t'(track_limit[e*TRACKS+j])));
+      note($sformatf(
+           "envelope %0d bound %0d exceeded at t=%0d by %0d nano-bits",
+           e,
+           j,
+           t,
+           end_term - track_min[e*TRACKS+j] - swide_t'(track_limit[e*TRACKS+j])
+           ));
     end
   endfunction
 
@@ -442,7 +461,7 @@ class hm_ref_env;
     wide_t both;
     if (!track_open[e*TRACKS+0]) open_bounds(e, rows);
     green = color == COLOR_GREEN ? charge : '0;
-    both = color == COLOR_RED ? '0 : charge;
+    both  = color == COLOR_RED ? '0 : charge;
     for (int k = 0; k < ENV_RANKS; k++) begin
       track(e, TRACK_GREEN + k, t_last[e], k == member ? green : '0);
       track(e, TRACK_BOTH + k, t_last[e], k == member ? both : '0);
@@ -469,9 +488,9 @@ class hm_ref_env;
 
   // Update of an enabled envelope and, for a colored frame of member k, its
   // color. Latched frames are red and charge nothing.
-  function void update(int unsigned e, longint unsigned t, meter_cfg_t rows[ENV_RANKS],
-                       int member, bit colored, bit latched, wide_t charge, bit dei,
-                       output color_e color, output bit red_by_buckets);
+  function void update(int unsigned e, longint unsigned t, meter_cfg_t rows[ENV_RANKS], int member,
+                       bit colored, bit latched, wide_t charge, bit dei, output color_e color,
+                       output bit red_by_buckets);
     meter_cfg_t      row;
     bit              in_yellow;
     longint unsigned elapsed;
@@ -482,10 +501,11 @@ class hm_ref_env;
     elapsed = time_step(e, t);
     refill(e, elapsed, rows);
     if (trace) begin
-      $display("ENV cycle %0d envelope %0d member %0d t %0d D %0d C %0d %0d %0d %0d E %0d %0d %0d %0d",
-               op_cycle, e, member, t, elapsed, c_q[e*ENV_RANKS], c_q[e*ENV_RANKS+1],
-               c_q[e*ENV_RANKS+2], c_q[e*ENV_RANKS+3], e_q[e*ENV_RANKS], e_q[e*ENV_RANKS+1],
-               e_q[e*ENV_RANKS+2], e_q[e*ENV_RANKS+3]);
+      $display(
+          "ENV cycle %0d envelope %0d member %0d t %0d D %0d C %0d %0d %0d %0d E %0d %0d %0d %0d",
+          op_cycle, e, member, t, elapsed, c_q[e*ENV_RANKS], c_q[e*ENV_RANKS+1],
+          c_q[e*ENV_RANKS+2], c_q[e*ENV_RANKS+3], e_q[e*ENV_RANKS], e_q[e*ENV_RANKS+1],
+          e_q[e*ENV_RANKS+2], e_q[e*ENV_RANKS+3]);
     end
     if (member < 0) begin
       bounds(e, rows, -1, COLOR_RED, '0);
@@ -520,8 +540,15 @@ class hm_ref_env;
       default: count(OUT_RED, member);
     endcase
     bounds(e, rows, member, color, color == COLOR_RED ? '0 : charge);
-    if (trace) $display("ENV cycle %0d envelope %0d member %0d %s charge %0d", op_cycle, e, member,
-                        color.name(), charge);
+    if (trace)
+      $display(
+          "ENV cycle %0d envelope %0d member %0d %s charge %0d",
+          op_cycle,
+          e,
+          member,
+          color.name(),
+          charge
+      );
   endfunction
 
   protected function void desc_seen_at(int unsigned e, int unsigned member);
@@ -588,7 +615,8 @@ class hm_ref_env;
     wide_t cbs_nb;
     wide_t ebs_nb;
     count(OUT_MEMBER_COMMIT, k);
-    if (desc_seen[e*ENV_RANKS+k] && op_cycle < desc_cycle[e*ENV_RANKS+k] + LATENCY) count(OUT_IN_FLIGHT, k);
+    if (desc_seen[e*ENV_RANKS+k] && op_cycle < desc_cycle[e*ENV_RANKS+k] + LATENCY)
+      count(OUT_IN_FLIGHT, k);
     void'(restart_if_lost(e, t_local));
     catch_up(e, host_time(t_local), old_rows, rows_lost);
     cbs_nb = burst_nb(row.cbs);

@@ -9,30 +9,30 @@ class hm_ref_meter;
   localparam longint unsigned LATCH_NONE = '1;
   localparam int unsigned LATCH_STAGE = ST_ENV_FIRST;  // standalone test and set
 
-  int unsigned     num_meters;
-  meter_cfg_t      cfg_q            [];
-  wide_t           c_q              [];
-  wide_t           e_q              [];
-  longint unsigned t_last_q         [];
-  longint unsigned latch_at         [];  // cycle in which the set reaches later ops, LATCH_NONE when clear
+  int unsigned num_meters;
+  meter_cfg_t cfg_q[];
+  wide_t c_q[];
+  wide_t e_q[];
+  longint unsigned t_last_q[];
+  longint unsigned latch_at[];  // cycle in which the set reaches later ops, LATCH_NONE when clear
   longint unsigned op_cycle;  // dispatch cycle of the op being applied
 
   // GREEN-BYTES BOUND
   // One epoch per meter, restarted by a commit, a rebase and an ECC restart
   // that moves the time back.
-  bit              bound_open       [];
-  longint unsigned bound_t0         [];
-  wide_t           bound_green      [];  // charged green nano-bits so far in the epoch
-  swide_t          bound_min        [];  // minimum of green_before - CIR x (t - t0)
-  int unsigned     bound_frames     [];
-  int unsigned     bound_violations;
-  int unsigned     bound_checks;
+  bit bound_open[];
+  longint unsigned bound_t0[];
+  wide_t bound_green[];  // charged green nano-bits so far in the epoch
+  swide_t bound_min[];  // minimum of green_before - CIR x (t - t0)
+  int unsigned bound_frames[];
+  int unsigned bound_violations;
+  int unsigned bound_checks;
 
   // Refreshes that rebased t_last or had their elapsed time capped
-  int unsigned     refresh_rebases;
-  int unsigned     refresh_caps;
-  bit              step_rebased;
-  bit              step_capped;
+  int unsigned refresh_rebases;
+  int unsigned refresh_caps;
+  bit step_rebased;
+  bit step_capped;
 
   function new(int unsigned meters);
     num_meters = meters;

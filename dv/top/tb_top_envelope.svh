@@ -26,8 +26,8 @@ end
 // sampled cycle, and the jump of the local time in a strobe cycle.
 function automatic void env_cycle_begin();
   model.env.trace = trace;
-  model.op_cycle = cycle;
-  model.op_local = ptp_now();
+  model.op_cycle  = cycle;
+  model.op_local  = ptp_now();
   if (early_model != null) begin
     early_model.op_cycle = cycle;
     early_model.op_local = ptp_now();
@@ -61,9 +61,9 @@ function automatic void env_harvest();
   env_bound_base += model.env.bound_checks;
   env_flow_base += model.env.flow_checks;
   model.env.notes.delete();
-  model.env.violations = 0;
+  model.env.violations   = 0;
   model.env.bound_checks = 0;
-  model.env.flow_checks = 0;
+  model.env.flow_checks  = 0;
   foreach (model.env.outcomes[i, k]) model.env.outcomes[i][k] = 0;
   foreach (model.env.behind[i, j, l]) model.env.behind[i][j][l] = 0;
 endfunction
@@ -84,8 +84,8 @@ function automatic longint unsigned env_behind(int unsigned path, int unsigned d
 endfunction
 
 task automatic env_require(hm_ref_env::outcome_e kind, int k, string what);
-  check(env_outcome(kind, k) > 0, k < 0 ? $sformatf("no %s", what) :
-                                  $sformatf("no %s on member %0d", what, k));
+  check(env_outcome(kind, k) > 0, k < 0 ? $sformatf("no %s", what) : $sformatf(
+        "no %s on member %0d", what, k));
 endtask
 
 task automatic env_require_ranks(hm_ref_env::outcome_e kind, string what);
@@ -163,7 +163,8 @@ task automatic env_state_check(int unsigned e, bit may_be_lost = 0);
                "envelope %0d %s: %0d, expected %0d",
                e,
                part == 1 ? "t_last" : $sformatf(
-                   "%s bucket of member %0d", lane < ENV_RANKS ? "C" : "E", lane % ENV_RANKS),
+                   "%s bucket of member %0d", lane < ENV_RANKS ? "C" : "E", lane % ENV_RANKS
+               ),
                rdata[64*lane+:64],
                cmd_exp_data[64*lane+:64]
                ));

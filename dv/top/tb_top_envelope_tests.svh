@@ -101,7 +101,7 @@ endtask
 // and overflow.
 task automatic test_env_caps_coupling();
   meter_cfg_t rows[ENV_RANKS];
-  env_cfg_t   row;
+  env_cfg_t row;
   int unsigned e;
   start_block();
   for (int i = 0; i < 4; i++) begin
@@ -154,8 +154,8 @@ localparam int unsigned EXACT_LEN_MAX = 9_000;
 function automatic hm_ref_env::wide_t env_refreshed(int unsigned e, int unsigned k,
                                                     longint unsigned t, bit excess);
   hm_ref_psfp probe;
-  meter_cfg_t rows[ENV_RANKS];
-  bit         lost[ENV_RANKS];
+  meter_cfg_t rows     [ENV_RANKS];
+  bit         lost     [ENV_RANKS];
   bit         any_lost;
   color_e     color;
   bit         red;
@@ -176,7 +176,8 @@ task automatic env_exact_frame(int unsigned e, int unsigned k, bit excess, int e
     drain();
     t = ptp_now() + 300;
     bucket = env_refreshed(e, k, t, excess);
-    check(bucket % ENV_NB_PER_BYTE == 0, $sformatf("envelope %0d bucket %0d is not whole octets", e, k));
+    check(bucket % ENV_NB_PER_BYTE == 0, $sformatf(
+          "envelope %0d bucket %0d is not whole octets", e, k));
     length = longint'(bucket / ENV_NB_PER_BYTE) - longint'(model.meter.cfg(4 * e + k).overhead) +
         extra;
     d = env_desc(e, k);
@@ -230,8 +231,8 @@ endtask
 task automatic test_env_commit_traffic();
   meter_cfg_t rows[ENV_RANKS];
   meter_cfg_t bad;
-  env_cfg_t   row;
-  env_cfg_t   wide_caps;
+  env_cfg_t row;
+  env_cfg_t wide_caps;
   longint unsigned refused;
   start_block();
   for (int k = 0; k < ENV_RANKS; k++) rows[k] = mef_row(1 * GBPS, 4_000, 1 * GBPS, 4_000, k % 2);
@@ -284,7 +285,10 @@ task automatic test_env_commit_traffic();
   env_require_ranks(hm_ref_env::OUT_MEMBER_COMMIT, "member commit");
   check(env_outcome(hm_ref_env::OUT_REFUSED) - refused >= 6, $sformatf(
         "%0d commits refused by the envelope rules, expected 6",
-        env_outcome(hm_ref_env::OUT_REFUSED) - refused));
+        env_outcome(
+            hm_ref_env::OUT_REFUSED
+        ) - refused
+        ));
   check(env_outcome(hm_ref_env::OUT_ENABLE) >= 3, "fewer than three enables");
   check(env_outcome(hm_ref_env::OUT_DISABLE) >= 3, "fewer than three disables");
   env_require(hm_ref_env::OUT_GREEN, -1, "green frame");
@@ -301,17 +305,17 @@ localparam int unsigned RED_ROUNDS = 48;
 localparam int unsigned RED_BURST = 60;
 
 task automatic test_env_mark_red();
-  meter_cfg_t    row;
-  env_cfg_t      caps;
-  int            delay      [ENV_RANKS];
-  longint        red_offset [ENV_RANKS];  // red frame after the burst is queued
-  longint        latency;  // commit dispatch after its issue
+  meter_cfg_t row;
+  env_cfg_t caps;
+  int delay[ENV_RANKS];
+  longint red_offset[ENV_RANKS];  // red frame after the burst is queued
+  longint latency;  // commit dispatch after its issue
   longint unsigned burst_cycle;
   longint unsigned issue_cycle;
-  int unsigned   k;
-  int unsigned   m;
-  bit            across;
-  desc_t         d;
+  int unsigned k;
+  int unsigned m;
+  bit across;
+  desc_t d;
   longint unsigned t;
   start_block();
   row = mef_row(1 * MBPS, 1_600, 1 * MBPS, 1_600);
@@ -361,8 +365,10 @@ task automatic test_env_mark_red();
 
   for (int distance = 1; distance <= ENV_REACH_MAX; distance++) begin
     check(env_behind(0, distance, distance >= 5) > 0, $sformatf(
-          "no frame %0d cycles behind a red frame within the envelope, %s", distance,
-          distance >= 5 ? "latched" : "colored on its buckets"));
+          "no frame %0d cycles behind a red frame within the envelope, %s",
+          distance,
+          distance >= 5 ? "latched" : "colored on its buckets"
+          ));
   end
   check(env_outcome(hm_ref_env::OUT_LATCHED) > 0, "no latched frame in the envelope");
   begin
@@ -376,8 +382,10 @@ task automatic test_env_mark_red();
     end
     $display("MEASURE %s across_disable free=%0d latched=%0d", test_name, across_free,
              across_latched);
-    check(across_free > 0, "no standalone frame within 8 cycles of a red member frame missed the latch");
-    check(across_latched > 0, "no standalone frame within 8 cycles of a red member frame saw the latch");
+    check(across_free > 0,
+          "no standalone frame within 8 cycles of a red member frame missed the latch");
+    check(across_latched > 0,
+          "no standalone frame within 8 cycles of a red member frame saw the latch");
   end
 endtask
 
@@ -386,20 +394,28 @@ endtask
 // step, and 30 has light traffic. Steps of 5 s and of 3 us each way go by under traffic.
 task automatic test_env_ptp_step();
   meter_cfg_t rows[ENV_RANKS];
-  env_cfg_t   row;
+  env_cfg_t row;
   longint signed steps[$];
   desc_t d;
   start_block();
-  for (int k = 0; k < ENV_RANKS; k++) rows[k] = mef_row(500 * MBPS, 20_000, 500 * MBPS, 20_000, k % 2);
+  for (int k = 0; k < ENV_RANKS; k++)
+    rows[k] = mef_row(500 * MBPS, 20_000, 500 * MBPS, 20_000, k % 2);
   row = env_row(1, 1 * GBPS, 1 * GBPS);
   env_group_setup(28, rows, row);
   env_group_setup(30, rows, row);
-  for (int k = 0; k < ENV_RANKS; k++) rows[k] = mef_row(500 * MBPS, 3_000, 500 * MBPS, 3_000, k % 2);
+  for (int k = 0; k < ENV_RANKS; k++)
+    rows[k] = mef_row(500 * MBPS, 3_000, 500 * MBPS, 3_000, k % 2);
   env_group_setup(29, rows, row);
   for (int p = 1; p < 4; p++) env_traffic_all(p, 28, 1, MIN_FRAME, 1_518, 200);
   for (int p = 4; p < NUM_PORTS; p++) env_traffic_all(p, 30, 1, MIN_FRAME, 600, 3_000);
-  steps = '{5 * longint'(NS_PER_S), -5 * longint'(NS_PER_S), 3_000, -3_000, -5 * longint'(NS_PER_S),
-            5 * longint'(NS_PER_S)};
+  steps = '{
+      5 * longint'(NS_PER_S),
+      -5 * longint'(NS_PER_S),
+      3_000,
+      -3_000,
+      -5 * longint'(NS_PER_S),
+      5 * longint'(NS_PER_S)
+  };
 
   foreach (steps[i]) begin
     // Drain envelope 29 from port 0, then leave it idle across the step
@@ -457,7 +473,8 @@ task automatic test_env_sweep();
   longint unsigned own_before[ENV_RANKS];
   longint unsigned env_before[2];
   start_block();
-  for (int k = 0; k < ENV_RANKS; k++) rows[k] = mef_row(100 * MBPS, 8_000, 200 * MBPS, 8_000, k % 2);
+  for (int k = 0; k < ENV_RANKS; k++)
+    rows[k] = mef_row(100 * MBPS, 8_000, 200 * MBPS, 8_000, k % 2);
   env_group_setup(40, rows, env_row(1, 1 * GBPS, 1 * GBPS));
   env_group_setup(41, rows, env_row(0, 150 * MBPS, 150 * MBPS));
   for (int p = 0; p < NUM_PORTS; p++) env_traffic_all(p, 40, 2, MIN_FRAME, 1_518, 500);
@@ -506,18 +523,26 @@ task automatic env_ecc_last(bit uncorr, table_e tbl, int unsigned index, string 
   logic [31:0] value;
   reg_read(REG_ECC_LAST, value);
   if (value[31] || value[30]) ecc_cover.sample(table_e'(value[20:16]), value[31]);
-  check(value[31] == uncorr && value[30] == !uncorr && value[15:0] == 16'(index) &&
+  check(
+      value[31] == uncorr && value[30] == !uncorr && value[15:0] == 16'(index) &&
         (value[20:16] == tbl || (tbl == TBL_METER_CFG && value[20:16] == TBL_METER_ST)),
-        $sformatf("%s: ECC_LAST 0x%08h, expected %s in %s[%0d]", what, value,
-                  uncorr ? "uncorrectable" : "correctable", tbl.name(), index));
+      $sformatf(
+      "%s: ECC_LAST 0x%08h, expected %s in %s[%0d]",
+      what,
+      value,
+      uncorr ? "uncorrectable" : "correctable",
+      tbl.name(),
+      index
+      ));
 endtask
 
 task automatic test_env_ecc();
   meter_cfg_t rows[ENV_RANKS];
-  env_cfg_t   row;
+  env_cfg_t row;
   longint unsigned drops;
   start_block();
-  for (int k = 0; k < ENV_RANKS; k++) rows[k] = mef_row(400 * MBPS, 6_000, 400 * MBPS, 6_000, k % 2);
+  for (int k = 0; k < ENV_RANKS; k++)
+    rows[k] = mef_row(400 * MBPS, 6_000, 400 * MBPS, 6_000, k % 2);
   row = env_row(1, 1 * GBPS, 1 * GBPS);
   env_group_setup(48, rows, row);
   for (int k = 0; k < ENV_RANKS; k++) env_member_setup(49, k, rows[k]);
@@ -542,7 +567,8 @@ task automatic test_env_ecc();
   env_ecc_last(1, TBL_ENV_CFG, 48, "double-bit envelope row");
   meter_commit(193, mef_row(800 * MBPS, 3_000, 400 * MBPS, 6_000, 1), 0);
   env_ecc_burst(48, 12);
-  check(env_outcome(hm_ref_env::OUT_ECC_CFG) > drops + 24, "frames on a lost envelope row not dropped");
+  check(env_outcome(hm_ref_env::OUT_ECC_CFG) > drops + 24,
+        "frames on a lost envelope row not dropped");
   env_commit(48, row, 1, 1);
   env_ecc_burst(48, 24);
   env_group_check(48);
@@ -584,7 +610,8 @@ task automatic test_env_ecc();
     env_ecc_last(1, TBL_METER_CFG, 192 + k, $sformatf("double-bit bank %0d", k));
     meter_commit(192 + (k + 1) % ENV_RANKS, rows[(k+1)%ENV_RANKS], k % 2);
     env_ecc_burst(48, 12);
-    check(env_outcome(hm_ref_env::OUT_ECC_CFG) > drops, "frames on a group with a lost member row not dropped");
+    check(env_outcome(hm_ref_env::OUT_ECC_CFG) > drops,
+          "frames on a group with a lost member row not dropped");
     meter_commit(192 + k, rows[k], 1);
     env_ecc_burst(48, 12);
     env_group_check(48);
@@ -611,13 +638,13 @@ localparam int unsigned LRE_FIRST = 50;
 localparam int unsigned LRE_GROUPS = 6;
 
 task automatic test_line_rate_env();
-  int unsigned      cycles;
-  bit               host_run;
-  int unsigned      offered;
-  int unsigned      lost;
-  logic [CNT_W-1:0] value;
-  meter_cfg_t       rows[ENV_RANKS];
-  env_cfg_t         row;
+  int unsigned             cycles;
+  bit                      host_run;
+  int unsigned             offered;
+  int unsigned             lost;
+  logic        [CNT_W-1:0] value;
+  meter_cfg_t              rows     [ENV_RANKS];
+  env_cfg_t                row;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 100_000;
   start_block();
   for (int k = 0; k < ENV_RANKS; k++) rows[k] = mef_row(3 * GBPS, 20_000, 4 * GBPS, 40_000, k % 2);
@@ -691,14 +718,28 @@ function automatic int unsigned env_random_burst();
   int unsigned burst;
   if ($urandom_range(15) == 0) return 0;
   burst = 1 << $urandom_range(6, 24);
-  return burst + $urandom_range(burst - 1) > BURST_MAX ? BURST_MAX : burst + $urandom_range(burst - 1);
+  return burst + $urandom_range(
+      burst - 1
+  ) > BURST_MAX ? BURST_MAX : burst + $urandom_range(
+      burst - 1
+  );
 endfunction
 
 function automatic meter_cfg_t env_random_row();
   /*verilator no_inline_task*/
   meter_cfg_t r;
-  r = mef_row(env_random_rate(1), env_random_burst(), env_random_rate(1), env_random_burst(),
-              $urandom_range(1));
+  r = mef_row(
+      env_random_rate(
+          1
+      ),
+      env_random_burst(),
+      env_random_rate(
+          1
+      ),
+      env_random_burst(),
+      $urandom_range(
+          1)
+  );
   r.color_aware = $urandom_range(3) == 0;
   r.drop_yellow = $urandom_range(3) == 0;
   r.mark_red_en = $urandom_range(7) == 0;
@@ -727,14 +768,16 @@ task automatic test_env_random();
   end
   for (int p = 0; p < NUM_PORTS; p++) begin
     ports[p].dei_random = 1;
-    env_traffic_all(p, RND_FIRST, RND_GROUPS, MIN_FRAME, MAX_FRAME,
-                    p < 4 ? $urandom_range(2_000) : $urandom_range(200));
+    env_traffic_all(p, RND_FIRST, RND_GROUPS, MIN_FRAME, MAX_FRAME, p < 4 ? $urandom_range(2_000
+                    ) : $urandom_range(200));
   end
   for (int step = 0; step < 40; step++) begin
     run_cycles($urandom_range(200, 2_000));
     g = RND_FIRST + $urandom_range(RND_GROUPS - 1);
     k = $urandom_range(ENV_RANKS - 1);
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: meter_commit(4 * g + k, env_random_row(), $urandom_range(1));
       1: env_commit(g, env_random_caps(), 1, $urandom_range(1));
       2: env_state_check(g);
