@@ -98,7 +98,7 @@ endtask
 // members in both patterns, so every rank overflows with and without its
 // flag. Caps below the rates bind whenever a bucket has room. Traffic moves
 // between the members in phases, so some buckets run dry while others fill
-// and overflow.
+// and overflow. Directed bursts follow on one coupled member at a time.
 task automatic test_env_caps_coupling();
   meter_cfg_t rows[ENV_RANKS];
   env_cfg_t row;
@@ -132,6 +132,7 @@ task automatic test_env_caps_coupling();
   end
   drain();
   for (int i = 0; i < 4; i++) env_group_check(4 + i);
+  env_coupling_bursts();
 
   env_require_ranks(hm_ref_env::OUT_CAP_C, "committed cap binding");
   env_require_ranks(hm_ref_env::OUT_CAP_E, "excess cap binding");
@@ -140,6 +141,40 @@ task automatic test_env_caps_coupling();
   env_require(hm_ref_env::OUT_CF0_ON, -1, "rank 1 overflow coupled to rank 4 by CF0");
   env_require(hm_ref_env::OUT_CF0_OFF, -1, "rank 1 overflow lost with CF0 clear");
   env_require(hm_ref_env::OUT_LOST_E, -1, "rank 1 excess overflow");
+endtask
+
+// Envelopes 8 to 15 set the coupling flag of one member each, with CF0 set
+// and clear. Bursts of yellow frames on that member keep its excess bucket
+// low while its committed bucket stays full and overflows, and the state is
+// read after every burst, so a coupled overflow that goes astray shows in
+// the update that lost it.
+localparam int unsigned COUPLING_BURSTS = 12;
+
+task automatic env_coupling_bursts();
+  meter_cfg_t row;
+  desc_t      d;
+  for (int c = 0; c < 8; c++) begin
+    for (int k = 0; k < ENV_RANKS; k++) begin
+      row = mef_row(300 * MBPS, 3_000, 300 * MBPS, 3_000, k == c / 2);
+      row.color_aware = 1;
+      env_member_setup(8 + c, k, row);
+    end
+    env_commit(8 + c, env_row(c % 2, 1 * GBPS, 1 * GBPS), 1, 0);
+  end
+  for (int burst = 0; burst < COUPLING_BURSTS; burst++) begin
+    for (int c = 0; c < 8; c++) begin
+      for (int j = 0; j < 3; j++) begin
+        d = env_desc(8 + c, c / 2);
+        d.dei = 1;
+        d.length = 14'd1_000;
+        send(4 + j, d, ptp_now(), 100, 0);
+      end
+    end
+    drain();
+    run_cycles(200);
+    for (int c = 0; c < 8; c++) env_state_check(8 + c);
+  end
+  for (int c = 0; c < 8; c++) env_group_check(8 + c);
 endtask
 
 // EXACT BUCKET
@@ -647,7 +682,8 @@ task automatic test_line_rate_env();
   env_cfg_t                row;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 100_000;
   start_block();
-  for (int k = 0; k < ENV_RANKS; k++) rows[k] = mef_row(3 * GBPS, 20_000, 4 * GBPS, 40_000, k % 2);
+  for (int k = 0; k < ENV_RANKS; k++)
+    rows[k] = mef_row(1 * GBPS, 20_000, 1_500 * MBPS, 40_000, k % 2);
   row = env_row(1, 8 * GBPS, 8 * GBPS);
   for (int g = 0; g < LRE_GROUPS; g++) env_group_setup(LRE_FIRST + g, rows, row);
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -693,7 +729,7 @@ task automatic test_line_rate_env();
         "latency from %0d to %0d", latency_min, latency_max));
   check(ready_low_errors == 0, "ready went low");
   for (int g = 0; g < LRE_GROUPS; g++) env_group_check(LRE_FIRST + g);
-  env_require(hm_ref_env::OUT_NEXT_SAME, -1, "frames of one member in consecutive cycles");
+  env_require(hm_ref_env::OUT_NEXT_OTHER, -1, "frames of one envelope in consecutive cycles");
   env_require(hm_ref_env::OUT_GREEN, -1, "green frame");
   env_require(hm_ref_env::OUT_RED, -1, "red frame");
 endtask
