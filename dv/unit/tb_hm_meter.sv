@@ -8,6 +8,9 @@ module tb_hm_meter;
 
   localparam int unsigned IN_DELAY = ST_FLT_OUT;
   localparam int unsigned GATE_DELAY = ST_GATE_OUT - ST_FLT_OUT;
+  localparam int unsigned TIME_DELAY = hm_meter_pkg::S_TIME - ST_FLT_OUT;
+  localparam int unsigned ENV_DELAY = ST_MTR_OUT - 1 - ST_FLT_OUT;
+  localparam int unsigned LANE_DELAY = hm_meter_pkg::S_BKT - ST_FLT_OUT;
   localparam int unsigned OUT_DELAY = ST_MTR_OUT - ST_FLT_OUT;
   localparam int unsigned RING = 32;
   localparam int unsigned RSP_TIMEOUT = 64;
@@ -21,17 +24,27 @@ module tb_hm_meter;
 
   // One op as driven into stage 16, with what the model expects of it
   typedef struct {
-    bit        valid;
-    op_t       op;
-    sid_res_t  sid;
-    flt_res_t  flt;
-    gate_res_t gate;
-    bit        set_cmd;
-    cmd_t      cmd;
-    bit        colored;
-    color_e    color;
-    bit        drop;
-    bit        ecc_err;
+    bit                                valid;
+    op_t                               op;
+    sid_res_t                          sid;
+    flt_res_t                          flt;
+    gate_res_t                         gate;
+    bit                                set_cmd;
+    cmd_t                              cmd;
+    bit                                colored;
+    color_e                            color;
+    bit                                drop;
+    bit                                ecc_err;
+    bit                                member;              // op on a member of an enabled group
+    bit                                env_valid;           // verdict given at stage 32
+    mtr_res_t                          env_mtr;
+    bit                                commit_ok;
+    bit                                grp_check;           // group rows as older commits left them
+    meter_cfg_t                        grp_cfg[ENV_RANKS];
+    bit                                grp_bad[ENV_RANKS];
+    bit                                charge_check;
+    logic [hm_meter_pkg::CHARGE_W-1:0] charge;
+    bit                                colorable;
   } slot_t;
 
   // CLOCK AND DUT
@@ -53,6 +66,17 @@ module tb_hm_meter;
   ecc_rep_t ecc_rep;
   ecc_evt_t ecc;
   logic evt_mark_red;
+  logic [NUM_ENVELOPES-1:0] env_enable;
+  logic env_member;
+  logic [ENV_RANKS-1:0] env_latch_set;
+  logic [ENV_RANKS-1:0][METER_W-1:0] env_latch_meter;
+  mtr_res_t env_mtr;
+  logic env_mtr_valid;
+  meter_cfg_t [ENV_RANKS-1:0] grp_cfg;
+  logic [ENV_RANKS-1:0] grp_bad;
+  logic mtr_commit;
+  logic [hm_meter_pkg::CHARGE_W-1:0] charge;
+  logic colored;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -73,6 +97,16 @@ module tb_hm_meter;
   ecc_rep_t ecc_full;
   logic mark_red_small;
   logic mark_red_full;
+  meter_cfg_t [ENV_RANKS-1:0] grp_cfg_small;
+  meter_cfg_t [ENV_RANKS-1:0] grp_cfg_full;
+  logic [ENV_RANKS-1:0] grp_bad_small;
+  logic [ENV_RANKS-1:0] grp_bad_full;
+  logic mtr_commit_small;
+  logic mtr_commit_full;
+  logic [hm_meter_pkg::CHARGE_W-1:0] charge_small;
+  logic [hm_meter_pkg::CHARGE_W-1:0] charge_full;
+  logic colored_small;
+  logic colored_full;
 
   `include "tb_unit_sizes.svh"
 
@@ -85,6 +119,11 @@ module tb_hm_meter;
   assign ecc_rep = full_size ? ecc_full : ecc_small;
   assign ecc = ecc_rep.last;
   assign evt_mark_red = full_size ? mark_red_full : mark_red_small;
+  assign grp_cfg = full_size ? grp_cfg_full : grp_cfg_small;
+  assign grp_bad = full_size ? grp_bad_full : grp_bad_small;
+  assign mtr_commit = full_size ? mtr_commit_full : mtr_commit_small;
+  assign charge = full_size ? charge_full : charge_small;
+  assign colored = full_size ? colored_full : colored_small;
 
   hm_meter #(
       .METERS(METERS)
@@ -106,18 +145,18 @@ module tb_hm_meter;
       .o_rsp            (rsp_small),
       .o_ecc            (ecc_small),
       .o_evt_mark_red   (mark_red_small),
-      .i_env_enable     ('0),
-      .o_grp_cfg        (),
-      .o_grp_cfg_bad    (),
-      .o_mtr_commit     (),
-      .i_env_member     (1'b0),
-      .o_charge         (),
-      .o_colored        (),
+      .i_env_enable     (env_enable[METERS/ENV_RANKS-1:0]),
+      .o_grp_cfg        (grp_cfg_small),
+      .o_grp_cfg_bad    (grp_bad_small),
+      .o_mtr_commit     (mtr_commit_small),
+      .i_env_member     (env_member),
+      .o_charge         (charge_small),
+      .o_colored        (colored_small),
       .o_latch          (),
-      .i_env_latch_set  ('0),
-      .i_env_latch_meter('0),
-      .i_env_mtr        ('0),
-      .i_env_mtr_valid  (1'b0)
+      .i_env_latch_set  (env_latch_set),
+      .i_env_latch_meter(env_latch_meter),
+      .i_env_mtr        (env_mtr),
+      .i_env_mtr_valid  (env_mtr_valid)
   );
 
   hm_meter #(
@@ -140,18 +179,18 @@ module tb_hm_meter;
       .o_rsp            (rsp_full),
       .o_ecc            (ecc_full),
       .o_evt_mark_red   (mark_red_full),
-      .i_env_enable     ('0),
-      .o_grp_cfg        (),
-      .o_grp_cfg_bad    (),
-      .o_mtr_commit     (),
-      .i_env_member     (1'b0),
-      .o_charge         (),
-      .o_colored        (),
+      .i_env_enable     (env_enable[FULL_METERS/ENV_RANKS-1:0]),
+      .o_grp_cfg        (grp_cfg_full),
+      .o_grp_cfg_bad    (grp_bad_full),
+      .o_mtr_commit     (mtr_commit_full),
+      .i_env_member     (env_member),
+      .o_charge         (charge_full),
+      .o_colored        (colored_full),
       .o_latch          (),
-      .i_env_latch_set  ('0),
-      .i_env_latch_meter('0),
-      .i_env_mtr        ('0),
-      .i_env_mtr_valid  (1'b0)
+      .i_env_latch_set  (env_latch_set),
+      .i_env_latch_meter(env_latch_meter),
+      .i_env_mtr        (env_mtr),
+      .i_env_mtr_valid  (env_mtr_valid)
   );
 
   // STATE
@@ -193,6 +232,16 @@ module tb_hm_meter;
     s.color = COLOR_GREEN;
     s.drop = 1'b0;
     s.ecc_err = 1'b0;
+    s.member = 1'b0;
+    s.env_valid = 1'b0;
+    s.env_mtr = '0;
+    s.commit_ok = 1'b0;
+    s.grp_check = 1'b0;
+    foreach (s.grp_cfg[k]) s.grp_cfg[k] = '0;
+    foreach (s.grp_bad[k]) s.grp_bad[k] = 1'b0;
+    s.charge_check = 1'b0;
+    s.charge = '0;
+    s.colorable = 1'b0;
     return s;
   endfunction
 
@@ -347,14 +396,103 @@ module tb_hm_meter;
     cover_hit("state row restarted");
   endfunction
 
+  // ENVELOPE GROUPS
+  // The testbench stands in for the envelope: it names the enabled groups,
+  // gives member ops their verdict at stage 32 and sets latches through the
+  // excess lanes.
+  int unsigned env_verdict_pct;
+  int unsigned lane_pct;
+  longint signed last_clear[];
+  struct {
+    logic [ENV_RANKS-1:0] set;
+    logic [ENV_RANKS-1:0][METER_W-1:0] meter;
+  } lane_plan[RING];
+
+  function automatic bit is_member(int unsigned m);
+    return m < meters && env_enable[m/ENV_RANKS];
+  endfunction
+
+  function automatic bit env_refused(int unsigned m, meter_cfg_t cfg);
+    if (!is_member(m)) return 1'b0;
+    return cfg.mode == MODE_RFC2698 || (cfg.cir != 0 && cfg.cir < ENV_RATE_MIN)
+        || (cfg.eir != 0 && cfg.eir < ENV_RATE_MIN);
+  endfunction
+
+  // Rows of the group as the op must see them, before the op itself
+  function automatic void snap_group(ref slot_t s, input int unsigned group);
+    s.grp_check = 1'b1;
+    for (int k = 0; k < ENV_RANKS; k++) begin
+      s.grp_cfg[k] = model.cfg(group * ENV_RANKS + k);
+      s.grp_bad[k] = cfg_poisoned[group*ENV_RANKS+k];
+    end
+  endfunction
+
+  // A lane set in cycle cyc + LANE_DELAY stands for a member frame of rank
+  // k that entered stage 16 at cyc - 4 - k, and one frame sets one lane at
+  // most. Ops from cyc + 1 on test the latch after the set. A clear of the
+  // meter that entered at or after the frame makes the set void.
+  function automatic void plan_lane();
+    int unsigned k;
+    int unsigned m;
+    int unsigned slot;
+    slot_t source;
+    if (lane_pct == 0 || $urandom_range(99) >= lane_pct) return;
+    k = $urandom_range(ENV_RANKS - 1);
+    source = ring[(cyc-4-k)%RING];
+    if (!source.valid || !source.member || source.op.kind != OP_DESC) return;
+    m = source.flt.meter_id;
+    if (m % ENV_RANKS != k) return;
+    slot = (cyc + LANE_DELAY) % RING;
+    lane_plan[slot].set[k] = 1'b1;
+    lane_plan[slot].meter[k] = m;
+    if (last_clear[m] >= longint'(cyc) - 3 - longint'(k)) begin
+      cover_hit("lane set dropped after a clear");
+      return;
+    end
+    if (!model.latch_q[m]) begin
+      mark_red_expected++;
+      cover_hit("lane set takes a latch");
+    end
+    model.latch_q[m] = 1'b1;
+  endfunction
+
   // MODEL STEP AT STAGE 16
   function automatic void model_op(ref slot_t s);
     bit latch_set;
     bit colorable;
+    hm_ref_meter::wide_t charge_nb;
     s.colored = 1'b0;
     s.color = COLOR_GREEN;
     s.drop = 1'b0;
     s.ecc_err = 1'b0;
+    if (s.op.kind == OP_DESC && !s.op.malformed && s.flt.meter_valid && s.flt.meter_id < meters)
+        begin
+      s.member = is_member(s.flt.meter_id);
+      snap_group(s, s.flt.meter_id / ENV_RANKS);
+      if (!cfg_poisoned[s.flt.meter_id]) begin
+        s.charge_check = 1'b1;
+        charge_nb = hm_ref_meter::charge_nb(s.op.length, model.cfg(s.flt.meter_id).overhead);
+        s.charge = charge_nb[hm_meter_pkg::CHARGE_W-1:0];
+      end
+      s.colorable = !s.op.malformed && !s.sid.ecc_err && !s.flt.ecc_err && !s.flt.sdu_fail
+          && !s.flt.blocked && s.gate.pass && !s.gate.ecc_err;
+      if (s.member && $urandom_range(99) < env_verdict_pct) begin
+        s.env_valid = 1'b1;
+        s.env_mtr.metered = $urandom_range(1);
+        s.env_mtr.color = color_e'($urandom_range(2));
+        s.env_mtr.drop = $urandom_range(1);
+        s.env_mtr.ecc_err = $urandom_range(1);
+      end
+    end else if (s.op.kind == OP_SWEEP && s.op.index < meters) begin
+      s.member = is_member(s.op.index);
+      snap_group(s, s.op.index / ENV_RANKS);
+    end else if (s.op.kind == OP_HOST && cmd.tbl == TBL_ENV_CFG && cmd.index < meters / ENV_RANKS)
+        begin
+      snap_group(s, cmd.index);
+    end else if (s.op.kind == OP_HOST && cmd.tbl == TBL_ENV_ST
+        && cmd.index < 2 * meters / ENV_RANKS) begin
+      snap_group(s, cmd.index / 2);
+    end
 
     case (s.op.kind)
       OP_DESC: begin
@@ -368,7 +506,7 @@ module tb_hm_meter;
           track_rows(s.flt.meter_id, 1'b0, 1'b0, 2'b00);
         end else if (s.flt.filter_valid && s.flt.meter_valid) begin
           track_rows(s.flt.meter_id, 1'b0, 1'b0, 2'b00);
-          colorable = !s.flt.sdu_fail && !s.flt.blocked && s.gate.pass;
+          colorable = !s.flt.sdu_fail && !s.flt.blocked && s.gate.pass && !s.member;
           model.frame(s.flt.meter_id, s.op.time_ns, s.op.in_range, colorable, s.op.length, s.op.dei,
                       s.color, s.colored, s.drop, latch_set);
           if (latch_set) mark_red_expected++;
@@ -438,7 +576,12 @@ module tb_hm_meter;
       } : begin
         cfg = cmd.wdata[$bits(meter_cfg_t)-1:0];
         rsp_err = hm_ref_meter::commit_err(cfg);
+        if (rsp_err == CERR_NONE && env_refused(m, cfg)) begin
+          rsp_err = CERR_RANGE;
+          cover_hit("member commit refused");
+        end
         if (rsp_err == CERR_NONE) begin
+          s.commit_ok = 1'b1;
           track_rows(m, 1'b1, 1'b1, cmd.inject);
           reinit_if_lost(m, restart_time(s));
           if (cfg_poisoned[m]) cover_hit("commit over a lost configuration row");
@@ -462,6 +605,7 @@ module tb_hm_meter;
         track_rows(m, 1'b1, 1'b0, cmd.inject);
         reinit_if_lost(m, restart_time(s));
         model.clear_latch(m);
+        last_clear[m] = longint'(cyc);
         note_inject(TBL_METER_ST, m);
       end
       default: rsp_err = CERR_OP;
@@ -481,6 +625,12 @@ module tb_hm_meter;
       flt_in = '0;
       gate_in = '0;
       cmd = '0;
+      env_member = 1'b0;
+      env_latch_set = '0;
+      env_latch_meter = '0;
+      env_mtr = '0;
+      env_mtr_valid = 1'b0;
+      foreach (lane_plan[i]) lane_plan[i].set = '0;
       reset_left--;
       if (reset_left == 0) begin
         init_busy = 1'b1;
@@ -492,6 +642,49 @@ module tb_hm_meter;
     end
   endtask
 
+  // TIME STAGE AND GATE STAGE OUTPUTS
+  function automatic void check_time_stage(slot_t s);
+    env_member = s.valid && s.member;
+    check(mtr_commit == (s.valid && s.commit_ok), $sformatf(
+          "o_mtr_commit %0b, expected %0b", mtr_commit, s.valid && s.commit_ok));
+    if (!s.valid || !s.grp_check) return;
+    for (int k = 0; k < ENV_RANKS; k++) begin
+      check(grp_bad[k] == s.grp_bad[k], $sformatf(
+            "group row %0d of meter %0d: uncorrectable %0b, expected %0b",
+            k,
+            s.flt.meter_id,
+            grp_bad[k],
+            s.grp_bad[k]
+            ));
+      if (!s.grp_bad[k]) begin
+        check(grp_cfg[k] == s.grp_cfg[k], $sformatf(
+              "group row %0d: %p, expected %p", k, grp_cfg[k], s.grp_cfg[k]));
+      end
+    end
+  endfunction
+
+  // The charge and the colored flag depend on the gate result, which the
+  // driver sets on the falling edge, so they are read at the rising edge.
+  always @(posedge clk) begin
+    slot_t s;
+    if (rst_n && !init_busy && reset_left == 0 && cyc > GATE_DELAY) begin
+      s = ring[(cyc+RING-1-GATE_DELAY)%RING];
+      if (s.valid && s.op.kind == OP_DESC && s.flt.meter_valid && s.flt.meter_id < meters) begin
+        check(colored == s.colorable, $sformatf(
+              "meter %0d: o_colored %0b, expected %0b", s.flt.meter_id, colored, s.colorable));
+        if (s.charge_check) begin
+          check(charge == s.charge, $sformatf(
+                "meter %0d length %0d: o_charge %0d, expected %0d",
+                s.flt.meter_id,
+                s.op.length,
+                charge,
+                s.charge
+                ));
+        end
+      end
+    end
+  end
+
   // DRIVER AND MONITOR
   // Inputs change on the falling edge only, so the tasks below never race
   // the design's sampling edge.
@@ -500,6 +693,7 @@ module tb_hm_meter;
     slot_t done;
     int unsigned gate_slot;
     int unsigned out_slot;
+    int unsigned env_slot;
 
     reset_step();
     if (rst_n && !init_busy) begin
@@ -514,7 +708,15 @@ module tb_hm_meter;
         check(sid_out == done.sid, "o_sid differs from its input");
         check(flt_out == done.flt, "o_flt differs from its input");
         check(gate_out == done.gate, "o_gate differs from its input");
-        if (done.op.kind == OP_DESC && done.ecc_err) begin
+        if (done.env_valid) begin
+          check(mtr_out == done.env_mtr, $sformatf(
+                "meter %0d t=%0d: result %p, expected the envelope verdict %p",
+                done.flt.meter_id,
+                done.op.time_ns,
+                mtr_out,
+                done.env_mtr
+                ));
+        end else if (done.op.kind == OP_DESC && done.ecc_err) begin
           check(mtr_out.ecc_err, $sformatf(
                 "meter %0d t=%0d: ecc_err clear after an uncorrectable row",
                 done.flt.meter_id,
@@ -601,9 +803,20 @@ module tb_hm_meter;
         end
       end
 
+      // time stage of the op driven TIME_DELAY cycles ago
+      check_time_stage(ring[(cyc+RING-TIME_DELAY)%RING]);
+
       // gate result of the op driven GATE_DELAY cycles ago
       gate_slot = (cyc + RING - GATE_DELAY) % RING;
       gate_in = ring[gate_slot].valid ? ring[gate_slot].gate : '0;
+
+      // envelope verdict and lane sets
+      env_slot = (cyc + RING - ENV_DELAY) % RING;
+      env_mtr_valid = ring[env_slot].valid && ring[env_slot].env_valid;
+      env_mtr = env_mtr_valid ? ring[env_slot].env_mtr : '0;
+      env_latch_set = lane_plan[cyc%RING].set;
+      env_latch_meter = lane_plan[cyc%RING].meter;
+      lane_plan[cyc%RING].set = '0;
 
       // new op into stage 16
       s = pend;
@@ -611,6 +824,7 @@ module tb_hm_meter;
       if (s.set_cmd) cmd = s.cmd;
       if (s.valid) model_op(s);
       else s = empty_slot();
+      plan_lane();
       op_in = s.valid ? s.op : '0;
       sid_in = s.valid ? s.sid : '0;
       flt_in = s.valid ? s.flt : '0;
@@ -1636,6 +1850,88 @@ module tb_hm_meter;
     end
   endtask
 
+  // Group 1 enabled as an envelope, group 0 standalone. Members are stepped
+  // but not colored, take the verdict given at stage 32 when there is one,
+  // refuse RFC 2698 and low rates, and take latch sets from the lanes, of
+  // which those older than a clear of their meter are dropped.
+  function automatic meter_cfg_t member_cfg();
+    meter_cfg_t cfg;
+    cfg = rand_cfg();
+    cfg.mode = MODE_MEF;
+    cfg.mark_red_en = 1'b1;
+    case ($urandom_range(
+        5
+    ))
+      0: cfg.mode = MODE_RFC2698;
+      1: cfg.cir = 1 + $urandom_range(ENV_RATE_MIN - 2);
+      2: cfg.eir = ENV_RATE_MIN - 1;
+      3: begin
+        cfg.cir = 0;
+        cfg.eir = ENV_RATE_MIN;
+      end
+      default: ;
+    endcase
+    return cfg;
+  endfunction
+
+  task automatic env_table_read(table_e tbl, int unsigned index);
+    slot_t s;
+    wait_cmd();
+    s = empty_slot();
+    s.set_cmd = 1'b1;
+    s.cmd.op = CMD_READ;
+    s.cmd.tbl = tbl;
+    s.cmd.index = index;
+    issue(s);
+    s.set_cmd = 1'b0;
+    s.valid = 1'b1;
+    s.op.valid = 1'b1;
+    s.op.kind = OP_HOST;
+    op_fields(s, index);
+    issue(s);
+    s = empty_slot();
+    s.set_cmd = 1'b1;
+    issue(s);
+  endtask
+
+  task automatic test_envelope();
+    commit_all(1'b1);
+    env_enable[1] = 1'b1;
+    env_verdict_pct = 75;
+    lane_pct = 60;
+    for (int unsigned m = ENV_RANKS; m < 2 * ENV_RANKS; m++) begin
+      meter_cfg_t cfg;
+      cfg = member_cfg();
+      cfg.mode = MODE_MEF;
+      cfg.cir = ENV_RATE_MIN + $urandom_range(100000);
+      cfg.eir = 0;
+      commit(m, cfg, 1'b1);
+    end
+    for (int n = 0; n < 6000; n++) begin
+      int unsigned m;
+      int unsigned pick;
+      m = $urandom_range(2 * ENV_RANKS - 1);
+      pick = $urandom_range(99);
+      now_ns += $urandom_range(200);
+      if (pick < 4) begin
+        sweep(m);
+      end else if (pick < 8 && !cmd_busy) begin
+        start_cmd(CMD_CLEAR, TBL_METER_ST, m);
+      end else if (pick < 11 && !cmd_busy) begin
+        read_state(m);
+      end else if (pick < 14 && !cmd_busy) begin
+        commit(m, member_cfg(), $urandom_range(1));
+      end else if (pick < 16 && !cmd_busy) begin
+        if ($urandom_range(1) == 0) env_table_read(TBL_ENV_CFG, $urandom_range(meters / ENV_RANKS));
+        else env_table_read(TBL_ENV_ST, $urandom_range(2 * meters / ENV_RANKS));
+      end else begin
+        frame(m, now_ns - $urandom_range(300), 64 + $urandom_range(1400), $urandom_range(1),
+              $urandom_range(9) != 0);
+      end
+    end
+    lane_pct = 0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random_modes";
@@ -1647,6 +1943,11 @@ module tb_hm_meter;
     state_poisoned = new[meters];
     state_flips = new[meters];
     cfg_flips = new[meters];
+    last_clear = new[meters];
+    foreach (last_clear[m]) last_clear[m] = -64'sd1000;
+    env_enable = '0;
+    env_verdict_pct = 0;
+    lane_pct = 0;
     ecc_exact = 1'b0;
     checks = 0;
     errors = 0;
@@ -1703,6 +2004,7 @@ module tb_hm_meter;
       "ecc_reinit_ops": test_ecc_reinit_ops();
       "ecc_restart_bound": test_ecc_restart_bound();
       "ecc_cfg_uncorr": test_ecc_cfg_uncorr();
+      "envelope": test_envelope();
       default: fail({"unknown test ", test_name});
     endcase
 
