@@ -314,26 +314,49 @@ module hm_psfp
     .o_evt_change   (evt_gate_change)
   );
 
+  // No envelope unit is placed, so every group stays disabled and the
+  // meter outputs for it are left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  meter_cfg_t [             ENV_RANKS-1:0] mtr_grp_cfg;
+  logic       [             ENV_RANKS-1:0] mtr_grp_cfg_bad;
+  logic                                    mtr_commit;
+  logic       [hm_meter_pkg::CHARGE_W-1:0] mtr_charge;
+  logic                                    mtr_colored;
+  logic       [                METERS-1:0] mtr_latch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   hm_meter #(
     .METERS(METERS)
   ) u_meter (
-    .i_clk          (i_clk),
-    .i_rst_n        (unit_rst_n[RST_METER]),
-    .i_init_busy    (init_busy),
-    .i_init_idx     (init_idx),
-    .i_op           (op_flt),
-    .i_sid          (sid_flt),
-    .i_flt          (flt_flt),
-    .i_gate         (gate_res),
-    .i_cmd          (cmd),
-    .o_op           (op_mtr),
-    .o_sid          (sid_mtr),
-    .o_flt          (flt_mtr),
-    .o_gate         (gate_mtr),
-    .o_mtr          (mtr_mtr),
-    .o_rsp          (rsp[3]),
-    .o_ecc          (ecc_evt[3]),
-    .o_evt_mark_red (evt_mark_red)
+    .i_clk             (i_clk),
+    .i_rst_n           (unit_rst_n[RST_METER]),
+    .i_init_busy       (init_busy),
+    .i_init_idx        (init_idx),
+    .i_op              (op_flt),
+    .i_sid             (sid_flt),
+    .i_flt             (flt_flt),
+    .i_gate            (gate_res),
+    .i_cmd             (cmd),
+    .o_op              (op_mtr),
+    .o_sid             (sid_mtr),
+    .o_flt             (flt_mtr),
+    .o_gate            (gate_mtr),
+    .o_mtr             (mtr_mtr),
+    .o_rsp             (rsp[3]),
+    .o_ecc             (ecc_evt[3]),
+    .o_evt_mark_red    (evt_mark_red),
+    .i_env_enable      ('0),
+    .o_grp_cfg         (mtr_grp_cfg),
+    .o_grp_cfg_bad     (mtr_grp_cfg_bad),
+    .o_mtr_commit      (mtr_commit),
+    .i_env_member      (1'b0),
+    .o_charge          (mtr_charge),
+    .o_colored         (mtr_colored),
+    .o_latch           (mtr_latch),
+    .i_env_latch_set   ('0),
+    .i_env_latch_meter ('0),
+    .i_env_mtr         ('0),
+    .i_env_mtr_valid   (1'b0)
   );
 
   hm_sweep #(
