@@ -230,23 +230,32 @@ module hm_envelope
 
   // ENABLES
   // An accepted commit writes its enable in the stage after its checks. The
-  // op one stage behind it takes the enable from the command instead, so
-  // every op dispatched after the commit sees it.
+  // ops one and two stages behind it take the enable from the command
+  // instead, so every op dispatched after the commit sees it. The enable of
+  // an op is registered into its time stage.
   logic [ENVELOPES-1:0] enable_q;
   logic [   S_WB:S_MUL] cfg_ok_r;  // accepted commit of the envelope row
   logic                 cfg_write;
-  logic                 enable_fwd;
+  logic                 accept;
+  logic                 commit_ahead;
+  logic                 write_ahead;
+  logic                 enable_nxt;
   logic                 enabled;
 
   assign cfg_write = (kind_r[S_MUL] == ENV_KIND_CFG_COMMIT) && cfg_ok_r[S_MUL];
-  assign enable_fwd = cfg_write && (env_r[S_MUL] == env_r[S_TIME]);
-  assign enabled = enable_fwd ? cmd_enable : enable_q[env_r[S_TIME]];
+  assign commit_ahead = accept && (env_r[S_TIME] == env_r[S_DEC]);
+  assign write_ahead = cfg_write && (env_r[S_MUL] == env_r[S_DEC]);
+  assign enable_nxt = (commit_ahead || write_ahead) ? cmd_enable : enable_q[env_r[S_DEC]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_q <= '0;
-    end else if (cfg_write) begin
-      enable_q[env_r[S_MUL]] <= cmd_enable;
+      enabled  <= 1'b0;
+    end else begin
+      enabled <= enable_nxt;
+      if (cfg_write) begin
+        enable_q[env_r[S_MUL]] <= cmd_enable;
+      end
     end
   end
 
@@ -293,7 +302,6 @@ module hm_envelope
   logic                        cfg_bad;
   logic                        members_ok;
   logic                        member;
-  logic                        accept;
   logic                        st;
   logic                        set;
   logic                        update;
@@ -743,6 +751,15 @@ module hm_envelope
   assert property (@(posedge i_clk)
     (enable_q != enable_was) |-> (cfg_write_q
         && ((enable_q ^ enable_was) == (ENVELOPES'(1) << write_env_q))));
+  // Every commit older than the op has written its enable, but the one a
+  // stage ahead, which writes it now
+  logic enable_expect;
+
+  assign enable_expect = (cfg_write && (env_r[S_MUL] == env_r[S_TIME])) ? cmd_enable
+      : enable_q[env_r[S_TIME]];
+
+  a_enable_in_order :
+  assert property (@(posedge i_clk) (kind != ENV_KIND_NONE) |-> (enabled == enable_expect));
   a_member_commit_accepted :
   assert property (@(posedge i_clk) i_mtr_commit |-> (kind == ENV_KIND_MTR_COMMIT));
   a_state_row_in_range :
@@ -773,7 +790,7 @@ module hm_envelope
   c_disable :
   cover property (@(posedge i_clk) cfg_write && !cmd_enable && enable_q[env_r[S_MUL]]);
   c_enable_forward :
-  cover property (@(posedge i_clk) enable_fwd && (kind == ENV_KIND_DESC));
+  cover property (@(posedge i_clk) commit_ahead && (kind_r[S_DEC] == ENV_KIND_DESC));
   c_refused :
   cover property (@(posedge i_clk) (kind == ENV_KIND_CFG_COMMIT) && !accept);
   c_lost_row :
