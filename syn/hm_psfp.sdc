@@ -30,9 +30,12 @@ set chip_ports(hm_action) {o_result*}
 
 # Unit outputs with logic behind their registers, and the inputs they drive.
 # The pass bit after ATS is the action unit's registered verdict gated by the
-# ATS drop of the same cycle, and recovery registers it within one mux.
+# ATS drop of the same cycle, and recovery registers it within one mux. The
+# envelope sets a mark-all-red latch in the excess stage of the red frame, so
+# that the meter holds it from the next cycle.
 set grant_outputs(hm_ingress) {o_host_gnt o_sweep_gnt o_scrub_gnt}
 set grant_outputs(hm_action) {o_ats_pass}
+set grant_outputs(hm_envelope) {o_latch_set*}
 set grant_inputs(hm_csr) {i_host_gnt}
 set grant_inputs(hm_sweep) {i_gnt}
 set grant_inputs(hm_seqrec) {i_ats_pass}
