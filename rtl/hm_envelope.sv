@@ -241,6 +241,7 @@ module hm_envelope
   logic                 write_ahead;
   logic                 enable_nxt;
   logic                 enabled;
+  logic                 member_desc_r;  // o_member, formed a stage early
 
   assign cfg_write = (kind_r[S_MUL] == ENV_KIND_CFG_COMMIT) && cfg_ok_r[S_MUL];
   assign commit_ahead = accept && (env_r[S_TIME] == env_r[S_DEC]);
@@ -250,9 +251,11 @@ module hm_envelope
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_q <= '0;
-      enabled  <= 1'b0;
+      enabled <= 1'b0;
+      member_desc_r <= 1'b0;
     end else begin
       enabled <= enable_nxt;
+      member_desc_r <= (kind_r[S_DEC] == ENV_KIND_DESC) && enable_nxt;
       if (cfg_write) begin
         enable_q[env_r[S_MUL]] <= cmd_enable;
       end
@@ -375,7 +378,7 @@ module hm_envelope
     end
   end
 
-  assign o_member = desc;
+  assign o_member = member_desc_r;
 
   // STATE TABLE AND TIME STEP
   logic [       S_WB:S_MUL]               st_r;
@@ -760,6 +763,8 @@ module hm_envelope
 
   a_enable_in_order :
   assert property (@(posedge i_clk) (kind != ENV_KIND_NONE) |-> (enabled == enable_expect));
+  a_member_register :
+  assert property (@(posedge i_clk) o_member == desc);
   a_member_commit_accepted :
   assert property (@(posedge i_clk) i_mtr_commit |-> (kind == ENV_KIND_MTR_COMMIT));
   a_state_row_in_range :
