@@ -2029,6 +2029,185 @@ sweep holds the calendar's guaranteed slot, so every row is visited within
 elaboration when this bound is not below 98,304 cycles (1,024 ticks of 96
 cycles), the shortest recovery timeout or period.
 
+Envelopes
+---------
+
+``hm_envelope`` meters the four meters of an enabled group as one envelope,
+with the token sharing by rank of MEF 10.3 (section 12.2). It works beside
+the meter's bucket step. The meter hands it the group's four configuration
+rows at its time stage and the frame's charge at the gate stage, and takes
+back a verdict at stage 32 that replaces its own. One op enters per cycle and
+nothing stalls. Ops on one envelope in consecutive cycles see each other
+exactly, because every older op that has not yet written a bucket back is
+forwarded to the stage of that bucket.
+
+The unit is split into four modules of its own and three leaf modules.
+Stage numbers, row widths, the op kinds and the bucket modes are shared
+through ``hm_envelope_pkg``.
+
+- ``hm_envelope``: op kinds and command checks, the envelope time, the enable
+  flops, the classes and bucket modes at the time stage, the products, the
+  ECC reports and the command response.
+- ``hm_envelope_cfg``: the envelope configuration table, its forwarding of
+  the commit in flight and its scrub hold.
+- ``hm_envelope_state``: the state table, the forwarding of ``t_last`` to the
+  time step and of each bucket to its stage, and the write-back.
+- ``hm_envelope_wave``: the eight bucket stages with their offers, limits,
+  charges and the color of the op's member.
+- ``hm_envelope_time``, ``hm_envelope_mul`` and ``hm_envelope_bucket``: the
+  time step, the sixteen products and one bucket stage.
+
+Stages
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 2 to 16
+     - The sum of the jumps and the step window of the op's dispatch cycle
+       carried to stage 16.
+   * - 16
+     - ``i_op``, ``i_flt`` and the command checks. Envelope time ``tE`` and
+       the restart time of a lost row. Both RAM reads issued at the envelope.
+   * - 17
+     - A write-back to the same envelope is captured for ``t_last``, and for
+       every bucket.
+   * - 18
+     - RAM data and SECDED decode. ``t_last`` merged with the older ops. The
+       op's enable formed from the flops and the commit one or two stages
+       ahead, and registered with ``o_member``.
+   * - 19
+     - ``i_grp_cfg``, ``i_grp_cfg_bad`` and ``i_mtr_commit`` arrive. Envelope
+       row forwarded from the commit in flight. Checks of an enabling
+       commit, op class, lost rows and the mode of each bucket. Time step.
+   * - 20
+     - Rates and elapsed time into the products. An accepted commit writes
+       the envelope row and its enable.
+   * - 23
+     - Products out, ``i_charge`` and ``i_colored`` in. Offer of C4.
+   * - 24 to 31
+     - C4, C3, C2, C1, E4, E3, E2 and E1, one bucket per stage. The
+       committed stage of the member decides green, its excess stage yellow
+       or red and sets the mark-all-red latch lane.
+   * - 32
+     - State row written back. ``o_mtr`` and ``o_mtr_valid`` registered.
+   * - 33
+     - ``o_rsp`` registered.
+
+Every input of a bucket stage besides the bucket itself (offer, take, limit,
+next base and cap, pass flag, charge or new limit, decision flags) is formed
+in the stage before and registered. The loop of a stage is one bucket step.
+The overflow of C(i) is carried one stage and added to the base of E(i) in
+the stage before E(i). The mark-all-red latch is tested in the committed
+stage itself with ``i_latch``, so a red frame deciding in the cycle before
+is seen. ``o_latch_set`` is therefore driven by the logic of the excess
+stage, and the constraints treat it as an output with logic behind its
+register.
+
+State table and forwarding
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The state is one row per envelope (520 bits and an 11-bit code), read at
+stage 16 and written back once at stage 32, in 17 macros of 256 x 32. One row
+keeps one code, one error report and one restart decision at the time
+stage, which the rules for lost rows and injected bits are written for. It
+costs the bucket copies that each op carries to its bucket's stage, about
+5,200 flops at the default size. One RAM per bucket, read just before its
+stage, would save most of them for two more macros.
+
+Let op X and an older op Y on the same envelope be ``k`` cycles apart.
+Every op that writes the row also writes all eight buckets, holding those it
+does not change.
+
+- ``t_last`` at the time stage: ``k`` = 1 feeds back in the time step,
+  ``k`` = 2 to 13 is the youngest match of stages 20 to 31 at stage 18,
+  ``k`` = 14 the write-back seen at 18, ``k`` = 15 the write-back captured at
+  17, and ``k`` >= 16 the RAM.
+- Bucket ``j`` at its stage ``24 + j``: ``k`` = 1 feeds back from the result
+  register. The copy of X is replaced at every stage from 17 on by the
+  result of bucket ``j`` leaving its stage (``k`` = 2 to ``8 + j``) or by the
+  write-back (``k`` = ``9 - j`` to 15). Every op the result bus can still
+  show is younger than any op the write-back brings later, so once the
+  result bus has hit, the write-back is ignored for that bucket.
+
+A row that an older op wrote with injected code bits is reported to X as
+the decoder would report it. Reference copies of ``t_last`` and of each
+bucket, kept beside the pipeline in simulation, check that every stage sees
+exactly what the last older op on the envelope wrote.
+
+Enables and commits
+~~~~~~~~~~~~~~~~~~~
+
+The enables are flops written at stage 20 by an accepted commit of the
+envelope row. The commit's checks on the member rows finish at stage 19, so
+an op takes its enable at stage 18 from the flops, or from the command when
+the commit is one stage ahead (and accepted) or two stages ahead. The
+envelope row itself is written at stage 20, and ops one to three stages
+behind the commit take the row from the command bus, which is held until
+the response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op at stage 19
+     - Time step
+     - Buckets
+   * - Descriptor on an enabled member
+     - ``tE``, none while a row of the group is lost
+     - updated, the member colored; held while a row is lost
+   * - Accepted meter commit on an enabled member
+     - ``tE``, elapsed zero while a row is lost
+     - updated, the member's two clamped to the new limits or filled; the
+       others held while a row is lost
+   * - Accepted commit, group stays enabled
+     - ``tE``, elapsed zero while the row is lost
+     - updated, all filled with the refill bit, held while the row is lost
+   * - Accepted commit that enables the group
+     - ``t_last = tE``
+     - all filled
+   * - ``CMD_RESET`` on ``TBL_ENV_ST``
+     - ``t_last = tE``
+     - all filled, zero for a member whose row is lost
+   * - ``CMD_READ`` on ``TBL_ENV_ST``, scrub
+     - none
+     - held
+
+While a row of the group is lost every limit is taken as the largest, so no
+bucket is clamped by an unknown limit. A lost state row restarts the
+envelope (empty buckets, ``t_last`` 2^10 ns after the op's dispatch on the
+envelope timeline), and a descriptor on it is dropped with ``ecc_err``.
+
+Synthesis
+~~~~~~~~~
+
+We ran the block synthesis step by hand at the default size and the slow
+corner (1.08 V, 125 C), with the unit port budgets and a file list that adds
+the envelope files. The unit came to 245,853 cells, 27,814 of them
+registers, and 27 macros, and met 10.42 ns by the estimate of the layout
+with 0.02 ns to spare. The latest paths are the partial products of the
+first product stage (36 x 17 bits), then the latch set lanes. No layout has
+been made.
+
+Choices where the specification is silent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- An enabling commit or a reset that finds a lost state row rewrites the
+  whole row by its own rule (``t_last = tE``, buckets full) and does not
+  restart it. The error is reported.
+- ``o_member`` is set for descriptors only. A meter commit on a member is
+  told by ``i_mtr_commit`` and the enable flops.
+- The meter must hand ``i_grp_cfg`` for the group of the op: the group of the
+  meter for a descriptor or a meter commit, ``cmd.index`` for a commit of
+  ``TBL_ENV_CFG`` and ``cmd.index / 2`` for ``TBL_ENV_ST``. For a meter
+  commit the rows are the old ones, and the new limits come from the
+  command.
+- The envelope row errors are reported by every op that writes the state
+  row, by a read and by a commit of the envelope row.
+- The response of every command on the envelope tables is registered at
+  stage 33.
+
 Asynchronous traffic shaping
 ----------------------------
 
