@@ -287,6 +287,15 @@ module hm_envelope_wave
       assign latched[j] = 1'b0;
     end
 
+    // A stage without a state op, and every stage in reset, holds its bucket,
+    // so the stage never works on the values of a register nothing has
+    // written and its checks hold from a random start.
+    env_mode_e mode;
+    logic      active;
+
+    assign active = i_rst_n && st_r[STAGE];
+    assign mode   = active ? mode_r[STAGE][j] : ENV_MODE_HOLD;
+
     hm_envelope_bucket u_bucket (
         .i_bucket    (i_bucket[j]),
         .i_offer     (offer_r[j]),
@@ -296,11 +305,11 @@ module hm_envelope_wave
         .i_next_cap  (next_cap_r[j]),
         .i_pass      (pass_r[j]),
         .i_charge    (charge_in_r[j]),
-        .i_decide    (decide_r[j]),
+        .i_decide    (decide_r[j] && active),
         .i_eligible  (eligible_r[j] && !latched[j]),
-        .i_clamp     (mode_r[STAGE][j] == ENV_MODE_CLAMP),
-        .i_fill      (mode_r[STAGE][j] == ENV_MODE_FILL),
-        .i_hold      (mode_r[STAGE][j] == ENV_MODE_HOLD),
+        .i_clamp     (mode == ENV_MODE_CLAMP),
+        .i_fill      (mode == ENV_MODE_FILL),
+        .i_hold      (mode == ENV_MODE_HOLD),
         .i_fresh     (fresh_r[STAGE]),
         .o_bucket    (bucket_out[j]),
         .o_ovf       (ovf[j]),
