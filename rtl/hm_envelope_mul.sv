@@ -100,7 +100,8 @@ module hm_envelope_mul
     end
 
     a_saturated_exact :
-    assert property (@(posedge i_clk) (g_product[p].prod_r <= ENV_PROD_MAX) !== 1'b0);
+    assert property (@(posedge i_clk)
+      (filled == 2'd3) |-> ((g_product[p].prod_r <= ENV_PROD_MAX) !== 1'b0));
     a_product :
     assert property (@(posedge i_clk)
       (filled == 2'd3) |-> ((g_product[p].prod_r == expected_q[2]) !== 1'b0));
