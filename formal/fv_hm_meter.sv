@@ -19,7 +19,8 @@ module fv_hm_meter
   localparam int unsigned ADDR_W = (METERS > 1) ? $clog2(METERS) : 1;
   localparam int unsigned CFG_W = $bits(meter_cfg_t);
   localparam int unsigned ST_W = $bits(meter_state_t);
-  localparam int unsigned RETIRE = ST_MTR_OUT - ST_FLT_OUT;  // op age at the meter result
+  localparam int unsigned RETIRE = hm_meter_pkg::S_RES - ST_FLT_OUT;  // op age at the meter result
+  localparam int unsigned OUT_AGE = ST_MTR_OUT - ST_FLT_OUT;  // op age at the meter outputs
 
   // PROBE TIMES
   // Age of an op, in cycles after it enters the meter, at which the pipeline
@@ -35,7 +36,7 @@ module fv_hm_meter
   `FV_RESET_FIRST(rst_n, i_rst_n)
 
   // OPS
-  `FV_OP_ISSUE(METERS, RETIRE)
+  `FV_OP_ISSUE(METERS, OUT_AGE)
 
   meter_cfg_t commit_cfg_r;  // configuration of the command in flight
 
@@ -175,18 +176,18 @@ module fv_hm_meter
   end
 
   // OPS IN FLIGHT
-  logic              age_st_r      [1:RETIRE];
-  logic              age_cfg_read_r[1:RETIRE];
-  logic              age_commit_r  [1:RETIRE];
-  logic              age_clear_r   [1:RETIRE];
-  logic              age_mine_r    [1:RETIRE];  // host op on a meter table
-  logic              age_host_ok_r [1:RETIRE];
-  logic [       1:0] age_inject_r  [1:RETIRE];
-  logic [ADDR_W-1:0] age_meter_r   [1:RETIRE];
+  logic              age_st_r      [1:OUT_AGE];
+  logic              age_cfg_read_r[1:OUT_AGE];
+  logic              age_commit_r  [1:OUT_AGE];
+  logic              age_clear_r   [1:OUT_AGE];
+  logic              age_mine_r    [1:OUT_AGE];  // host op on a meter table
+  logic              age_host_ok_r [1:OUT_AGE];
+  logic [       1:0] age_inject_r  [1:OUT_AGE];
+  logic [ADDR_W-1:0] age_meter_r   [1:OUT_AGE];
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      for (int a = 1; a <= RETIRE; a++) begin
+      for (int a = 1; a <= OUT_AGE; a++) begin
         age_st_r[a] <= 1'b0;
         age_cfg_read_r[a] <= 1'b0;
         age_commit_r[a] <= 1'b0;
@@ -199,7 +200,7 @@ module fv_hm_meter
       age_commit_r[1] <= is_commit;
       age_clear_r[1] <= is_clear;
       age_mine_r[1] <= is_host;
-      for (int a = 2; a <= RETIRE; a++) begin
+      for (int a = 2; a <= OUT_AGE; a++) begin
         age_st_r[a] <= age_st_r[a-1];
         age_cfg_read_r[a] <= age_cfg_read_r[a-1];
         age_commit_r[a] <= age_commit_r[a-1];
@@ -213,7 +214,7 @@ module fv_hm_meter
     age_host_ok_r[1] <= host_ok;
     age_inject_r[1]  <= i_cmd.inject;
     age_meter_r[1]   <= meter_in;
-    for (int a = 2; a <= RETIRE; a++) begin
+    for (int a = 2; a <= OUT_AGE; a++) begin
       age_host_ok_r[a] <= age_host_ok_r[a-1];
       age_inject_r[a]  <= age_inject_r[a-1];
       age_meter_r[a]   <= age_meter_r[a-1];
@@ -261,11 +262,34 @@ module fv_hm_meter
     wrote_st_r <= st_wdata;
   end
 
+  // MARK-ALL-RED EVENT
+  // Taken where the write-back registers it, and followed to the output
+  logic evt_ret;
+  logic evt_q  [RETIRE+1:OUT_AGE];
+
+  assign evt_ret = u_dut.u_wb.mark_red_r[hm_meter_pkg::S_RES];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int a = RETIRE + 1; a <= OUT_AGE; a++) begin
+        evt_q[a] <= 1'b0;
+      end
+    end else begin
+      evt_q[RETIRE+1] <= evt_ret;
+      for (int a = RETIRE + 2; a <= OUT_AGE; a++) begin
+        evt_q[a] <= evt_q[a-1];
+      end
+    end
+  end
+
   // SHADOW METERS
   // Each meter as a one-op-at-a-time reference would hold it after every op
   // that has retired. Bucket values come from the retiring op's write-back,
   // the configuration from the commit command itself.
   logic         [ADDR_W-1:0] ret_meter;
+  logic         [ADDR_W-1:0] out_meter;
+  logic         [ADDR_W-1:0] wb_meter;
+  cmd_rsp_t                  rsp_wb;
   logic                      ret_st;
   logic                      ret_cfg_use;
   logic                      ret_poison_wr;
@@ -280,6 +304,9 @@ module fv_hm_meter
   logic         [ CFG_W-1:0] want_rsp_cfg;
 
   assign ret_meter = age_meter_r[RETIRE];
+  assign out_meter = age_meter_r[OUT_AGE];
+  assign wb_meter = age_meter_r[RETIRE-1];
+  assign rsp_wb = u_dut.u_wb.rsp_nxt;
   assign ret_st = age_st_r[RETIRE];
   assign ret_cfg_use = ret_st || age_cfg_read_r[RETIRE];
   assign ret_host_wr = age_commit_r[RETIRE] || age_clear_r[RETIRE];
@@ -299,7 +326,7 @@ module fv_hm_meter
     want_flags.color_aware = shadow_cfg[ret_meter].color_aware;
     want_flags.drop_yellow = shadow_cfg[ret_meter].drop_yellow;
     want_flags.mark_red_en = shadow_cfg[ret_meter].mark_red_en;
-    want_rsp_cfg = shadow_cfg[ret_meter];
+    want_rsp_cfg = shadow_cfg[out_meter];
   end
 
   always_ff @(posedge i_clk) begin
@@ -315,7 +342,7 @@ module fv_hm_meter
     if (rst_n && ret_st) begin
       shadow_st[ret_meter] <= wrote_st_r;
       st_bad[ret_meter] <= ret_poison_wr;
-      shadow_latch[ret_meter] <= !age_clear_r[RETIRE] && (shadow_latch[ret_meter] || mark_red);
+      shadow_latch[ret_meter] <= !age_clear_r[RETIRE] && (shadow_latch[ret_meter] || evt_ret);
     end
     if (rst_n && age_commit_r[RETIRE]) begin
       shadow_cfg[ret_meter] <= commit_cfg_r;
@@ -355,6 +382,8 @@ module fv_hm_meter
   logic cfg_ok;
   logic rsp_ok;
   logic rsp_cfg_ok;
+  logic wb_cfg_ok;
+  logic event_ok;
 
   assign ret_wrote_own = wrote_r && (wrote_meter_r == ret_meter);
   assign stray_st_write = st_we && !(init_busy && (32'(init_idx) < METERS))
@@ -379,10 +408,16 @@ module fv_hm_meter
   assign cfg_ok = cfg_bad[ret_meter] || (same(
       256'(got_rates_r[RETIRE]), 256'(want_rates), CFG_W
   ) && (got_flags_r[RETIRE] == want_flags));
-  assign rsp_ok = (rsp.valid == age_mine_r[RETIRE])
-      && (!rsp.valid || ((rsp.err == CERR_NONE) == age_host_ok_r[RETIRE]));
-  assign rsp_cfg_ok = cfg_bad[ret_meter] || same(
+  assign rsp_ok = (rsp.valid == age_mine_r[OUT_AGE])
+      && (!rsp.valid || ((rsp.err == CERR_NONE) == age_host_ok_r[OUT_AGE]));
+  assign rsp_cfg_ok = cfg_bad[out_meter] || same(
       256'(rsp.rdata[CFG_W-1:0]), 256'(want_rsp_cfg), CFG_W
+  );
+  assign event_ok = (mark_red == evt_q[OUT_AGE]);
+  // The response data where the write-back forms it, so that the full-data
+  // task checks it within its depth
+  assign wb_cfg_ok = cfg_bad[wb_meter] || same(
+      256'(rsp_wb.rdata[CFG_W-1:0]), 256'(shadow_cfg[wb_meter]), CFG_W
   );
 
 `ifdef FORMAL
@@ -398,9 +433,11 @@ module fv_hm_meter
       f_time_from_last : assert (!ret_st || t_ok);
       f_buckets_from_last : assert (!ret_st || buckets_ok);
       f_cfg_from_last : assert (!ret_st || cfg_ok);
-      f_cfg_read : assert (!age_cfg_read_r[RETIRE] || rsp_cfg_ok);
+      f_cfg_read : assert (!age_cfg_read_r[OUT_AGE] || rsp_cfg_ok);
+      f_cfg_read_wb : assert (!age_cfg_read_r[RETIRE-1] || wb_cfg_ok);
 `endif
       f_rsp : assert (rsp_ok);
+      f_event_out : assert (event_ok);
     end
   end
 
@@ -411,7 +448,7 @@ module fv_hm_meter
       c_commit_then_frame :
       cover (age_commit_r[RETIRE] && age_st_r[RETIRE-1] && (age_meter_r[RETIRE-1] == ret_meter));
       c_poisoned_read : cover (ret_st && st_bad[ret_meter]);
-      c_latch_set : cover (ret_st && mark_red);
+      c_latch_set : cover (ret_st && evt_ret);
     end
   end
 `else
@@ -431,9 +468,13 @@ module fv_hm_meter
   a_cfg_from_last :
   assert property (@(posedge i_clk) disable iff (!rst_n) ret_st |-> cfg_ok);
   a_cfg_read :
-  assert property (@(posedge i_clk) disable iff (!rst_n) age_cfg_read_r[RETIRE] |-> rsp_cfg_ok);
+  assert property (@(posedge i_clk) disable iff (!rst_n) age_cfg_read_r[OUT_AGE] |-> rsp_cfg_ok);
+  a_cfg_read_wb :
+  assert property (@(posedge i_clk) disable iff (!rst_n) age_cfg_read_r[RETIRE-1] |-> wb_cfg_ok);
   a_rsp :
   assert property (@(posedge i_clk) disable iff (!rst_n) rsp_ok);
+  a_event_out :
+  assert property (@(posedge i_clk) disable iff (!rst_n) event_ok);
 `endif
 
 endmodule

@@ -626,10 +626,21 @@ module hm_meter
   logic [GROUP_W-1:0] grp_group_q[S_RD+1:S_TIME];
 
   always_ff @(posedge i_clk) begin
-    grp_q[S_RD+1] <= rd_grp;
+    if (!i_rst_n) begin
+      for (int s = S_RD + 1; s <= S_TIME; s++) begin
+        grp_q[s] <= 1'b0;
+      end
+    end else begin
+      grp_q[S_RD+1] <= rd_grp;
+      for (int s = S_RD + 2; s <= S_TIME; s++) begin
+        grp_q[s] <= grp_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     grp_group_q[S_RD+1] <= rd_group;
     for (int s = S_RD + 2; s <= S_TIME; s++) begin
-      grp_q[s] <= grp_q[s-1];
       grp_group_q[s] <= grp_group_q[s-1];
     end
   end
