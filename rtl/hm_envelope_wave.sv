@@ -52,6 +52,7 @@ module hm_envelope_wave
 );
 
   localparam logic [ENV_LIMIT_W-1:0] LIMIT_HUGE = '1;
+  localparam int unsigned METER_IDX_W = $clog2(METERS);
 
   // OP FLAGS
   logic                          st_r         [ S_MUL:S_WB];
@@ -282,7 +283,10 @@ module hm_envelope_wave
     // The latch is tested in the committed stage itself, so that a red frame
     // deciding in the cycle before is seen
     if (!EXCESS) begin : g_latch
-      assign latched[j] = decide_r[j] && i_latch[{env_r[STAGE], 2'(K)}];
+      logic [METER_IDX_W-1:0] meter;
+
+      assign meter = METER_IDX_W'({env_r[STAGE], 2'(K)});
+      assign latched[j] = decide_r[j] && i_latch[meter];
     end else begin : g_no_latch
       assign latched[j] = 1'b0;
     end
