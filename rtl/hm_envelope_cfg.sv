@@ -67,20 +67,16 @@ module hm_envelope_cfg
   env_cfg_t                      wdata;
   logic     [ENV_CFG_CODE_W-1:0] wcode;
   logic     [ENV_CFG_CODE_W-1:0] wflip;
+  logic     [ ENV_CFG_ROW_W-1:0] wrow;
   logic     [ ENV_CFG_ROW_W-1:0] rrow;
 
   assign init_wr = i_init_busy && (32'(i_init_idx) < ENVELOPES);
   assign we = init_wr || i_write || drain;
   assign waddr = init_wr ? ADDR_W'(i_init_idx) : i_write ? i_write_env : fix_env;
 
-  always_comb begin
-    wdata = '0;
-    wflip = '0;
-    if (!init_wr) begin
-      wdata = i_write ? i_write_row : fix_row;
-      wflip = i_write ? ENV_CFG_CODE_W'(i_inject) : '0;
-    end
-  end
+  // The zero row of init has the zero code, so init bypasses the encoder
+  assign wdata = i_write ? i_write_row : fix_row;
+  assign wflip = i_write ? ENV_CFG_CODE_W'(i_inject) : '0;
 
   hm_ecc_enc #(
       .DATA_W(ENV_CFG_W)
@@ -88,6 +84,8 @@ module hm_envelope_cfg
       .i_data(wdata),
       .o_code(wcode)
   );
+
+  assign wrow = init_wr ? '0 : {wcode ^ wflip, wdata};
 
   hm_ram_2p #(
       .DEPTH(ENVELOPES),
@@ -100,7 +98,7 @@ module hm_envelope_cfg
       .o_rdata(rrow),
       .i_we   (we),
       .i_waddr(waddr),
-      .i_wdata({wcode ^ wflip, wdata}),
+      .i_wdata(wrow),
       .i_wmask('1)
   );
 

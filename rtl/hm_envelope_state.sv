@@ -74,23 +74,21 @@ module hm_envelope_state
   env_state_t                     wdata;
   logic       [ENV_ST_CODE_W-1:0] wcode;
   logic       [ENV_ST_CODE_W-1:0] wflip;
+  logic       [ ENV_ST_ROW_W-1:0] wrow;
   logic       [ ENV_ST_ROW_W-1:0] rrow;
 
   assign init_wr = i_init_busy && (32'(i_init_idx) < ENVELOPES);
   assign we = init_wr || wb_st;
   assign waddr = init_wr ? ADDR_W'(i_init_idx) : wb_env;
 
+  // The zero row of init has the zero code, so init bypasses the encoder
   always_comb begin
-    wdata = '0;
-    wflip = '0;
-    if (!init_wr) begin
-      wdata.t_last = t_r[S_WB];
-      for (int k = 0; k < ENV_RANKS; k++) begin
-        wdata.c_bucket[k] = i_wb_bucket[k];
-        wdata.e_bucket[k] = i_wb_bucket[ENV_RANKS+k];
-      end
-      wflip = ENV_ST_CODE_W'(i_inj[S_WB]);
+    wdata.t_last = t_r[S_WB];
+    for (int k = 0; k < ENV_RANKS; k++) begin
+      wdata.c_bucket[k] = i_wb_bucket[k];
+      wdata.e_bucket[k] = i_wb_bucket[ENV_RANKS+k];
     end
+    wflip = ENV_ST_CODE_W'(i_inj[S_WB]);
   end
 
   hm_ecc_enc #(
@@ -99,6 +97,8 @@ module hm_envelope_state
       .i_data(wdata),
       .o_code(wcode)
   );
+
+  assign wrow = init_wr ? '0 : {wcode ^ wflip, wdata};
 
   hm_ram_2p #(
       .DEPTH(ENVELOPES),
@@ -111,7 +111,7 @@ module hm_envelope_state
       .o_rdata(rrow),
       .i_we   (we),
       .i_waddr(waddr),
-      .i_wdata({wcode ^ wflip, wdata}),
+      .i_wdata(wrow),
       .i_wmask('1)
   );
 
