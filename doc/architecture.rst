@@ -2113,9 +2113,10 @@ The state is one row per envelope (520 bits and an 11-bit code), read at
 stage 16 and written back once at stage 32, in 17 macros of 256 x 32. One row
 keeps one code, one error report and one restart decision at the time
 stage, which the rules for lost rows and injected bits are written for. It
-costs the bucket copies that each op carries to its bucket's stage, about
-5,200 flops at the default size. One RAM per bucket, read just before its
-stage, would save most of them for two more macros.
+costs the bucket copies that each op carries to its bucket's stage (about
+4,800 flops) and the results carried on to the write-back (about 1,600).
+One RAM per bucket, read just before its stage and written just after it,
+would save most of them for two more macros.
 
 Let op X and an older op Y on the same envelope be ``k`` cycles apart.
 Every op that writes the row also writes all eight buckets, holding those it
@@ -2184,11 +2185,11 @@ Synthesis
 
 We ran the block synthesis step by hand at the default size and the slow
 corner (1.08 V, 125 C), with the unit port budgets and a file list that adds
-the envelope files. The unit came to 245,853 cells, 27,814 of them
-registers, and 27 macros, and met 10.42 ns by the estimate of the layout
-with 0.02 ns to spare. The latest paths are the partial products of the
-first product stage (36 x 17 bits), then the latch set lanes. No layout has
-been made.
+the envelope files. The unit came to 246,183 cells, 27,814 of them
+registers, and 27 macros, 6.06 mm2 in all with 2.60 mm2 of macros. It met
+10.42 ns by the estimate of the layout with 0.17 ns to spare. The latest
+paths are the latch lanes and the partial products of the first product
+stage (36 x 17 bits). No layout has been made.
 
 Choices where the specification is silent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
