@@ -7,7 +7,7 @@ module fv_hm_order
     parameter int unsigned STREAMS  = 16,
     parameter int unsigned SID_ROWS = 4,
     parameter int unsigned FILTERS  = 2,
-    parameter int unsigned METERS   = 2,
+    parameter int unsigned METERS   = 4,
     parameter int unsigned GATES    = 2,
     parameter int unsigned GATE_LIST_LEN = 4,
     parameter int unsigned SEQ_FUNCS = 2,
