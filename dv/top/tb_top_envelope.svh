@@ -168,11 +168,24 @@ task automatic env_state_check(int unsigned e, bit may_be_lost = 0);
                rdata[64*lane+:64],
                cmd_exp_data[64*lane+:64]
                ));
+          if (errors <= ERROR_PRINT_LIMIT) env_describe(e);
         end
       end
     end
   end
 endtask
+
+// Context of a mismatch: the coupling flags and rates of the group
+function automatic void env_describe(int unsigned e);
+  meter_cfg_t row;
+  $display("  envelope %0d enable %0d cf0 %0d", e, model.env.enable[e], model.env.cfg[e].cf0);
+  for (int k = 0; k < ENV_RANKS; k++) begin
+    row = model.meter.cfg(4 * e + k);
+    $display("  member %0d cir %0d cbs %0d eir %0d ebs %0d coupling %0d cir_max %0d eir_max %0d",
+             k, row.cir, row.cbs, row.eir, row.ebs, row.coupling,
+             model.env.cfg[e].member[k].cir_max, model.env.cfg[e].member[k].eir_max);
+  end
+endfunction
 
 task automatic env_cfg_check(int unsigned e);
   logic [DATA_W-1:0] rdata;
