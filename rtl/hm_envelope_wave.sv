@@ -181,7 +181,8 @@ module hm_envelope_wave
   logic [ENV_BUCKETS-1:0][ENV_OFFER_W-1:0] next_take;
   logic [ENV_BUCKETS-1:0] covered;
   logic [ENV_BUCKETS-1:0] latched;
-  logic [ENV_BUCKETS-1:0][ENV_OFFER_W-1:0] oc_r;  // overflow of a committed stage, a stage later
+  logic [ENV_RANKS-1:0][ENV_OFFER_W-1:0] oc_r;  // overflow of a committed stage, a stage later
+  logic [ENV_RANKS-1:0][ENV_OFFER_W-1:0] oc_late_r;  // the same, two stages later
 
   // Color state of the op in each stage
   logic green_r[S_WAVE:S_WB];
@@ -235,12 +236,12 @@ module hm_envelope_wave
       assign pass = !members_r[FORM][K].coupling;
     end else if (j == ENV_RANKS - 1) begin : g_to_excess
       assign next_base = ENV_OFFER_W'(prod_r[FORM][0][ENV_RATE_EIR])
-          + (members_r[FORM][0].coupling ? oc_r[0] : '0);
+          + (members_r[FORM][0].coupling ? oc_late_r[0] : '0);
       assign next_cap = prod_r[FORM][0][ENV_RATE_EIR_MAX];
       assign pass = cf0_r[FORM] && !members_r[FORM][ENV_RANKS-1].coupling;
     end else if (j < ENV_BUCKETS - 1) begin : g_excess
       assign next_base = ENV_OFFER_W'(prod_r[FORM][K+1][ENV_RATE_EIR])
-          + (members_r[FORM][K+1].coupling ? oc_r[K+1] : '0);
+          + (members_r[FORM][K+1].coupling ? oc_late_r[K+1] : '0);
       assign next_cap = prod_r[FORM][K+1][ENV_RATE_EIR_MAX];
       assign pass = 1'b1;
     end else begin : g_last
@@ -324,7 +325,18 @@ module hm_envelope_wave
 
     always_ff @(posedge i_clk) begin
       o_result[j] <= bucket_out[j];
-      oc_r[j] <= ovf[j];
+    end
+
+    // A committed overflow feeds the excess offer of its member, formed two
+    // stages after the one that registered it, so it travels with its op.
+    if (!EXCESS) begin : g_oc_late
+      always_ff @(posedge i_clk) begin
+        oc_r[j] <= ovf[j];
+        oc_late_r[j] <= oc_r[j];
+      end
+    end else begin : g_oc_none
+      logic unused_ovf;
+      assign unused_ovf = ^ovf[j];
     end
 
     // Stage outputs to the next stage
@@ -335,7 +347,7 @@ module hm_envelope_wave
       end
     end else begin : g_chain_end
       logic unused_chain;
-      assign unused_chain = ^{next_offer[j], next_take[j], oc_r[j]};
+      assign unused_chain = ^{next_offer[j], next_take[j]};
     end
 
     // Result carried to the write-back
@@ -445,7 +457,9 @@ module hm_envelope_wave
       .o_off  (assert_off)
   );
 
-  default disable iff ($sampled(assert_off));
+  default disable iff ($sampled(
+      assert_off
+  ));
 
   localparam logic [ENV_PROD_W-1:0] PROD_MAX = ENV_PROD_W'(1) << ENV_PRODUCT_LOG2;
 
