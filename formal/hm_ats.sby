@@ -11,7 +11,7 @@ cover
 
 [options]
 fwd: mode bmc
-fwd: depth 21
+fwd: depth 28
 time: mode prove
 time: depth 1
 step: mode bmc
@@ -27,7 +27,7 @@ lemmas_res: depth 1
 lemmas_ceil: mode bmc
 lemmas_ceil: depth 1
 cover: mode cover
-cover: depth 20
+cover: depth 27
 
 [engines]
 fwd: abc bmc3
