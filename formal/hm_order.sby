@@ -5,11 +5,11 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 34
+prove: depth 41
 reset: mode prove
 reset: depth 4
 cover: mode cover
-cover: depth 60
+cover: depth 67
 # Traces come from the witness by simulation, because writing them from the
 # solver took longer than reaching the covers
 cover: vcd_sim on
