@@ -24,11 +24,11 @@ module fv_hm_seqrec
 );
 
   localparam int unsigned INIT_ROWS = (HANDLES > FUNCS) ? HANDLES : FUNCS;
-  localparam int unsigned AT_ACT = ST_ATS_OUT - ST_SID_OUT;  // age of an op at stage 29
+  localparam int unsigned AT_ACT = ST_ATS_OUT - ST_SID_OUT;  // age of an op at ST_ATS_OUT
   localparam int unsigned AT_STEP = AT_ACT + 1;  // age at which the unit's step holds the op
-  localparam int unsigned AT_OUT = ST_SEQ_OUT - ST_SID_OUT;  // age of an op at stage 31
+  localparam int unsigned AT_OUT = ST_SEQ_OUT - ST_SID_OUT;  // age of an op at ST_SEQ_OUT
   localparam int unsigned LAG = ST_ATS_OUT;  // cycles by which the late tick runs behind
-  localparam int unsigned HIST = 32;
+  localparam int unsigned HIST = ST_ATS_OUT + 1;  // back to the dispatch of the op in the step
   localparam int unsigned TICK_JUMP_MAX = 1 << 20;
   localparam int unsigned NO_RSP_WAIT = AT_OUT + 4;
   localparam int unsigned MAP_W = $bits(seq_map_t);
