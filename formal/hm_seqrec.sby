@@ -9,11 +9,11 @@ cover
 prove: mode prove
 prove: depth 1
 fwd: mode bmc
-fwd: depth 33
+fwd: depth 40
 step: mode prove
 step: depth 1
 bmc: mode bmc
-bmc: depth 31
+bmc: depth 38
 cover: mode cover
 cover: depth 42
 
