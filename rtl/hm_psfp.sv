@@ -171,20 +171,6 @@ module hm_psfp
   flt_res_t           flt_mtr;
   gate_res_t          gate_mtr;
   mtr_res_t           mtr_mtr;
-
-  // ENVELOPES
-  logic [ENVELOPES-1:0]                    env_enable;
-  meter_cfg_t [ENV_RANKS-1:0]              grp_cfg;
-  logic [ENV_RANKS-1:0]                    grp_cfg_bad;
-  logic                                    mtr_commit;
-  logic                                    env_member;
-  logic [hm_meter_pkg::CHARGE_W-1:0]       mtr_charge;
-  logic                                    mtr_colored;
-  logic [METERS-1:0]                       mtr_latch;
-  logic [ENV_RANKS-1:0]                    env_latch_set;
-  logic [ENV_RANKS-1:0][METER_W-1:0]       env_latch_meter;
-  mtr_res_t                                env_mtr;
-  logic                                    env_mtr_valid;
   op_t                op_act;
   logic               act_pass;
   ats_res_t           ats_res;
@@ -195,6 +181,20 @@ module hm_psfp
   result_t            result;
   stats_upd_t         stats_upd;
   op_t                op_done;
+
+  // ENVELOPES
+  logic [ENVELOPES-1:0] env_enable;
+  meter_cfg_t [ENV_RANKS-1:0] grp_cfg;
+  logic [ENV_RANKS-1:0] grp_cfg_bad;
+  logic               mtr_commit;
+  logic               env_member;
+  logic [hm_meter_pkg::CHARGE_W-1:0] mtr_charge;
+  logic               mtr_colored;
+  logic [METERS-1:0]  mtr_latch;
+  logic [ENV_RANKS-1:0] env_latch_set;
+  logic [ENV_RANKS-1:0][METER_W-1:0] env_latch_meter;
+  mtr_res_t           env_mtr;
+  logic               env_mtr_valid;
 
   // HOST
   cmd_t               cmd;
@@ -344,23 +344,23 @@ module hm_psfp
   hm_meter #(
     .METERS(METERS)
   ) u_meter (
-    .i_clk          (i_clk),
-    .i_rst_n        (unit_rst_n[RST_METER]),
-    .i_init_busy    (init_busy),
-    .i_init_idx     (init_idx),
-    .i_op           (op_flt),
-    .i_sid          (sid_flt),
-    .i_flt          (flt_flt),
-    .i_gate         (gate_res),
-    .i_cmd          (cmd),
-    .o_op           (op_mtr),
-    .o_sid          (sid_mtr),
-    .o_flt          (flt_mtr),
-    .o_gate         (gate_mtr),
-    .o_mtr          (mtr_mtr),
-    .o_rsp          (rsp[3]),
-    .o_ecc          (ecc_evt[3]),
-    .o_evt_mark_red (evt_mark_red),
+    .i_clk            (i_clk),
+    .i_rst_n          (unit_rst_n[RST_METER]),
+    .i_init_busy      (init_busy),
+    .i_init_idx       (init_idx),
+    .i_op             (op_flt),
+    .i_sid            (sid_flt),
+    .i_flt            (flt_flt),
+    .i_gate           (gate_res),
+    .i_cmd            (cmd),
+    .o_op             (op_mtr),
+    .o_sid            (sid_mtr),
+    .o_flt            (flt_mtr),
+    .o_gate           (gate_mtr),
+    .o_mtr            (mtr_mtr),
+    .o_rsp            (rsp[3]),
+    .o_ecc            (ecc_evt[3]),
+    .o_evt_mark_red   (evt_mark_red),
     .i_env_enable     (env_enable),
     .o_grp_cfg        (grp_cfg),
     .o_grp_cfg_bad    (grp_cfg_bad),
@@ -378,30 +378,30 @@ module hm_psfp
   hm_envelope #(
     .METERS(METERS)
   ) u_envelope (
-    .i_clk         (i_clk),
-    .i_rst_n       (unit_rst_n[RST_ENVELOPE]),
-    .i_init_busy   (init_busy),
-    .i_init_idx    (init_idx),
-    .i_env_jump    (env_jump),
-    .i_env_window  (env_window),
-    .i_op          (op_flt),
-    .i_sid         (sid_flt),
-    .i_flt         (flt_flt),
-    .i_cmd         (cmd),
-    .i_grp_cfg     (grp_cfg),
-    .i_grp_cfg_bad (grp_cfg_bad),
-    .i_mtr_commit  (mtr_commit),
-    .i_charge      (mtr_charge),
-    .i_colored     (mtr_colored),
-    .i_latch       (mtr_latch),
-    .o_latch_set   (env_latch_set),
-    .o_latch_meter (env_latch_meter),
-    .o_enable      (env_enable),
-    .o_member      (env_member),
-    .o_mtr         (env_mtr),
-    .o_mtr_valid   (env_mtr_valid),
-    .o_rsp         (rsp[5]),
-    .o_ecc         (ecc_evt[5])
+    .i_clk        (i_clk),
+    .i_rst_n      (unit_rst_n[RST_ENVELOPE]),
+    .i_init_busy  (init_busy),
+    .i_init_idx   (init_idx),
+    .i_env_jump   (env_jump),
+    .i_env_window (env_window),
+    .i_op         (op_flt),
+    .i_sid        (sid_flt),
+    .i_flt        (flt_flt),
+    .i_cmd        (cmd),
+    .i_grp_cfg    (grp_cfg),
+    .i_grp_cfg_bad(grp_cfg_bad),
+    .i_mtr_commit (mtr_commit),
+    .i_charge     (mtr_charge),
+    .i_colored    (mtr_colored),
+    .i_latch      (mtr_latch),
+    .o_latch_set  (env_latch_set),
+    .o_latch_meter(env_latch_meter),
+    .o_enable     (env_enable),
+    .o_member     (env_member),
+    .o_mtr        (env_mtr),
+    .o_mtr_valid  (env_mtr_valid),
+    .o_rsp        (rsp[5]),
+    .o_ecc        (ecc_evt[5])
   );
 
   hm_sweep #(
