@@ -338,7 +338,7 @@ Dispatch and latency
 One op enters the pipeline per cycle. An op is a descriptor, a host table
 command, a meter refresh of the sweep or a scrub access. ``o_disp_valid``
 is high with ``o_disp_port`` in the cycle a descriptor leaves its port FIFO.
-The result of that descriptor is presented exactly ``L = 32`` cycles later.
+The result of that descriptor is presented exactly ``L = 39`` cycles later.
 Nothing stalls the pipeline after dispatch.
 
 Every other op shows on ``o_disp_op_valid`` in the cycle it enters the
@@ -780,9 +780,13 @@ nothing and are dropped with ``REASON_RED``. Yellow frames are dropped with
 
 With ``mark_red_en`` set, the first red frame sets the meter's mark-all-red
 latch and raises ``IRQ_MARK_RED``. While the latch is set every frame that
-would be colored is red and charges nothing. The latch applies to every op
-dispatched after the frame that set it, and the clear command to every op
-dispatched after it.
+would be colored is red and charges nothing. Outside an enabled envelope the
+latch applies to every op dispatched after the frame that set it, and the
+clear command to every op dispatched after it. Where requests meet gives the
+reach of the latch in general.
+
+A meter that is a member of an enabled envelope is colored by the envelope
+instead (see Envelopes).
 
 Commit
 ~~~~~~
@@ -812,6 +816,476 @@ refresh more than 2^20 ns behind ``t_last`` rebases ``t_last``, and after a
 forward step the first op on a meter gets at most ``2^27 - 1`` ns of elapsed
 time. The outcome then depends on where the refreshes fall among the
 descriptors, which ``o_disp_op_valid`` shows.
+
+Envelopes
+---------
+
+An envelope lets the four meters of a group share unused tokens by rank. It
+runs the bandwidth profile algorithm of MEF 10.3 (Ethernet Services
+Attributes Phase 3), section 12.2, which is stated here in full. There are
+``ENVELOPES = METERS / 4`` groups, 256 at the default size, and ``METERS``
+must be a multiple of 4.
+
+Groups and members
+~~~~~~~~~~~~~~~~~~
+
+Group ``e`` holds meters ``4e`` to ``4e + 3``. Meter ``4e + k`` is member
+``k`` of the group and has rank ``i = 4 - k``, so the first meter of a group
+has the highest rank. Below, a value with a rank ``i`` belongs to member
+``4 - i``.
+
+Every group has an enable bit. The enable bits are clear after reset, and only
+an accepted commit of ``TBL_ENV_CFG`` changes one.
+
+- A group that is not enabled is four meters that behave exactly as under
+  Flow meters, bit for bit.
+- In an enabled group every member is metered by the envelope. The member's
+  own meter state row is still read, stepped, refilled and written back by
+  every op that does so under Flow meters (descriptors, refreshes, commits),
+  but a descriptor on a member is never colored or charged on that row. It is
+  handled there as a descriptor that failed the gate. A member therefore has
+  a current row of its own when its group is disabled.
+
+A member keeps its configuration row (``meter_cfg_t``), its three counters
+and its mark-all-red latch. The envelope takes ``cir``, ``cbs``, ``eir``,
+``ebs``, ``coupling``, ``color_aware``, ``drop_yellow``, ``mark_red_en`` and
+``overhead`` from the member rows, and adds the envelope row
+(``env_cfg_t``) with two caps per member and the flag ``CF0``.
+
+.. list-table:: ``env_cfg_t`` (289 bits) and the enable bit of the commands
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 289
+     - enable
+     - The group is enabled. Outside the struct, in commit data and on reads
+   * - 288
+     - ``cf0``
+     - ``CF0``
+   * - ``72k + 71`` to ``72k + 36``
+     - ``member[k].cir_max``
+     - ``CIRmax`` of rank ``4 - k`` in bit/s
+   * - ``72k + 35`` to ``72k``
+     - ``member[k].eir_max``
+     - ``EIRmax`` of rank ``4 - k`` in bit/s
+
+Member ``k`` takes bits ``72k + 71`` to ``72k`` for ``k`` = 0 to 3, so member
+3 (rank 1) is at bits 287 to 216 and member 0 (rank 4) at bits 71 to 0.
+
+Ranges
+~~~~~~
+
+- ``cir_max`` and ``eir_max`` are 0 or from 1,000 to 4 x 10^10 bit/s.
+- A member of an enabled group is in ``MODE_MEF``, and each of its ``cir``
+  and ``eir`` is 0 or at least 1,000 bit/s. Its other limits are those of
+  every meter (rates up to 4 x 10^10 bit/s, bursts up to 2^24 octets).
+
+These rules are what make the bounded arithmetic of the block exact (see
+Saturation). The following commits are refused with ``CERR_RANGE`` and
+change nothing:
+
+- A commit of ``TBL_ENV_CFG`` with ``cir_max`` or ``eir_max`` outside its
+  range. This is a static check, so the command is not dispatched.
+- A commit of ``TBL_ENV_CFG`` whose enable bit is set while one of the four
+  member rows, as the commit sees it, is in ``MODE_RFC2698``, has a ``cir``
+  or ``eir`` from 1 to 999, or cannot be corrected. This covers the commit
+  that enables a group and the one that keeps it enabled.
+- A commit of ``TBL_METER_CFG`` on a member of an enabled group whose new
+  row is in ``MODE_RFC2698`` or has a ``cir`` or ``eir`` from 1 to 999.
+
+The last two are decided in the pipeline. The command is dispatched and shows
+on ``o_disp_op_valid``, writes no row, enable bit or state, and is answered
+with ``CERR_RANGE``. The errors of the rows it read are counted (see
+Envelope errors).
+
+A group of fewer than four flows leaves its unused members with ``cir``,
+``cbs``, ``eir`` and ``ebs`` zero and ``coupling`` clear. Such a member holds
+no tokens and passes on every token that its rank is offered. Note that the
+zero row written at initialization is in ``MODE_RFC2698``, so an unused member
+must be committed in ``MODE_MEF`` before its group is enabled.
+
+Envelope time
+~~~~~~~~~~~~~
+
+The sweep never refreshes an envelope, so its times run on a timeline that a
+PTP step does not move. Otherwise a forward step would refill an idle
+envelope by the size of the step, and a backward step would keep it empty for
+as long.
+
+Let ``T(k)`` be the local time of cycle ``k``, the ``T_local`` that an op
+dispatched in cycle ``k`` carries (see Time). A strobe on ``i_ptp_step`` in
+cycle ``n`` acts in cycle ``s = n + 1``. The jump sum ``J`` is zero in the
+first cycle after reset, grows by ``T(s) - T(s - 1)`` in every cycle ``s`` in
+which a strobe acts, and keeps its value in every other cycle. The envelope
+time of cycle ``k`` is ``TE(k) = T(k) - J(k)``. All three are modulo 2^64.
+``TE`` advances with the local time and stands still for one cycle at a
+strobe.
+
+The envelope step window opens in every cycle ``s`` in which a strobe acts.
+It stays open in every cycle ``k >= s`` in which ``TE(k) - TE(s)``, taken as an
+unsigned 64-bit difference, is below 2^13 ns, and a new strobe opens it again
+from its own cycle. The window is closed after reset. It is separate from the
+step window of the ATS time.
+
+The envelope time ``tE`` of an op uses ``J`` of the op's dispatch cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - ``tE``
+   * - Descriptor in range, dispatched while the window is closed
+     - ``t - J``
+   * - Descriptor out of range, or dispatched while the window is open
+     - ``T_local - J``
+   * - Every other op (commits and resets)
+     - ``T_local - 2^13 - J``
+
+An update makes its time step on the envelope's own ``t_last``, with
+differences modulo 2^64 taken as signed numbers:
+
+- ``tE >= t_last``: ``D = min(tE - t_last, 2^51 - 1)``, and ``t_last``
+  becomes ``tE``.
+- ``t_last - 2^20 <= tE < t_last``: ``D = 0``, and ``t_last`` is kept.
+- ``tE < t_last - 2^20``: ``D = 0``, and ``t_last`` becomes ``tE``.
+
+Unlike a meter, an envelope steps on an out-of-range descriptor, at that
+descriptor's dispatch time.
+
+The update
+~~~~~~~~~~
+
+An update makes the time step and then refills the eight buckets in one
+pass. All values are nano-bits, computed as exact integers. For rank ``i``,
+``C(i)`` and ``E(i)`` are the committed and excess buckets as the previous
+op on the envelope left them, after its charge, clamp or fill. ``CIR(i)``,
+``EIR(i)``, ``CF(i)`` (the ``coupling`` bit), ``CBS(i) = cbs x 8 x 10^9`` and
+``EBS(i) = ebs x 8 x 10^9`` come from the row of member ``4 - i``, and
+``CIRmax(i)`` and ``EIRmax(i)`` from the envelope row.
+
+The committed chain runs from rank 4 down to rank 1, with ``O_C(5) = 0`` and
+``CF(5) = 0``::
+
+    in_C(i) = CIR(i) x D + (1 - CF(i+1)) x O_C(i+1)
+    C'(i)   = min(CBS(i), C(i) + min(in_C(i), CIRmax(i) x D))
+    O_C(i)  = max(0, C(i) + in_C(i) - CBS(i))
+
+The excess chain then runs from rank 4 down to rank 1, with
+``O_E(5) = CF0 x (1 - CF(1)) x O_C(1)``::
+
+    in_E(i) = EIR(i) x D + O_E(i+1) + CF(i) x O_C(i)
+    E'(i)   = min(EBS(i), E(i) + min(in_E(i), EIRmax(i) x D))
+    O_E(i)  = max(0, E(i) + in_E(i) - EBS(i))
+
+- The overflow of a bucket counts every offered token that did not fit,
+  before the cap. The cap only discards tokens that would have fitted, and
+  those are lost.
+- A committed overflow goes to the committed bucket of the next rank when the
+  coupling flag of its own rank is clear, and to the excess bucket of its own
+  rank when the flag is set. Rank 1's committed overflow goes to rank 4's
+  excess bucket when ``CF0`` is set and ``CF(1)`` is clear, and is lost when
+  both are clear. ``O_E(1)`` is lost.
+- A cap of zero keeps its bucket from being refilled.
+- Because every ``C(i)`` and ``E(i)`` above is taken before the op's own
+  charge, the overflows of an update never depend on its frame.
+
+A frame on member ``f`` that is colored (see Updates) is then colored on its
+own refreshed buckets ``C'(f)`` and ``E'(f)``, with the charge
+``B = 8 x 10^9 x max(0, length + overhead)`` and the member's own
+``overhead``:
+
+- Color-blind, or color-aware with ``dei`` clear: ``C'(f) >= B`` gives green
+  and ``C'(f) -= B``. Otherwise ``E'(f) >= B`` gives yellow and
+  ``E'(f) -= B``. Otherwise red.
+- Color-aware with ``dei`` set: ``E'(f) >= B`` gives yellow and
+  ``E'(f) -= B``. Otherwise red.
+
+This is the coloring of a meter in CIR/EIR mode. A red frame charges nothing
+and is dropped with ``REASON_RED``. A yellow frame is dropped with
+``REASON_YELLOW`` when the member has ``drop_yellow`` set, and otherwise
+passes with DE set. A frame that finds the member's mark-all-red latch set
+(see Where requests meet for when it does) is red and charges nothing. A frame
+colored red by its buckets sets the latch when the member row it used has
+``mark_red_en`` set, and ``IRQ_MARK_RED`` is raised when the latch goes from
+clear to set.
+
+Updates
+~~~~~~~
+
+The algorithm is not neutral to refreshes. When a cap binds, splitting an
+interval in two changes where the overflow lands, so the ops that update an
+envelope are part of the specification. An envelope is updated only by the
+ops below, in dispatch order, and never by the sweep, a scrub or a host read.
+
+- Every descriptor whose filter names a member of an enabled group (not
+  malformed, ``meter_valid`` set and ``meter_id`` below ``METERS``), in range
+  or not. A descriptor that the meter would color under Flow meters (it
+  passed the filter stage and the gate, and its own meter state row is not
+  lost) is colored and charged as above. Any other such descriptor is a
+  request for zero octets. It updates the envelope and is not colored.
+- An accepted commit of ``TBL_METER_CFG`` on a member of an enabled group.
+  The meter handles the member's own row as under Commit. The envelope is
+  first updated to the commit's ``tE`` with the old member row, then the new
+  row is installed, and the member's ``C`` and ``E`` are clamped to the new
+  ``CBS`` and ``EBS``. With ``COMMIT_REFILL_BIT`` set, both are set to the new
+  limits instead. The other members' buckets are only updated.
+- An accepted commit of ``TBL_ENV_CFG``, as under Envelope commands. An
+  enable sets the state, and a commit that keeps the group enabled updates
+  it.
+- An accepted ``CMD_RESET`` on ``TBL_ENV_ST``.
+
+The exception is a group with a configuration row that cannot be corrected
+(see Envelope errors).
+
+Saturation
+~~~~~~~~~~
+
+The block bounds two values. ``D`` saturates at 2^51 - 1 ns, and each of the
+sixteen products of a rate or cap and ``D`` saturates at 2^61 nano-bits. It
+may also saturate any offer or overflow at 2^61. No bucket and no color
+changes by this, so a model may compute without either bound and must agree
+with the block bit for bit.
+
+The largest bucket holds ``S = 2^24 x 8 x 10^9``, about 1.342 x 10^17
+nano-bits, and ``9S`` is about 1.208 x 10^18. Both bounds lie above
+``9S``: ``2^61`` is about 2.306 x 10^18, and the least nonzero rate times a
+saturated ``D``, ``1,000 x (2^51 - 1)``, is about 2.252 x 10^18.
+
+Compare the exact update with the bounded one. Call a pair of values, one
+from each, matched at ``M`` when they are equal or both at least ``M``.
+
+1. Every product is matched at ``9S``. When neither ``D`` nor the product
+   saturates, the two are equal. A zero rate gives zero in both. Otherwise
+   the product saturates, or ``D`` saturates and the rate is at least 1,000,
+   and then both values are at least ``9S``.
+2. A sum of nonnegative terms that are each matched at ``M`` or better is
+   matched at ``M``. An offer or overflow saturated at 2^61 is matched at
+   ``9S``.
+3. Take one bucket with content ``x`` and limit ``L``, both at most ``S``,
+   an offer matched at ``M >= S`` and a cap matched at ``9S``. If the offer
+   or the cap differs, the token taken, ``min(offer, cap)``, is equal in both
+   or at least ``S`` in both, because ``M`` and ``9S`` are at least ``S``. A
+   take of at least ``S >= L - x`` fills the bucket, so the new content is
+   equal in both. Its overflow ``max(0, x + offer - L)`` is equal when the
+   offers are equal, and otherwise at least ``M - S`` in both.
+4. A token from a product passes through at most seven buckets before it is
+   offered to the last one (C4, C3, C2, C1, E4, E3, E2 before E1), so every
+   offer is matched at ``9S - 7S = 2S`` or better, which is at least ``S``.
+
+Every refreshed bucket is therefore equal in both updates, and so are the
+colors and charges taken from them. The widths follow. ``D`` takes 51 bits
+and a product 62 bits (at most 2^61). Each overflow goes to one place only, so
+an offer or overflow carries at most the tokens of the eight rate products
+(``CIR`` and ``EIR`` of every rank) and stays at or below 2^64, which is
+below 2^65.
+
+Envelope commands
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Code
+     - Index
+     - Row
+     - Ops
+   * - ``TBL_ENV_CFG``
+     - 24
+     - envelope
+     - ``env_cfg_t``, enable bit at bit 289
+     - read, commit
+   * - ``TBL_ENV_ST``
+     - 25
+     - ``envelope x 2 + part``
+     - part 0 the eight buckets, part 1 ``t_last``
+     - read, reset
+
+Both are pipeline tables. An index of ``ENVELOPES`` or more for
+``TBL_ENV_CFG``, or ``ENVELOPES x 2`` or more for ``TBL_ENV_ST``, is refused
+with ``CERR_INDEX``, and any other op with ``CERR_OP``.
+
+.. list-table:: ``TBL_ENV_ST`` data
+   :header-rows: 1
+
+   * - Part
+     - Bits
+     - Content
+   * - 0
+     - ``64k + 56`` to ``64k``
+     - ``C`` of member ``k`` (rank ``4 - k``), ``k`` = 0 to 3
+   * - 0
+     - ``64(4 + k) + 56`` to ``64(4 + k)``
+     - ``E`` of member ``k``
+   * - 1
+     - 63 to 0
+     - ``t_last`` on the envelope timeline
+
+Each bucket is right aligned in its 64-bit lane, and every other bit reads as
+zero.
+
+A commit of ``TBL_ENV_CFG`` at index ``e`` takes ``env_cfg_t`` in bits 288 to
+0, the enable bit in bit 289 and the refill flag in ``COMMIT_REFILL_BIT``
+(511). It is a pipeline op with the ``tE`` of a commit. What it does depends on
+the enable bit before it and the one it writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Before
+     - After
+     - Effect
+   * - not enabled
+     - not enabled
+     - The row is installed.
+   * - not enabled
+     - enabled
+     - The member rows are checked (see Ranges), the row is installed, every
+       bucket is set full (``CBS(i)`` and ``EBS(i)`` of the member rows) and
+       ``t_last`` becomes ``tE``. Nothing is updated with the old row.
+   * - enabled
+     - enabled
+     - The member rows are checked, the envelope is updated to ``tE`` with
+       the old envelope row and the member rows, and the new row is
+       installed. With the refill flag every bucket is then set full.
+   * - enabled
+     - not enabled
+     - The row is installed and the group disabled. The state is kept as it
+       is and no longer used.
+
+The refill flag has no effect in the other cases. Ops dispatched after a
+commit, on the meter row or the envelope row, see the new row and enable bit,
+and ops dispatched before it the old ones.
+
+``CMD_RESET`` on either part of ``TBL_ENV_ST`` sets every bucket full, to the
+limits of the member rows as the reset sees them, and sets ``t_last`` to the
+reset's ``tE``. A member whose row cannot be corrected gets empty buckets.
+A reset is accepted whether the group is enabled or not.
+
+``CMD_READ`` on ``TBL_ENV_ST`` returns the row as the ops dispatched before it
+left it, without an update, and writes it back unchanged. Two reads of the
+two parts are two ops, so traffic between them can change the row.
+``CMD_READ`` on ``TBL_ENV_CFG`` returns the row with the enable bit.
+
+The register header (``sw/hm_psfp_regs.h``) names these as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+   * - ``HM_TBL_ENV_CFG``, ``HM_TBL_ENV_ST``
+     - 24, 25
+   * - ``HM_ENV_RANKS``
+     - 4
+   * - ``HM_ENV_CFG_BITS``
+     - 289
+   * - ``HM_ENV_CFG_ENABLE_BIT``
+     - 289
+   * - ``HM_ENV_CFG_COMMIT_REFILL_BIT``
+     - 511
+   * - ``HM_ENV_CFG_CF0_LSB``, ``HM_ENV_CFG_CF0_WIDTH``
+     - 288, 1
+   * - ``HM_ENV_MEMBER_BITS``
+     - 72
+   * - ``HM_ENV_CFG_MEMBER_LSB(k)``
+     - ``72k``
+   * - ``HM_ENV_MEMBER_CIR_MAX_LSB``, ``HM_ENV_MEMBER_CIR_MAX_WIDTH``
+     - 36, 36 (within the member)
+   * - ``HM_ENV_MEMBER_EIR_MAX_LSB``, ``HM_ENV_MEMBER_EIR_MAX_WIDTH``
+     - 0, 36 (within the member)
+   * - ``HM_ENV_RATE_MIN``
+     - 1,000
+   * - ``HM_ENV_ST_INDEX(env, part)``
+     - ``env x 2 + part``
+   * - ``HM_ENV_ST_PART_BUCKETS``, ``HM_ENV_ST_PART_TIME``
+     - 0, 1
+   * - ``HM_ENV_ST_LANE_BITS``
+     - 64
+   * - ``HM_ENV_ST_C_LANE(k)``, ``HM_ENV_ST_E_LANE(k)``
+     - ``k``, ``4 + k``
+   * - ``HM_ENV_ST_BUCKET_WIDTH``
+     - 57
+   * - ``HM_ENV_ST_T_LAST_LSB``, ``HM_ENV_ST_T_LAST_WIDTH``
+     - 0, 64
+
+Envelope errors
+~~~~~~~~~~~~~~~
+
+An op counts the rows of the envelope tables and member rows that it uses,
+each time it reads them, and a row read twice by one op is counted once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Rows of group ``e`` it reads
+   * - Descriptor or ``TBL_METER_CFG`` commit on a member of an enabled group
+     - The four member rows, the envelope row and the state row, and the
+       meter's own state row as under Flow meters
+   * - Commit of ``TBL_ENV_CFG``
+     - The old envelope row, and when its enable bit is set the four member
+       rows and the state row
+   * - ``CMD_READ`` on ``TBL_ENV_CFG``
+     - The envelope row
+   * - ``CMD_READ`` on ``TBL_ENV_ST``
+     - The state row
+   * - ``CMD_RESET`` on ``TBL_ENV_ST``
+     - The state row and the four member rows
+   * - Scrub op with index ``e``
+     - The envelope row and the state row
+
+Every other op on a meter reads only that meter's own rows, as under Flow
+meters. A member row is logged as ``TBL_METER_CFG`` with the meter as index,
+the envelope row as ``TBL_ENV_CFG`` with index ``e``, and the state row as
+``TBL_ENV_ST`` with index ``e`` (not the command index ``e x 2 + part``). A
+correctable error is corrected and reported, as elsewhere.
+
+A state row that cannot be corrected is rewritten by the op that finds it,
+with every bucket empty and ``t_last = T_local - J + 2^10``, the op's dispatch
+time on the envelope timeline plus 2^10. The buckets of every older op are
+ignored. The op then goes on from the rewritten row. A descriptor is dropped
+with ``REASON_ECC``, is not colored, and leaves the rewritten row as it is. A
+commit steps from it (which gives ``D = 0``) and installs, clamps or fills as
+usual, an enable and a reset set their full buckets and ``t_last``, a read
+returns the rewritten row without a command error, and a scrub writes it. A
+commit refused in the pipeline rewrites nothing.
+
+While any of the five configuration rows of an enabled group (its four member
+rows and its envelope row) cannot be corrected, as an op of the group reads
+them:
+
+- A descriptor on a member is dropped with ``REASON_ECC``, is not colored and
+  leaves the envelope state alone, with no time step. A lost state row is
+  still rewritten first. The meter handles the member's own row as under
+  Uncorrectable meter rows.
+- A ``TBL_METER_CFG`` commit on a member makes the time step with ``D``
+  forced to zero (``t_last`` follows the rules), leaves every bucket as it
+  is, installs its row, and clamps or fills the two buckets of its member.
+- A commit of ``TBL_ENV_CFG`` that keeps the group enabled is refused when a
+  member row is lost. When only the envelope row is lost, it makes the same
+  zero step, leaves every bucket as it is and installs the row, and with the
+  refill flag sets every bucket full.
+- A disable and a reset act as usual.
+
+The drops end with the first op that finds no row of its group lost. A lost
+envelope row of a group that is not enabled changes nothing for its meters,
+because the enable bits are not kept in the row. A host read of a lost
+envelope row returns the stored data bits uncorrected, with the enable bit and
+without a command error.
+
+``ECC_INJECT`` applies to the envelope row that an accepted commit of
+``TBL_ENV_CFG`` writes and to the state row that ``CMD_RESET`` writes. The
+state row written by any other op, commits included, gets a good code. A
+``TBL_METER_CFG`` commit on a member injects into the member's own two rows
+only, as under ECC.
+
+A scrub op with index ``e`` below ``ENVELOPES`` also reads the envelope and
+state rows of envelope ``e``, and writes a corrected row back itself. A scrub
+write-back renews the code and is never an update. A lost configuration row
+is only reported, until a commit rewrites it.
 
 Asynchronous traffic shaping
 ----------------------------
@@ -1361,7 +1835,9 @@ resets, for every sweep visit.
      - was colored red
 
 A meter's green, yellow and red counters (index ``m x 4 + color``) count the
-frames colored so. An ATS scheduler's passed counter (index ``s x 2``) counts
+frames colored so. A frame on a member of an enabled envelope counts in its
+own meter's counters with the color that the envelope gave it, and a frame
+that the envelope does not color counts in none of them. An ATS scheduler's passed counter (index ``s x 2``) counts
 the frames given an eligibility time and its residence counter (``s x 2 +
 1``) the frames dropped with ``REASON_RESIDENCE``. A frame dropped with ``REASON_ECC`` by an earlier stage counts only as
 matching when its filter is known. A frame dropped by ATS or sequence
@@ -1721,8 +2197,18 @@ runs at a time.
      - ``scheduler x 2 + counter``
      - 48-bit count
      - read, read-and-clear
+   * - ``TBL_ENV_CFG``
+     - 24
+     - envelope
+     - ``env_cfg_t``, enable bit in the bit above it
+     - read, commit
+   * - ``TBL_ENV_ST``
+     - 25
+     - ``envelope x 2 + part``
+     - buckets (part 0) or ``t_last`` (part 1), see Envelope commands
+     - read, reset
 
-A command on tables 12 to 14 or above 23 is refused with ``CERR_TABLE``.
+A command on tables 12 to 14 or above 25 is refused with ``CERR_TABLE``.
 
 Op codes: 1 read, 2 write, 3 commit, 4 clear, 5 read-and-clear, 6 change,
 7 cancel, 8 lookup, 9 reset.
@@ -1760,8 +2246,10 @@ a pipeline op.
        ``GATE_LIST_LEN``, a filter-index or filter row that names a filter,
        gate or meter beyond the configured sizes, a recovery map row that
        has ``valid`` set and names a function beyond ``SEQ_FUNCS``, a recovery
-       configuration outside the ranges of ``seq_cfg_t``, or an ATS
-       configuration outside the ranges under Asynchronous traffic shaping
+       configuration outside the ranges of ``seq_cfg_t``, an ATS
+       configuration outside the ranges under Asynchronous traffic shaping,
+       or an envelope or member commit outside the rules under Envelopes,
+       Ranges
    * - 5
      - ``CERR_PENDING``
      - A gate admin write while its change is pending or being copied
@@ -1787,22 +2275,23 @@ recovery and ATS rows are handled as described below and under Sequence
 recovery and Asynchronous traffic shaping. Other rows keep their contents until the
 host rewrites them. ``ECC_INJECT`` flips the given low code bits on every table
 write while it is set, so one bit gives a correctable and two bits an
-uncorrectable error. Among the recovery and ATS tables it applies to the row
-that a command writes: the map and configuration rows on a write, the state
-row on a reset or clear, and the counter row on a read-and-clear. The state row that
-a configuration write updates is written with a good code.
+uncorrectable error. Among the recovery, ATS and envelope tables it applies to
+the row that a command writes: the map and configuration rows on a write or
+commit, the state row on a reset or clear, and the counter row on a
+read-and-clear. The state row that a configuration write or commit updates is
+written with a good code.
 
 A row is counted each time an op reads it from its RAM. An op that takes the
 row from an older op in flight on the same row (the meter state, the
-recovery state, the ATS state rows, the counters, a gate's octet count) does
-not read the RAM and counts nothing. The meter, recovery and ATS state rows
-are the exception: where
+recovery state, the ATS and envelope state rows, the counters, a gate's
+octet count) does not read the RAM and counts nothing. The meter, recovery,
+ATS and envelope state rows are the exception: where
 the older op wrote its row with ``ECC_INJECT`` bits, the op that takes the
 row counts and handles it exactly as a read of that row from the RAM would,
 so an injected error is found whatever the spacing of the ops. A meter
-configuration row is forwarded only from a commit, so an op that reads a bad
-configuration row before the scrub's corrected write-back lands counts it
-again.
+configuration row or envelope row is forwarded only from a commit, so an op
+that reads a bad configuration row before the scrub's corrected write-back
+lands counts it again.
 
 The gate's own RAMs report with the gate as the index: the window as
 ``TBL_GATE_WIN``, the octet counts as ``TBL_GATE_CNT`` and the engine state as
@@ -1920,13 +2409,14 @@ through its calendar slot, walking the row index from 0 to the depth of the
 largest pipeline table and wrapping. A scrub op reads that row in every
 pipeline table that has it (the SID ways, the filter-index and filter tables,
 the meter configuration and state, the recovery map, configuration and state,
-the ATS scheduler and group configuration and state, and the counters). Every error it finds is counted, logged and raises its interrupt cause like an error found by a frame.
+the ATS scheduler and group configuration and state, the envelope
+configuration and state, and the counters). Every error it finds is counted, logged and raises its interrupt cause like an error found by a frame.
 Every row of every pipeline table is read once in every pass of the row
 index, which takes ``SCRUB_PERIOD`` cycles per row of the deepest pipeline
 table (10.9 ms by default), whatever the other rows hold.
 
-A row with a corrected error is written back corrected. The meter rows and
-the counters are written back by the op itself. The one-port tables (the SID
+A row with a corrected error is written back corrected. The meter rows, the
+envelope rows and the counters are written back by the op itself. The one-port tables (the SID
 ways, the filter-index table and the filter table) hold the corrected row and
 write it back in the first cycle in which no op reads or writes that table,
 or for the SID that way. A cycle without an op, with a meter refresh or with
@@ -1998,7 +2488,10 @@ filter-index entries, zero filter, meter and gate rows, empty buckets with
 ``t_last`` zero, zero recovery map and configuration rows, recovery state
 rows in the reset state with the timer and latent error detection off, zero
 ATS configuration rows, ATS state rows at their floors for ``A = 0``, zero
-counters and clear latches. The recovery tick count starts at zero in the
+envelope rows, envelope state rows with empty buckets and ``t_last`` zero,
+zero counters and clear latches. Every envelope enable bit is clear, the jump
+sum ``J`` is zero and the envelope step window is closed from the first cycle
+after reset. The recovery tick count starts at zero in the
 first cycle after reset. ``STATUS`` bit 0 is set when
 this ends, after at most 8,192 cycles for the default sizes. The ports hold
 ready low and table commands wait until then. The sweep and the scrubber start
@@ -2021,7 +2514,8 @@ Where requests meet
 - Host command and descriptors on one row: ordered by dispatch.
 - Two descriptors on one meter, filter counter, gate octet count, latch or
   recovery function in consecutive cycles: each sees the effect of the one
-  before.
+  before. The mark-all-red latch of an envelope member is the exception
+  (below).
 - A frame and a host reset, a counter read-and-clear, a configuration write
   or a map write on its recovery function: ordered by dispatch. A frame
   dispatched before the command is judged on the old state or row, one
@@ -2050,3 +2544,46 @@ Where requests meet
 - A gate restart and the frames of that gate: a frame decided before the
   window rewrite sees the old window (and is dropped with ``REASON_ECC`` when
   it read the bad row), and a frame decided after it sees the rewritten one.
+- Two ops on one envelope in consecutive cycles, on one member or on
+  different members of the group: each sees the state, the rows and the
+  enable bit that the one before left, its charge included.
+- A ``TBL_METER_CFG`` commit on a member, or a commit of the envelope row,
+  with frames of the group in flight: ordered by dispatch. A frame dispatched
+  before the commit is updated and colored with the old rows, and a frame
+  dispatched in the next cycle or later with the new ones, after the commit's
+  own update and its clamp or fill.
+- An enable or disable with frames of the group in flight: ordered by
+  dispatch. A frame dispatched before an enable is metered on its own meter
+  row, and one dispatched after it by the envelope, from the full buckets that
+  the enable set. A frame dispatched before a disable is metered by the
+  envelope, and one dispatched after it on its own row.
+- A ``CMD_RESET`` on ``TBL_ENV_ST`` beside frames of the group: ordered by
+  dispatch. Frames dispatched before the reset update and charge the old
+  state, and frames dispatched after it start from full buckets at the
+  reset's ``tE``.
+- A frame and a sweep refresh of a member, or a scrub of its envelope rows:
+  the refresh changes only the member's own row and the scrub no contents, so
+  no envelope outcome depends on where they fall.
+- A red frame and later ops on the same meter (mark-all-red reach). Let
+  ``disp(X)`` be the dispatch cycle of op X.
+
+  - A frame A colored red by its buckets, whose meter row has
+    ``mark_red_en`` set, sets the latch in cycle ``disp(A) + decide(A)``,
+    with ``decide(A) = 28 + k`` when the envelope metered A as member ``k``
+    and 24 otherwise.
+  - An op B tests the latch in cycle ``disp(B) + test(B)``, with
+    ``test(B) = 24 + k`` for a descriptor on member ``k`` of a group that is
+    enabled for it and 24 for every other op. A host read of
+    ``TBL_METER_ST`` returns the latch as it tests it.
+  - B finds the latch set when there is such a frame A with
+    ``disp(A) + decide(A) < disp(B) + test(B)`` and no clear of the latch was
+    dispatched after A and before B. A frame that finds it set is red and
+    charges nothing.
+
+  Within an enabled group a red frame therefore reaches the frames of its
+  meter dispatched 5 or more cycles after it, across a disable 5 + ``k``
+  cycles (at most 8), and outside envelopes the next cycle as before. Frames
+  in between are colored on their buckets. A clear C acts in cycle
+  ``disp(C) + 24``. The set of a frame A dispatched before C is dropped when
+  C acts in or before the cycle of that set. ``IRQ_MARK_RED`` is raised by a
+  set that is not dropped and finds the latch clear.
