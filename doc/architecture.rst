@@ -6,19 +6,24 @@ table command, a refresh of the sweep or a scrub access. The ingress
 picks at most one op per cycle from the port FIFOs and the other requesters,
 and every later stage takes one op per cycle and never stalls. A unit receives
 the op in a fixed stage and hands it on in a fixed stage, so the result of a
-descriptor leaves exactly 32 cycles after its dispatch. The stage numbers live
+descriptor leaves exactly 39 cycles after its dispatch. The stage numbers live
 in ``hm_pkg`` (``ST_OP``, ``ST_SID_OUT``, ``ST_FLT_OUT``, ``ST_GATE_OUT``,
-``ST_MTR_OUT``, ``ST_ACT_OUT``, ``ST_ATS_OUT``, ``ST_SEQ_OUT``, ``LATENCY``).
+``ST_ENV_FIRST``, ``ST_MTR_OUT``, ``ST_ACT_OUT``, ``ST_ATS_OUT``,
+``ST_SEQ_OUT``, ``LATENCY``), with ``ENV_STAGES`` for the envelope
+wavefront.
 
 ::
 
    ports 0..11 --> hm_ingress --> hm_sid --> hm_filter --+--> hm_meter --> hm_action --> result
-   host (AXI) ---> hm_csr ---^       |                   |              ^     ^  ^    |
-   hm_sweep ------------------^      |                   +--> hm_gate --+     |  |    +--> hm_stats
+   host (AXI) ---> hm_csr ---^       |                   |     ^       ^      ^  ^    |
+   hm_sweep ------------------^      |                   +--> hm_gate  |      |  |    +--> hm_stats
+                                     |                   +--> hm_envelope     |  |
                                      |                   +--> hm_ats ---------+  |
                                      +--------------------> hm_seqrec -----------+
-   (ops and results flow left to right, and hm_action hands each op with its
-   pass bit to hm_ats and then to hm_seqrec)
+   (ops and results flow left to right. hm_envelope works beside hm_meter,
+   takes the group rows from it and the jump sum from hm_ingress, and its
+   verdict replaces the meter's for a member of an enabled group. hm_action
+   hands each op with its pass bit to hm_ats and then to hm_seqrec)
 
 Pipeline
 --------
@@ -49,29 +54,36 @@ stage, counted from dispatch (stage 0, ``o_disp_valid`` high).
    * - 16 to 23
      - ``hm_gate``
      - Window read, boundary compares, octet count and closed latches
-   * - 16 to 26
+   * - 16 to 33
      - ``hm_meter``
-     - State and configuration read, time step, refill products, bucket step
-       with the gate result of stage 23, write-back
-   * - 16 to 29
+     - State and banked configuration read, time step, refill products,
+       bucket step with the gate result of stage 23, write-back at 25, own
+       verdict delayed to 32 and merged with the envelope's, out at 33
+   * - 16 to 32
+     - ``hm_envelope``
+     - Envelope configuration and state read, envelope time step at 19,
+       sixteen products at 20 to 22, the wavefront of eight bucket stages at
+       24 to 31, write-back and verdict at 32 (``J`` and the step window are
+       taken at stage 2)
+   * - 16 to 36
      - ``hm_ats``
      - Scheduler and group configuration read, state read, the ATS step on
        frames that passed, outcome register (the op's ATS time is taken at
        stage 2)
-   * - 8 to 31
+   * - 8 to 38
      - ``hm_seqrec``
      - Recovery map read with the handle, configuration and state read, the
        recovery step on frames that ATS passed, outcome register
-   * - 26 to 27
+   * - 33 to 34
      - ``hm_action``
      - Merge by reason priority, PSFP result register
-   * - 29 to 30
+   * - 36 to 37
      - ``hm_action``
      - ATS outcome merged
-   * - 31 to 32
+   * - 38 to 39
      - ``hm_action``
      - Recovery outcome merged, result register
-   * - 32 to 37
+   * - 39 to 44
      - ``hm_stats``
      - Counter read-modify-write after the result
 
@@ -185,7 +197,7 @@ in the stage 0 register.
    * - 2
      - The op is complete.
      - ``o_op``, ``o_local_ns``, ``o_ptp_step``, ``o_evt_malformed``,
-       ``o_evt_range``
+       ``o_evt_range``, ``o_env_jump``, ``o_env_window``
 
 ``o_local_ns`` always equals ``o_op.local_ns``. Both come from the PTP
 inputs of cycle -1, and ``o_ptp_step`` is the ``i_ptp_step`` of cycle -1,
@@ -268,6 +280,19 @@ The other holds the four lower terms plus the nanoseconds, minus 2^13 when
 ``i_lag`` is set. The second stage adds them. Host, sweep and scrub ops take
 their time from the local time with the lag applied, and descriptors use
 their own timestamp.
+
+Envelope timeline
+^^^^^^^^^^^^^^^^^
+
+The ingress keeps the jump sum ``J`` of the specification in a 64-bit
+register, zero after reset. In the cycle that ``o_ptp_step`` marks, it adds
+the local time of that cycle less the local time of the cycle before, both
+as the linearizer gives them, so the envelope time ``T_local - J`` stands
+still for that cycle. The step window of the envelopes is worked out beside
+it: on a strobe the envelope time is stored as the base, and the window stays
+open while the envelope time less the base is below 2^13 (an unsigned 64-bit
+compare). ``o_env_jump`` and ``o_env_window`` leave with the op at stage 2,
+for its own dispatch cycle.
 
 Range and malformed checks
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -801,15 +826,15 @@ when there is one, so no error goes uncounted.
 Result merge
 ~~~~~~~~~~~~
 
-``hm_action`` takes every unit result in stage 26 and forms the PSFP result
-and the counter update in one cycle. Both are registered in stage 27
+``hm_action`` takes every unit result in stage 33 and forms the PSFP result
+and the counter update in one cycle. Both are registered in stage 34
 (``ST_ACT_OUT``), where the op and the pass bit of the result go to
-``hm_ats`` (``o_op_act``, ``o_act_pass``). They are delayed to stage 29
+``hm_ats`` (``o_op_act``, ``o_act_pass``). They are delayed to stage 36
 (``ST_ATS_OUT``) and merged there with the ATS outcome ``i_ats`` of the same
 op. In that stage the op and the pass bit after ATS go to ``hm_seqrec``
-(``o_op_ats``, ``o_ats_pass``). The merged result is delayed to stage 31
+(``o_op_ats``, ``o_ats_pass``). The merged result is delayed to stage 38
 (``ST_SEQ_OUT``), merged there with the recovery outcome ``i_seq`` and
-registered in stage 32. Every op is passed on in ``o_op``. Only ``OP_DESC``
+registered in stage 39. Every op is passed on in ``o_op``. Only ``OP_DESC``
 gives a result and filter, meter and ATS updates, while the recovery part of
 the update may also come from an ``OP_SWEEP`` op.
 
@@ -839,15 +864,15 @@ has no ECC error, it increments passing or not passing when it passed the
 filter stage (no gate counts as passing), passing SDU or not passing SDU, red
 when colored red, and the meter's color counter when colored.
 
-ATS only judges a frame whose PSFP result is a pass, so in stage 29 its drop
+ATS only judges a frame whose PSFP result is a pass, so in stage 36 its drop
 can only turn a pass into a drop, with the reason of ``i_ats``
 (``REASON_RESIDENCE`` or ``REASON_ECC``). A pass takes ``elig_valid`` and
 ``elig_time`` from ``i_ats``, and the ATS counter update ``i_ats.upd`` is
 copied into the update. Recovery only judges a frame that is still a pass,
-so in stage 31 its drop can only turn a pass into a drop, with the reason of
+so in stage 38 its drop can only turn a pass into a drop, with the reason of
 ``i_seq``, and then clears ``elig_valid`` and ``elig_time``. ``recovered`` is
 copied from ``i_seq``. The filter and meter increments are those formed in
-stage 26, and the ATS increments those of stage 29, so a frame that ATS or
+stage 33, and the ATS increments those of stage 36, so a frame that ATS or
 recovery drops still counts as passed in the filter and meter counters, and
 one that recovery drops after ATS passed it counts as passed by ATS. The
 recovery counter update ``i_seq.upd`` is copied into the update unchanged,
@@ -856,7 +881,7 @@ for sweep ops too.
 Statistics
 ~~~~~~~~~~
 
-``hm_stats`` receives the update and the op in stage 32 and feeds four
+``hm_stats`` receives the update and the op in stage 39 and feeds four
 read-modify-write pipelines, one each for filter rows, meter rows, recovery
 function rows and ATS scheduler rows. An update may touch one row of each in
 the same cycle. A counter command is an op of its own and never carries an
@@ -871,22 +896,22 @@ frame's counts.
      - Cycle
      - Work
    * - 0
-     - 32
+     - 39
      - Read issued
    * - 1
-     - 33
+     - 40
      - Macro access
    * - 2
-     - 34
+     - 41
      - RAM output register, SECDED decode, hazard compare against stages 3 to 5
    * - 3
-     - 35
+     - 42
      - Row select (forwarded or read), clear, add
    * - 4
-     - 36
+     - 43
      - Row registered, encoded and written
    * - 5
-     - 37
+     - 44
      - ``o_rsp`` registered; stages 5 and 6 keep the rows written before
 
 .. list-table::
@@ -1761,19 +1786,22 @@ rows in the cycle it enters the unit, steps the meter time, multiplies the
 rates by the elapsed time, refills, colors and charges, and writes the state
 back ten stages later. One op enters per cycle and nothing stalls. Ops on the
 same meter in consecutive cycles see each other's results exactly, because
-every older op that has not yet written back is forwarded.
+every older op that has not yet written back is forwarded. The verdict is
+delayed to stage 33, where the verdict of ``hm_envelope`` replaces it for a
+member of an enabled group (see Envelopes).
 
 The unit is split into nine modules. Stage numbers and row widths are shared
 through ``hm_meter_pkg``, and each module keeps the stage flags that only it
 uses.
 
-- ``hm_meter``: the state and configuration RAMs with their decoders, the
+- ``hm_meter``: the state RAM and the four configuration banks with their
+  decoders, the
   merged ``t_last`` and configuration registered for the time step, and the
   connections between the modules below.
 - ``hm_meter_stage``: op classes and host command checks at the read stage,
   the shared stage flags and meter index, the command in flight (commit
   configuration, refill flag and new limits), the op time, length and DEI,
-  and the pass-through of the op to stage 26.
+  and the pass-through of the op to stage 33.
 - ``hm_meter_fwd``: the merge of the RAM rows with the older ops at the decode
   stage.
 - ``hm_meter_ecc``: the injection flags of host writes, the error flags of the
@@ -1830,9 +1858,13 @@ registers of that stage hold it.
    * - 25
      - Write-back of the state row (and of the configuration row for a
        commit), latch update, response formed.
-   * - 26
-     - ``o_op``, ``o_sid``, ``o_flt``, ``o_gate``, ``o_mtr``, ``o_rsp`` and
-       ``o_evt_mark_red`` registered.
+   * - 26 to 32
+     - The op, its own verdict and the results of the earlier units carried.
+       At 32 the envelope's verdict (``i_env_mtr``) replaces the own verdict
+       when ``i_env_mtr_valid`` is set.
+   * - 33
+     - ``o_op``, ``o_sid``, ``o_flt``, ``o_gate`` and ``o_mtr`` registered
+       (``ST_MTR_OUT``).
 
 ``o_ecc`` is not aligned with the op. A state row error is reported from
 stage 20 and a configuration row error from stage 19, merged by
@@ -1853,7 +1885,8 @@ Op classes
      - when in range
      - when it passed the filter stage (no ``sdu_fail``, ``blocked`` or
        ``ecc_err`` in SID or filter) and the gate (``pass``, no gate
-       ``ecc_err``)
+       ``ecc_err``), and its meter is not a member of an enabled group
+       (``i_env_member``)
    * - ``OP_SWEEP``, meter in ``index``
      - yes
      - yes
@@ -1889,13 +1922,14 @@ RAMs and ECC
      - ``METERS`` x 187
      - code [186:178], ``meter_state_t`` [177:0]
      - 6 x RM_IHPSG13_2P_1024x32
-   * - Configuration
-     - ``METERS`` x 144
+   * - Configuration, four banks
+     - ``ENVELOPES`` x 144 each
      - code [143:135], ``meter_cfg_t`` [134:0]
-     - 5 x RM_IHPSG13_2P_1024x32
+     - 4 x 5 x RM_IHPSG13_2P_256x32
 
-Both RAMs are ``hm_ram_2p`` with one write port (stage 25, or the init
-engine) and one read port (stage 16). The code is the 9-bit SECDED code of
+The state RAM and each bank are ``hm_ram_2p`` with one write port (stage 25,
+or the init engine) and one read port (stage 16). Bank ``k`` holds meter
+``4e + k`` at row ``e`` (see Banked meter configuration). The code is the 9-bit SECDED code of
 ``hm_ecc_enc``. ``cmd.inject`` is XORed into code bits [1:0] of the rows a
 host op writes: both rows for a commit, the state row for a clear. A host read
 never injects. The decoder output is registered at stage 19.
@@ -1935,13 +1969,16 @@ State, buckets (X at stage 24):
 Configuration (X at stage 18): commits are the only writers. A commit at
 stages 19 to 25 on the same meter (``k`` = 1 to 7) or one that wrote back
 while X was at 17 (``k`` = 8) supersedes the RAM row, and X takes the
-configuration captured from the command. At most one host command is in
+configuration captured from the command. For the group rows handed to
+``hm_envelope`` the same holds for a commit on any member of X's group, in
+that member's bank. At most one host command is in
 flight, so one register holds it. A commit itself steps and refills with the
 old configuration, then clamps to the new limits (from the same register).
 
 Mark-all-red latch: the latch array is written at stage 25. X reads it at
 stage 23 with a bypass from stage 25 (``k`` = 2) and at stage 24 takes the
-result of stage 25 (``k`` = 1).
+result of stage 25 (``k`` = 1). The envelope's set lanes and the ordering of
+a clear against them are under Envelopes.
 
 ECC through forwarding: a row that a host op wrote with injected code bits
 must look the same to X whether X reads the RAM or forwards. The stage
@@ -2027,7 +2064,291 @@ rows, since a group beyond them would never be raised to its floor. The
 sweep holds the calendar's guaranteed slot, so every row is visited within
 ``max(METERS, SEQ_FUNCS, ATS_SCHEDS) x SWEEP_PERIOD + 32`` cycles. ``hm_psfp`` stops at
 elaboration when this bound is not below 98,304 cycles (1,024 ticks of 96
-cycles), the shortest recovery timeout or period.
+cycles), the shortest recovery timeout or period. The sweep never visits an
+envelope, and its refresh of a member changes only the member's own row.
+
+Envelopes (hm_envelope)
+-----------------------
+
+``hm_envelope`` runs the envelope update of the specification beside the
+meter's bucket step. It takes every op at stage 16 with the meter, and the
+jump sum ``J`` and the step window of the op's dispatch cycle from
+``hm_ingress`` at stage 2. It never reads the meter configuration itself:
+``hm_meter`` hands it the group's four member rows at the meter's time stage.
+The update is a wavefront of eight stages of one bucket each, and the
+envelope's verdict goes back to ``hm_meter`` at stage 32, where it replaces
+the meter's own verdict for a member of an enabled group. One op enters per
+cycle and nothing stalls. Frames of one envelope in consecutive cycles are
+the normal case (four ports feeding the ranks of one customer), and they see
+each other exactly through forwarding.
+
+The unit is split into four modules, with the widths shared through
+``hm_envelope_pkg`` (``ENV_OFFER_W`` = 66 for offers and overflows, signed,
+and ``ENV_PROD_W`` = 62 for a saturated product).
+
+- ``hm_envelope``: op classes and command checks, the enable flops, the
+  envelope configuration and state RAMs with their codes, the forwarding of
+  ``t_last`` and of every bucket, the terms of every stage, the coloring
+  controls, the write-back, the response and the ECC reports.
+- ``hm_envelope_time``: the time step on ``t_last``, a one-cycle recurrence
+  with direct feedback like ``hm_meter_time``.
+- ``hm_envelope_mul``: the sixteen products of ``D`` with the ``CIR``,
+  ``CIRmax``, ``EIR`` and ``EIRmax`` of each member (36 x 51 bits, three
+  register stages like ``hm_meter_mul``, saturated at 2^61).
+- ``hm_envelope_bucket``: one stage of the wavefront, purely combinational,
+  in eight instances.
+
+Stages
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 2
+     - ``hm_ingress`` drives ``o_env_jump`` (``J`` of the dispatch cycle) and
+       ``o_env_window`` with the op.
+   * - 3 to 16
+     - ``J`` and the window carried to the read stage.
+   * - 16
+     - ``i_op``, ``i_sid``, ``i_flt`` and ``i_cmd`` arrive. Op class, group,
+       command checks and the enable bit. Configuration and state reads
+       issued at the group.
+   * - 17
+     - RAM reads in flight. A write-back to the same envelope is captured in
+       the override register.
+   * - 18
+     - RAM data, SECDED decode, merge with the older ops in flight.
+   * - 19
+     - Group rows from ``hm_meter`` after decode and commit forwarding, with
+       their uncorrectable flags and the acceptance of a meter commit. Checks
+       of a commit that enables a group or keeps it enabled. Time step.
+       ``o_member`` to the meter.
+   * - 20
+     - ``t_last`` and ``D`` registered. Rates and caps of the four members
+       registered, the products start.
+   * - 21 to 22
+     - Products.
+   * - 23
+     - Products out. ``i_charge`` and ``i_colored`` from the meter. Limits,
+       the first offer and take (C4) and the terms of every later stage
+       registered.
+   * - 24 to 31
+     - The wavefront C4, C3, C2, C1, E4, E3, E2, E1. Member ``k`` is decided
+       green or not at ``24 + k`` and yellow or red at ``28 + k``, where its
+       latch set lane is driven.
+   * - 32
+     - ``o_mtr``, ``o_mtr_valid`` and ``o_rsp`` registered. State written
+       back, enable bit written by an accepted commit.
+
+``hm_ingress`` keeps ``J`` and the window because it already marks the step
+strobe with the op. The 65 bits are carried through fourteen stages rather
+than rebuilt from a delayed copy of ``J``, which would need a queue as deep
+as the strobes that can arrive in fourteen cycles. ``o_ecc`` is not aligned
+with the op.
+
+The wavefront
+~~~~~~~~~~~~~
+
+Stage ``j`` of an op (0 to 7 for C4 to E1) is one ``hm_envelope_bucket``. All
+its inputs are registered at the start of the stage except the bucket ``B``
+itself, which comes from the RAM, an older op or the stage's own output of the
+cycle before. The top forms, before the stage:
+
+- the offer ``o``, a rate product plus the overflow passed in, and the take
+  ``a = min(o, cap x D)``,
+- the limit ``L`` (``CBS`` or ``EBS`` of the member in nano-bits),
+- for the next stage the base ``Pn`` it adds to the overflow, its cap product
+  ``Cn`` and whether this stage's overflow is passed on (``g``).
+
+In the stage, ``s = B + a`` and ``full = s >= L`` give the new bucket
+``full ? L : s``. The overflow is ``max(0, B + o - L)``, the next offer
+``Pn + (g ? overflow : 0)`` and the next take ``min(next offer, Cn)``, both
+registered for stage ``j + 1``. The loop is one carry-save layer, one carry
+chain and a few multiplexers, like the meter's bucket step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - ``Pn``
+     - ``g``
+   * - C(i)
+     - C(i-1)
+     - ``CIR(i-1) x D``
+     - ``CF(i)`` clear
+   * - C1
+     - E4
+     - ``EIR(4) x D + CF(4) x O_C(4)``
+     - ``CF0`` set and ``CF(1)`` clear
+   * - E(i)
+     - E(i-1)
+     - ``EIR(i-1) x D + CF(i-1) x O_C(i-1)``
+     - always
+
+E1 passes nothing on. The top carries each ``O_C(i)`` from its committed
+stage to the excess chain, outside every loop. The excess chain cannot start
+before C1, because ``CF0`` feeds rank 4's excess bucket with what rank 1's
+committed bucket overflows in the same update.
+
+A stage colors when ``i_decide`` is set, that is in the committed stage of
+the op's member, or in its excess stage for a frame not already green, and
+when ``i_eligible`` is set (the frame is colored, not latched, and in the
+committed stage has a green input). The stage covers the charge ``T`` when
+the new bucket is at least ``T``, and then writes the bucket less ``T``. A
+frame not covered in its excess stage is red. The overflow is formed from
+``B``, so the charge never changes what is passed on.
+
+Commits and restarts use four more controls. ``i_clamp`` writes
+``min(new bucket, T)`` with ``T`` the new limit, ``i_fill`` writes ``T`` (the
+limit to fill to), ``i_hold`` writes ``B`` and passes no overflow, and
+``i_fresh`` takes ``B`` as zero for a restarted state row.
+
+Forwarding
+~~~~~~~~~~
+
+The state row is read at stage 16 and written back at stage 32. Let op X
+enter at stage 16 and Y be an older op on the same envelope that entered
+``k`` cycles earlier. Y writes back when X is at ``32 - k``, so X's read
+misses Y for ``k`` from 1 to 15, and at ``k`` = 16 ``hm_ram_2p`` returns the
+row written in the cycle of the read. Only the youngest such Y matters.
+
+``t_last`` (X at stage 19):
+
+- ``k`` = 1: Y is at stage 20, its ``t_last`` feeds back directly
+  (``hm_envelope_time``). This is the recurrence.
+- ``k`` = 2 to 14: Y is at stages 20 to 32 when X is at 18, and the youngest
+  match is taken at stage 18 and registered.
+- ``k`` = 15: Y writes back while X is at 17 (override register).
+- ``k`` >= 16: the RAM.
+
+Bucket ``j`` (X at stage ``24 + j``):
+
+- ``k`` = 1: Y has just left stage ``24 + j``, and the stage's registered
+  output feeds back directly. This is the recurrence.
+- ``k`` = 2 to ``8 - j``: Y is past its own stage ``24 + j`` but has not
+  written back when X is at ``23 + j``. The youngest match among the
+  registered buckets of stages ``25 + j`` to 31 is taken there.
+- ``k`` = ``9 - j`` to 15: Y writes back while X is at stages 17 to
+  ``23 + j``, and every stage replaces X's copy of the bucket from the
+  write-back bus when the envelopes match. Write-backs come in order, so the
+  last replacement is the youngest Y.
+- ``k`` >= 16: the RAM.
+
+A restarted state row (``i_fresh``) ignores every older op's buckets and
+``t_last``. A row that an older op wrote with injected code bits is taken
+as corrected or lost exactly as the decoder would take the RAM row. The
+envelope configuration is written only by commits, and at most one host
+command is in flight, so one register holds the commit's row and enable bit
+and supersedes the RAM row and the flop for the ops behind it. Under the
+assertions, reference copies of the last ``t_last`` and buckets written for
+every envelope check that each stage starts from them.
+
+Tables and macros
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Rows x bits
+     - Row layout
+     - Macros at the default size
+   * - Envelope configuration
+     - ``ENVELOPES`` x 299
+     - code [298:289], ``env_cfg_t`` [288:0]
+     - 10 x RM_IHPSG13_2P_256x32
+   * - Envelope state
+     - ``ENVELOPES`` x 531
+     - code [530:520], ``env_state_t`` [519:0]
+     - 17 x RM_IHPSG13_2P_256x32
+
+Both are ``hm_ram_2p`` with the write port at stage 32 (or the init engine)
+and the read port at stage 16. The ``ENVELOPES`` enable bits are flops,
+cleared by reset and written only by an accepted commit, so that a lost
+configuration row never changes how a group that is not enabled meters.
+Init writes every row with zero data and its valid code.
+
+Banked meter configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The meter configuration table of ``hm_meter`` is four ``hm_ram_2p`` banks of
+``ENVELOPES`` rows, and bank ``k`` holds meter ``4e + k`` at row ``e``. One
+read at stage 16 returns the four rows of the op's group. A standalone op
+uses the row of its own bank and reports only that row, so a group that is
+not enabled meters and counts exactly as before. The four decoded rows,
+after commit forwarding, go to ``hm_envelope`` at stage 19 (``o_grp_cfg``,
+``o_grp_cfg_bad``). A commit writes its own bank at stage 25. A scrub of
+meter row ``m`` reads bank ``m mod 4`` at row ``m / 4``. ECC events keep
+``TBL_METER_CFG`` with the meter as index. At the default size each bank is
+``ENVELOPES`` x 144 bits in 5 x RM_IHPSG13_2P_256x32.
+
+The meter keeps its own two multipliers, so a commit on a member also steps
+the member's own row on that row's elapsed time, and the sixteen products of
+``hm_envelope`` serve the envelope alone.
+
+Meter and envelope together
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``i_env_member`` (stage 19) marks a descriptor whose meter is a member of
+  an enabled group. The meter steps and refills its own row as usual, but
+  its bucket step treats the descriptor as not colored.
+- ``o_charge`` and ``o_colored`` (stage 23) give the envelope the frame's
+  charge and whether it is colored.
+- The meter's own verdict is delayed from stage 26 to 32. Where
+  ``i_env_mtr_valid`` is set, ``i_env_mtr`` replaces it, and ``o_mtr`` is
+  registered at stage 33 (``ST_MTR_OUT``).
+- A ``TBL_METER_CFG`` commit on a member of an enabled group is checked at
+  stage 16 with ``i_env_enable`` (``MODE_MEF``, nonzero rates at least
+  1,000 bit/s) and refused there, so it reads, counts and writes nothing.
+  ``o_mtr_commit`` (stage 19) tells the envelope that the commit was
+  accepted.
+- The mark-all-red latches stay flops in ``hm_meter`` (``o_latch``).
+  ``hm_envelope`` tests the latch of the op's member at its committed stage
+  and drives one set lane per member from its excess stage
+  (``i_env_latch_set``, ``i_env_latch_meter``). A clear acts at its stage
+  24. The meter drops a set from an op dispatched before a clear that has
+  already acted, and a clear and a set that land in one cycle leave the latch
+  clear. A member op dispatched before a clear can test the latch up to two
+  cycles after the clear acts, and still sees the sets of the ops before it,
+  as the specification requires.
+
+Errors
+~~~~~~
+
+- Lost state row: the op that finds it rewrites it with empty buckets and
+  ``t_last`` at its local time less ``J`` plus 2^10, ignores every older
+  op's buckets and writes the clean row back. A descriptor is dropped with
+  ``ecc_err`` and not colored.
+- Lost configuration (any of the five rows of an enabled group): a
+  descriptor is dropped with ``ecc_err`` and holds every bucket with no time
+  step. A commit makes the time step with ``D`` forced to zero
+  (``hm_envelope_time`` ``i_zero``), holds every bucket, then clamps or fills
+  its member's buckets, or for the envelope row fills every bucket with the
+  refill flag.
+- A commit that enables a group or keeps it enabled while a member row is
+  lost, in RFC 2698 mode or with a nonzero rate below 1,000 bit/s is refused
+  at stage 19 and writes nothing.
+- ``cmd.inject`` is XORed into code bits [1:0] of the configuration row of a
+  commit and of the state row of a reset. Every other state write has a good
+  code.
+- A scrub op with index ``e`` below ``ENVELOPES`` reads both rows, holds
+  every bucket and writes the state back through the usual write-back,
+  corrected and with a fresh code. A corrected configuration row is written
+  back by the scrub op itself, and a commit that reaches the row after the
+  scrub read cancels that write-back.
+- Events carry ``TBL_ENV_CFG`` or ``TBL_ENV_ST`` and the envelope as index,
+  and are joined with the meter's by ``hm_ecc_join``. Only the rows that the
+  specification names for the op are reported.
+
+Choices where the specification is silent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Responses for ``TBL_ENV_CFG`` and ``TBL_ENV_ST`` come from ``hm_envelope``
+  on ``rsp[5]`` of ``hm_psfp``.
+- A descriptor whose ``meter_id`` is not below ``METERS`` has no group.
 
 Asynchronous traffic shaping
 ----------------------------
@@ -2036,11 +2357,11 @@ Asynchronous traffic shaping
 filter, gate and meter, and gives the frame its eligibility time. It sees
 every op three times. At stage 2 (``i_op_lin``) it takes the op's ATS time
 and the age of the descriptor, at stage 16 (``i_op_flt`` with the filter
-result) it reads the scheduler configuration, and at stage 27
+result) it reads the scheduler configuration, and at stage 34
 (``i_op_act``) ``i_act_pass`` tells whether a descriptor reached ATS. Both
-state rows are read at stage 25, before that is known, so that the step can
-run at stage 28 from registers. The outcome is registered in ``o_ats`` at
-stage 29. One op enters per cycle and nothing stalls. Frames of one
+state rows are read at stage 32, before that is known, so that the step can
+run at stage 35 from registers. The outcome is registered in ``o_ats`` at
+stage 36. One op enters per cycle and nothing stalls. Frames of one
 scheduler, or of different schedulers of one group, in consecutive cycles
 see each other exactly, because every older op that has not written back is
 forwarded.
@@ -2049,7 +2370,7 @@ The unit is split into five modules. Stage numbers, row widths, the op
 kinds and the time offsets are shared through ``hm_ats_pkg``.
 
 - ``hm_ats``: command checks and op kinds, the op pipeline from stage 16 to
-  28, the products ``d`` and ``f``, the arrival and the terms of the step,
+  35, the products ``d`` and ``f``, the arrival and the terms of the step,
   the outcome, the ECC reports and the command response.
 - ``hm_ats_time``: the ATS time, its copy for the op at stage 2 and the step
   window.
@@ -2075,8 +2396,8 @@ Stages
      - ATS time of the op's dispatch cycle (``tau``) and the step window.
        Age ``T_local - t`` of an in-range descriptor, zero for every other
        op and whenever the window is open.
-   * - 3 to 27
-     - ``tau`` carried to stage 27, the 16-bit age to stage 25.
+   * - 3 to 34
+     - ``tau`` carried to stage 34, the 16-bit age to stage 32.
    * - 16
      - ``i_op_flt``, ``i_flt`` and the command checks. Scheduler
        configuration read at ``ats_id``, or a host read or write, or a scrub
@@ -2095,29 +2416,33 @@ Stages
      - Group configuration row out of the RAM, registered before its
        decoder, which runs at 24.
    * - 25
-     - Group configuration decoded and registered. Both state reads
-       issued. Partial products of ``d = n x P`` and ``f = cbs x P``
-       registered (two per product, on the halves of ``n`` and ``cbs``).
-   * - 26
+     - Group configuration decoded and registered.
+   * - 26 to 31
+     - The op, its kind, rows and configuration carried.
+   * - 32
+     - Both state reads issued. Partial products of ``d = n x P`` and
+       ``f = cbs x P`` registered (two per product, on the halves of ``n``
+       and ``cbs``).
+   * - 33
      - ``d``, ``f`` and the arrival ``a = tau - age x 2^20`` registered.
        State reads in flight, a write-back to the same row captured.
-   * - 27
+   * - 34
      - First terms of the step registered (``a``, ``d``, ``f``, ``-d``,
        ``f - d``, ``a - d``, ``a - f``, both ceiling offsets and
        ``f >= d``). State rows out of the RAMs, decoded and merged with the
        older ops. ``i_op_act`` and ``i_act_pass`` arrive. The lost-row
        values and the floors are formed from ``tau``.
-   * - 28
+   * - 35
      - State rows and the second terms registered (``a - (f - d)``,
        ``f - 2d``, ``a + R``, ``a - d + R`` with ``R = max_residence x
        2^20``, both floors). The step.
-   * - 29
+   * - 36
      - ``o_ats``, ``o_evt_discard`` and ``o_rsp`` registered. Both state
        rows written back.
 
-Every term registered at stages 26 to 28 is one two-input add of
+Every term registered at stages 33 to 35 is one two-input add of
 registered values. ``o_ecc`` is not aligned with the op. The four row
-events of an op are registered at stage 29 and reach ``o_ecc`` at stage 31
+events of an op are registered at stage 36 and reach ``o_ecc`` at stage 38
 through two levels of ``hm_ecc_join``.
 
 Op kinds
@@ -2195,7 +2520,7 @@ with the same address on both ports.
 Each configuration table is used by every op in one fixed stage (16 and
 21), so a host write in the op's own slot is seen by exactly the ops
 dispatched after it, and no forwarding is needed. The state tables are read
-at stage 25 and written at stage 29.
+at stage 32 and written at stage 36.
 
 Forwarding
 ~~~~~~~~~~
@@ -2203,15 +2528,15 @@ Forwarding
 Both state tables forward the same way, each in its own ``hm_ats_state``,
 so the group row is passed between frames of different schedulers of one
 group as the scheduler row is between frames of one scheduler. Let op X
-read a row at stage 25 and let Y be the youngest older op that writes the
-same row back, ``k`` cycles older. Y writes at stage 29, when X is at
-``29 - k``.
+read a row at stage 32 and let Y be the youngest older op that writes the
+same row back, ``k`` cycles older. Y writes at stage 36, when X is at
+``36 - k``.
 
-- ``k`` = 1: Y steps while X is at 27. Y's new row goes straight from the
-  step into X's row register at stage 28, through one 2:1 mux whose select
+- ``k`` = 1: Y steps while X is at 34. Y's new row goes straight from the
+  step into X's row register at stage 35, through one 2:1 mux whose select
   comes from registers. The recurrence is the step and nothing else.
-- ``k`` = 2: Y writes while X is at 27 (snoop of the write-back register).
-- ``k`` = 3: Y writes while X's read is in flight at 26 (override
+- ``k`` = 2: Y writes while X is at 34 (snoop of the write-back register).
+- ``k`` = 3: Y writes while X's read is in flight at 33 (override
   register).
 - ``k`` >= 4: the RAM, with the two-port wrapper returning a write in the
   cycle of the read.
@@ -2280,7 +2605,7 @@ by ``CMD_RESET``. Initialization writes every configuration row with zero
 - Group configuration lost: the frame is dropped with ``REASON_ECC``. It
   has read both state rows and writes them back unchanged, so a bad state
   row is still repaired.
-- State row lost: the row is replaced at stage 27 by ``tau + 2^53 + D``
+- State row lost: the row is replaced at stage 34 by ``tau + 2^53 + D``
   (``BET``) or ``tau + 2^53`` (``GET``), with the ``tau`` of the op that
   found it, and written back with a good code. A frame that finds it is
   dropped with ``REASON_ECC``.
@@ -2305,7 +2630,7 @@ Commands on the four ATS tables are checked again at stage 16 (op, index,
 and for a scheduler configuration write the group and the ranges of
 ``byte_time`` and ``cbs``) and refused with the codes of the host
 interface, changing nothing. Every one is answered in ``o_rsp`` at stage
-29, 13 cycles after it reached the unit. A configuration read returns the
+36, 20 cycles after it reached the unit. A configuration read returns the
 decoded row and a state read the row raised to its floor at the read's ATS
 time. The counters of ``TBL_ATS_CNT`` are not in this unit, whose outcome
 carries their update (``o_ats.upd``).
@@ -2344,10 +2669,10 @@ Sequence recovery
 ``hm_seqrec`` runs the IEEE 802.1CB recovery function on the main path. It
 takes every op twice: at stage 8 (``i_op_sid`` with the identification
 result), where it reads the recovery map with the handle, and again at stage
-29 (``i_op_ats``), where ``i_ats_pass`` tells whether a descriptor passed
+36 (``i_op_ats``), where ``i_ats_pass`` tells whether a descriptor passed
 every earlier stage and ATS. In between it reads the configuration and state
 rows of the op's function, so that both are decoded when the step runs at
-stage 30. The outcome is registered in ``o_seq`` at stage 31. One op enters per cycle
+stage 37. The outcome is registered in ``o_seq`` at stage 38. One op enters per cycle
 and nothing stalls. Two frames of one function in consecutive cycles see each
 other exactly, because every older op that has not written back is
 forwarded.
@@ -2355,7 +2680,7 @@ forwarded.
 The unit is split into seven files. Stage numbers, row widths and the op
 kinds are shared through ``hm_seqrec_pkg``.
 
-- ``hm_seqrec``: command checks, the op pipeline from stage 8 to 30, the state
+- ``hm_seqrec``: command checks, the op pipeline from stage 8 to 37, the state
   RAM with its encoder and decoder, the lost-row and arming values, the
   write-back, the outcome, the ECC reports and the command response.
 - ``hm_seqrec_map``: the map RAM, its code, host access in the op's own slot
@@ -2383,28 +2708,28 @@ Stages
    * - 11
      - Map row registered. A descriptor whose row is valid and names a
        function below ``FUNCS`` becomes a frame of that function.
-   * - 25
+   * - 32
      - Configuration read, host configuration write, or the write-back of a
        corrected row.
-   * - 27
+   * - 34
      - State read. Configuration row out of the RAM, registered before its
        decoder.
-   * - 28
+   * - 35
      - State read in flight. A write-back to the same function is captured.
        Configuration row decoded.
-   * - 29
+   * - 36
      - Configuration registered, state row out of the RAM and decoded, merged
        with the older ops. ``i_op_ats`` and ``i_ats_pass`` arrive. Tick ``T``
        of the op, arming points ``T + lat_test_ticks`` and
        ``T + lat_reset_ticks``, and the row that replaces a lost state.
-   * - 30
+   * - 37
      - The step.
-   * - 31
+   * - 38
      - ``o_seq``, ``o_evt_latent`` and ``o_rsp`` registered. State written
        back.
 
 ``o_ecc`` is not aligned with the op. A map event is reported from stage 11,
-and configuration and state events from stage 31, merged by two
+and configuration and state events from stage 38, merged by two
 ``hm_ecc_join`` stages.
 
 Op kinds
@@ -2436,7 +2761,7 @@ Op kinds
      - read and written back
 
 A descriptor reads both rows before it is known to reach recovery, because
-``i_ats_pass`` comes only at stage 29. One that does not reach it writes
+``i_ats_pass`` comes only at stage 36. One that does not reach it writes
 nothing, reports nothing and is passed over by the forwarding. Every other op
 in the table reaches the step, counts the errors of the rows it read and
 writes its state row back, so a lost row is rewritten by the op that finds
@@ -2466,9 +2791,9 @@ RAMs and ECC
      - 6 x RM_IHPSG13_2P_1024x32
 
 The map and the configuration are one-port tables. Every op uses each of them
-in one fixed stage (8 and 25), so a host write in the op's own slot is seen
+in one fixed stage (8 and 32), so a host write in the op's own slot is seen
 by exactly the ops dispatched after it, and no forwarding is needed. The
-state is a two-port RAM, read at stage 27 and written at stage 31.
+state is a two-port RAM, read at stage 34 and written at stage 38.
 ``cmd.inject`` is XORed into code bits [1:0] of a map or configuration write
 and of the state row written by ``CMD_RESET`` or ``CMD_CLEAR``. The state row
 of a configuration write is written with a good code.
@@ -2480,15 +2805,15 @@ other field zero), each with its valid code.
 Forwarding
 ~~~~~~~~~~
 
-Let op X read the state at stage 27 and let Y be the youngest older op on the
+Let op X read the state at stage 34 and let Y be the youngest older op on the
 same function that writes its row back, ``k`` cycles older. Y writes at stage
-31, when X is at ``31 - k``.
+38, when X is at ``38 - k``.
 
-- ``k`` = 1: Y steps while X is at 29. Y's new row is taken straight from the
-  step into X's stage 30 register, through one 2:1 mux whose select is known
+- ``k`` = 1: Y steps while X is at 36. Y's new row is taken straight from the
+  step into X's stage 37 register, through one 2:1 mux whose select is known
   early. This is the recurrence, and the step starts from a plain register.
-- ``k`` = 2: Y writes while X is at 29 (snoop of the write-back bus).
-- ``k`` = 3: Y writes while X's read is in flight at 28 (override register).
+- ``k`` = 2: Y writes while X is at 36 (snoop of the write-back bus).
+- ``k`` = 3: Y writes while X's read is in flight at 35 (override register).
 - ``k`` >= 4: the RAM, with the two-port wrapper returning a write in the
   cycle of the read.
 
@@ -2505,7 +2830,7 @@ The step
 
 ``hm_seqrec_step`` forms the next state, the verdict and the counter
 increments of the specification in one cycle. Everything that does not
-depend on the state is formed at stage 29: the op's tick, the arming points
+depend on the state is formed at stage 36: the op's tick, the arming points
 and the lost-row value. In the step, the gaps to the three stored points,
 the history window, ``delta`` and both saturated sums of ``lat_acc`` are
 taken from the stored row in parallel, and the timeout, the reset point and
@@ -2531,10 +2856,10 @@ Ticks
 ``hm_seqrec_tick`` keeps the 16-bit prescaler and the 32-bit tick count of
 the specification, both zero in the first cycle after reset. The step needs
 the tick count of the op's dispatch cycle. Instead of carrying 32 bits through
-29 stages, the increment strobe runs down a 29-bit shift register and drives
-a second counter, which therefore always holds the tick count of 29 cycles
+36 stages, the increment strobe runs down a 36-bit shift register and drives
+a second counter, which therefore always holds the tick count of 36 cycles
 ago. Both counters start at zero together, so the copy is exact also in the
-first 29 cycles. The copy feeds stage 29 and is registered for the step.
+first 36 cycles. The copy feeds stage 36 and is registered for the step.
 ``o_tick`` is the current count.
 
 Errors
@@ -2572,7 +2897,7 @@ Host commands
 Commands on ``TBL_SEQ_MAP``, ``TBL_SEQ_CFG`` and ``TBL_SEQ_ST`` are checked
 again at stage 8 (op, index, map function and configuration ranges) and
 refused with the codes of the host interface, changing nothing. Every one is
-answered in ``o_rsp`` at stage 31, 23 cycles after it reached the unit, with
+answered in ``o_rsp`` at stage 38, 30 cycles after it reached the unit, with
 exactly one response. A map read returns the decoded row, a configuration
 read the decoded configuration, and a state read the row the step starts
 from, after a lost row has been rewritten.
@@ -2632,7 +2957,8 @@ asks the dispatch calendar for one op every ``SCRUB_PERIOD`` cycles (default
 carries a row index in ``op.index``, which walks from 0 to ``SCRUB_ROWS - 1``
 and wraps. ``SCRUB_ROWS`` is the depth of the deepest pipeline table, the
 largest of ``SID_ROWS``, ``NUM_STREAMS``, ``FILTERS`` and ``METERS`` (4,096 at
-full size). As with the sweep, a period that ends while the last request
+full size). The envelope tables, with ``METERS / 4`` rows, are never the
+deepest. As with the sweep, a period that ends while the last request
 still waits for its grant is dropped. The op flows through the pipeline like
 any other, produces no result, and keeps latency and throughput unchanged.
 
@@ -2683,10 +3009,18 @@ logged and raises its interrupt cause exactly like an error found by a frame.
      - 2P
      - 16
      - Always, by its own write-back at stage 25
-   * - Meter configuration
+   * - Meter configuration (four banks)
+     - 2P
+     - 16, bank ``r mod 4`` at row ``r / 4``
+     - At stage 19, when no commit writes back in that cycle
+   * - Envelope state
      - 2P
      - 16
-     - At stage 19, when no commit writes back in that cycle
+     - Always, by its own write-back at stage 32
+   * - Envelope configuration
+     - 2P
+     - 16
+     - By the scrub op itself, unless a commit reached the row after the read
    * - Filter and meter counters
      - 2P
      - after the result
@@ -2929,7 +3263,7 @@ The sequencer has five states.
 The static checks are applied in this order, and the first that fails gives
 the error:
 
-1. ``CERR_TABLE`` for table codes 12 to 14 and above 18.
+1. ``CERR_TABLE`` for table codes 12 to 14 and above 25.
 2. ``CERR_OP`` for an op outside the table's list in the specification. Op 0
    and ops above 9 fail on every table.
 3. ``CERR_INDEX`` for an index at or beyond the table's rows at the configured
@@ -2946,7 +3280,11 @@ the error:
    row whose function is at or above ``SEQ_FUNCS``, and a recovery
    configuration with ``hist_len`` outside 2 to 32 or ``reset_ticks`` below
    1,024, or, with ``lat_en`` set, ``lat_paths`` below 2 or ``lat_test_ticks``
-   or ``lat_reset_ticks`` below 1,024.
+   or ``lat_reset_ticks`` below 1,024, and an envelope commit with a
+   ``cir_max`` or ``eir_max`` that is neither 0 nor from 1,000 to
+   ``RATE_MAX``. The member rules of an envelope depend on the rows and the
+   enable bits, and are checked in the pipeline by ``hm_meter`` and
+   ``hm_envelope``.
 
 The checks read the data right aligned in ``DATA``, as the units will. A
 statically refused command never reaches ``o_cmd``, the arbiter or the gate.
