@@ -897,8 +897,9 @@ change nothing:
 
 The last two are decided in the pipeline. The command is dispatched and shows
 on ``o_disp_op_valid``, writes no row, enable bit or state, and is answered
-with ``CERR_RANGE``. The errors of the rows it read are counted (see
-Envelope errors).
+with ``CERR_RANGE``. A refused ``TBL_ENV_CFG`` commit counts the errors of
+the rows it read (see Envelope errors), and a refused ``TBL_METER_CFG``
+commit reads no row.
 
 A group of fewer than four flows leaves its unused members with ``cir``,
 ``cbs``, ``eir`` and ``ebs`` zero and ``coupling`` clear. Such a member holds
