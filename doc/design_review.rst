@@ -5,7 +5,7 @@ We reviewed the architecture before design work by working concrete cases
 through it against the requirements, and later read the plan a second time.
 Only faults that could be shown with a case were kept. Every case below held
 for the plan. The fixes are part of the interface specification, except in
-the two rows whose fix column says otherwise, and a later row can replace an
+the rows whose fix column says otherwise, and a later row can replace an
 earlier fix (the ring of eight gate boundaries became a ring of ten slots).
 The last column names the test (``testbench.test``) that covers it.
 
@@ -455,3 +455,82 @@ shown, and the plan and the specification were changed for each.
        and checks the rounding of each result on its own.
      - ``tb_top.ats_review_checks`` (a frame longer than the CBS, and
        64-octet frames at 40 Gb/s)
+
+Review of the envelope plan
+---------------------------
+
+The plan for envelopes with token sharing (after MEF 10.3) was read the same
+way before its design, looking for faults in the new unit and where it meets
+the meter as built. The latency of 32 + 7 = 39 cycles, the saturation bounds,
+the overflow counted before the cap (which creates no token), the rule that
+the sweep never refreshes an envelope and the excess chain starting after C1
+all held. Five failing cases were shown, and the plan and the specification
+were changed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Meter 20 (rank 4, color-blind, mark-all-red) holds C = 1,000 and
+       E = 500 octets. Frame A of 1,518 octets turns red at E4 in stage 28
+       and sets the latch. Frame B of 64 octets, dispatched one cycle later,
+       is tested at C4 in its stage 24, three cycles before the set, and is
+       colored green, where the rule of the meter makes every later op red.
+       Across a disable, standalone ops test the latch at stage 24 and miss a
+       set made at stage 31.
+     - serious
+     - The specification gives the reach of the latch by dispatch cycle from
+       the test and decision stages: five cycles within an envelope and up to
+       eight across a disable, with the ops in between colored on their
+       buckets, and the order of a clear against the sets in flight.
+     - ``tb_top.env_mark_red`` (frames 1 to 8 cycles behind a red frame on
+       one member, within an envelope and across a disable, against the
+       model by dispatch cycle)
+   * - A commit on meter 41 raises CIR from 1 Mb/s to 10 Gb/s. The commit
+       must also step the member's own row on that row's elapsed time, and
+       the sixteen envelope products cannot do it. Without a product the next
+       sweep refills the time since the last update, up to 0.68 ms, at the
+       new rate and creates hundreds of kilobytes.
+     - serious
+     - In the microarchitecture: the meter keeps its own two multipliers for
+       its own rows, and the sixteen products serve the envelope updates.
+     - ``tb_top.env_commit_traffic`` (a rate raise and a CBS cut on a member
+       under traffic, then a disable, with the member's own row read and
+       compared)
+   * - A commit on meter 38 after its row was lost would update the envelope
+       with the corrupted old parameters (a flipped CIR bit reads 34 Gb/s and
+       fills every bucket), and a commit on meter 37 was told both to leave
+       the state alone and to update it.
+     - serious
+     - While any of the five configuration rows of a group is lost, its
+       frames are dropped with ``REASON_ECC`` and leave the state alone. A
+       commit in that time makes the time step with zero elapsed time,
+       installs its row and clamps or fills its member, and the drops end
+       when no row is lost.
+     - ``tb_top.env_ecc`` (a double-bit error in one member row and in the
+       envelope row, with commits on that member and on another member,
+       against the model)
+   * - CIR 1 Mb/s and CBS 125 kB, drained at t = 100 s, and a backward PTP
+       step of 5 s at 103 s. The next frame rebases ``t_last`` and C4 stays
+       empty for about one second more, where a standalone meter loses at
+       most one sweep interval. A forward step granted the size of the step.
+     - serious
+     - Envelope times run on the local time less the sum of every step jump,
+       and a descriptor out of range or dispatched within 2^13 ns after a
+       step strobe takes its dispatch time.
+     - ``tb_top.env_ptp_step`` (steps of +5 s, -5 s and a few microseconds
+       under traffic, with idle envelopes across the step, against the
+       model)
+   * - A double-bit error in the envelope row of a group that is not enabled
+       made its four standalone meters drop every frame, or made an enabled
+       group fall back to its members' own rows.
+     - minor
+     - The enable bits are flops that only a commit writes, so a lost
+       envelope row of a group that is not enabled changes nothing for its
+       meters.
+     - ``tb_top.env_ecc`` (a double-bit error in the envelope row of a
+       disabled group, whose meters go on metering as before)
