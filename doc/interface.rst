@@ -397,7 +397,7 @@ The drop reason is the first that applies, in this order.
      - The frame exceeds the interval's octet maximum
    * - 8
      - ``REASON_RED``
-     - The meter colored the frame red
+     - The meter or its envelope colored the frame red
    * - 9
      - ``REASON_YELLOW``
      - Yellow with drop-on-yellow
@@ -798,7 +798,8 @@ new one, clamps ``C`` and ``E`` to the new limits, and sets both buckets full
 when ``COMMIT_REFILL_BIT`` of the data is set. Ops dispatched before the commit use
 the old configuration and ops after it the new one. A commit with ``cir`` or
 ``eir`` above 40 Gb/s, or ``cbs`` or ``ebs`` above 2^24 octets, is refused with
-``CERR_RANGE``.
+``CERR_RANGE``. A commit on a member of an enabled envelope also updates the
+envelope (see Envelopes).
 
 Sweep
 ~~~~~
