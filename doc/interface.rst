@@ -2577,9 +2577,9 @@ Where requests meet
     ``test(B) = 24 + k`` for a descriptor on member ``k`` of a group that is
     enabled for it and 24 for every other op. A host read of
     ``TBL_METER_ST`` returns the latch as it tests it.
-  - B finds the latch set when there is such a frame A with
-    ``disp(A) + decide(A) < disp(B) + test(B)`` and no clear of the latch was
-    dispatched after A and before B. A frame that finds it set is red and
+  - B finds the latch set when there is such a frame A on its own meter
+    with ``disp(A) + decide(A) < disp(B) + test(B)`` and no clear of that
+    latch was dispatched after A and before B. A frame that finds it set is red and
     charges nothing.
 
   Within an enabled group a red frame therefore reaches the frames of its
@@ -2587,5 +2587,6 @@ Where requests meet
   cycles (at most 8), and outside envelopes the next cycle as before. Frames
   in between are colored on their buckets. A clear C acts in cycle
   ``disp(C) + 24``. The set of a frame A dispatched before C is dropped when
-  C acts in or before the cycle of that set. ``IRQ_MARK_RED`` is raised by a
-  set that is not dropped and finds the latch clear.
+  C acts in or before the cycle of that set. The latch holds every set that
+  is not dropped until the next clear acts, and ``IRQ_MARK_RED`` is raised by
+  a set that finds it clear.
