@@ -2586,7 +2586,12 @@ Where requests meet
   meter dispatched 5 or more cycles after it, across a disable 5 + ``k``
   cycles (at most 8), and outside envelopes the next cycle as before. Frames
   in between are colored on their buckets. A clear C acts in cycle
-  ``disp(C) + 24``. The set of a frame A dispatched before C is dropped when
-  C acts in or before the cycle of that set. The latch holds every set that
-  is not dropped until the next clear acts, and ``IRQ_MARK_RED`` is raised by
-  a set that finds it clear.
+  ``disp(C) + 24 + k`` on member ``k`` of a group that is enabled when C
+  reaches the meter, and in cycle ``disp(C) + 24`` on every other meter, so
+  that an op dispatched before C tests the latch before C acts and one
+  dispatched after it tests it after. The set of a frame A dispatched before C
+  is dropped when C acts in or before the cycle of that set. The latch holds
+  every set that is not dropped until the next clear acts, and
+  ``IRQ_MARK_RED`` is raised by a set that finds it clear. Only one command
+  runs at a time, so no enable or disable of the group lies between C and an
+  op that tests the latch within these cycles.
