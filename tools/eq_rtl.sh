@@ -4,7 +4,7 @@ set -euo pipefail
 main() {
   source tools/block_inputs.sh
   if [ $# -lt 4 ]; then
-    echo "usage: tools/eq_rtl.sh BLOCK PARAMS|- REVISION OUT_DIR MACRO.." >&2
+    echo "usage: [EQ_RTL_MOVED=INSTANCE..] tools/eq_rtl.sh BLOCK PARAMS|- REVISION OUT_DIR MACRO.." >&2
     exit 2
   fi
   block=$1
@@ -99,6 +99,22 @@ lower() {
   steps+="; write_verilog -noexpr -noattr $out/in/${name}_gates.v"
   yosys -q -p "$steps" > "$out/lower_$name.log" 2>&1 \
     || { echo "eq_rtl: lowering of $block ($name) failed, see $out/lower_$name.log" >&2; exit 1; }
+  if [ "$name" = change ]; then
+    unnest "$out/in/${name}_gates.v"
+  fi
+}
+
+# unnest FILE takes the instance names of EQ_RTL_MOVED off the names in FILE.
+# The checker pairs registers by name, so a register that the change moved
+# into a new submodule is named there as it was before the move. A name that
+# the move makes twice would be refused by the checker.
+unnest() {
+  local file=$1
+  local instance
+  for instance in ${EQ_RTL_MOVED:-}; do
+    sed -i "s/\\\\$instance\\./\\\\/g" "$file"
+    echo "eq_rtl: names under $instance taken as names of $block" >&2
+  done
 }
 
 main "$@"; exit
