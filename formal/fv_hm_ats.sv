@@ -514,7 +514,7 @@ module fv_hm_ats
   assign age_dut  = u_dut.age_r;
 
   always_comb begin
-    tau_ok = (32'(since_r) < S_DEC) || ((dec_tau == time_hist[S_DEC-1]) && (u_dut.pre_a_r == dec_tau));
+    tau_ok = (32'(since_r) < S_DEC) || ((dec_tau == time_hist[S_DEC-1]) && (u_dut.u_terms.pre_a_r == dec_tau));
     tau_line_ok = 1'b1;
     for (int j = 1; j <= S_TIME; j++) begin
       tau_line_ok &= (32'(since_r) < j) || (late_dut[j] == time_hist[j-1]);
@@ -525,7 +525,7 @@ module fv_hm_ats
     for (int j = S_TIME + 1; j < S_MUL; j++) begin
       tau_line_ok &= (32'(since_r) < j) || (age_dut[j] == '0);
     end
-    tau_line_ok &= (32'(since_r) < S_MUL) || (u_dut.a_r == tau_dut[S_MUL]);
+    tau_line_ok &= (32'(since_r) < S_MUL) || (u_dut.u_terms.a_r == tau_dut[S_MUL]);
   end
 
   // CHECKS

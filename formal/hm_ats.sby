@@ -41,9 +41,9 @@ lemmas_ceil: smtbmc yices
 cover: smtbmc yices
 
 [script]
-fwd: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_STEP -D FV_NARROW --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 -G ISSUE_CYCLES=7 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
-time: read_slang --no-implicit-memories -D FORMAL -D FV_TIME_ONLY --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
-cover: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_STEP -D FV_NARROW -D FV_COVER --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
+fwd: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_STEP -D FV_NARROW --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 -G ISSUE_CYCLES=7 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
+time: read_slang --no-implicit-memories -D FORMAL -D FV_TIME_ONLY --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
+cover: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_STEP -D FV_NARROW -D FV_COVER --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
 step: read_slang --no-implicit-memories -D FORMAL --top fv_hm_ats_step hm_pkg.sv hm_ats_pkg.sv hm_ats_step.sv fv_hm_ats_step.sv
 lemmas_max: read_slang --no-implicit-memories -D FORMAL -D FV_STEP_LEMMAS -G LEMMAS=16'h8007 --top fv_hm_ats_step hm_pkg.sv hm_ats_pkg.sv hm_ats_step.sv fv_hm_ats_step.sv
 lemmas_bound: read_slang --no-implicit-memories -D FORMAL -D FV_STEP_LEMMAS -G LEMMAS=16'h0078 --top fv_hm_ats_step hm_pkg.sv hm_ats_pkg.sv hm_ats_step.sv fv_hm_ats_step.sv
@@ -51,11 +51,11 @@ lemmas_floor: read_slang --no-implicit-memories -D FORMAL -D FV_STEP_LEMMAS -G L
 lemmas_res: read_slang --no-implicit-memories -D FORMAL -D FV_STEP_LEMMAS -G LEMMAS=16'h0400 --top fv_hm_ats_step hm_pkg.sv hm_ats_pkg.sv hm_ats_step.sv fv_hm_ats_step.sv
 lemmas_ceil: read_slang --no-implicit-memories -D FORMAL -D FV_STEP_LEMMAS -G LEMMAS=16'h7000 --top fv_hm_ats_step hm_pkg.sv hm_ats_pkg.sv hm_ats_step.sv fv_hm_ats_step.sv
 fwd: select -assert-count 4 w:u_dut.u_step.o_*
-fwd: select -assert-count 4 w:u_dut.d_lo_r w:u_dut.d_hi_r w:u_dut.f_lo_r w:u_dut.f_hi_r
-fwd: cutpoint w:u_dut.u_step.o_* w:u_dut.d_lo_r w:u_dut.d_hi_r w:u_dut.f_lo_r w:u_dut.f_hi_r
+fwd: select -assert-count 4 w:u_dut.u_terms.d_lo_r w:u_dut.u_terms.d_hi_r w:u_dut.u_terms.f_lo_r w:u_dut.u_terms.f_hi_r
+fwd: cutpoint w:u_dut.u_step.o_* w:u_dut.u_terms.d_lo_r w:u_dut.u_terms.d_hi_r w:u_dut.u_terms.f_lo_r w:u_dut.u_terms.f_hi_r
 cover: select -assert-count 4 w:u_dut.u_step.o_*
-cover: select -assert-count 4 w:u_dut.d_lo_r w:u_dut.d_hi_r w:u_dut.f_lo_r w:u_dut.f_hi_r
-cover: cutpoint w:u_dut.u_step.o_* w:u_dut.d_lo_r w:u_dut.d_hi_r w:u_dut.f_lo_r w:u_dut.f_hi_r
+cover: select -assert-count 4 w:u_dut.u_terms.d_lo_r w:u_dut.u_terms.d_hi_r w:u_dut.u_terms.f_lo_r w:u_dut.u_terms.f_hi_r
+cover: cutpoint w:u_dut.u_step.o_* w:u_dut.u_terms.d_lo_r w:u_dut.u_terms.d_hi_r w:u_dut.u_terms.f_lo_r w:u_dut.u_terms.f_hi_r
 fwd: prep -top fv_hm_ats
 time: prep -top fv_hm_ats
 cover: prep -top fv_hm_ats
@@ -82,6 +82,7 @@ abstract/hm_ecc_dec.sv
 ../rtl/hm_ats_cfg.sv
 ../rtl/hm_ats_state.sv
 ../rtl/hm_ats_step.sv
+../rtl/hm_ats_terms.sv
 ../rtl/hm_ats_time.sv
 ../rtl/hm_ats.sv
 fv_hm_ats.sv

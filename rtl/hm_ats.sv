@@ -400,96 +400,17 @@ module hm_ats
     end
   end
 
-  // PRODUCTS
-  // d = n x P and f = cbs x P, each from two partial products.
-  localparam int unsigned N_LO_W = LEN_W / 2;
-  localparam int unsigned CBS_LO_W = BURST_W / 2;
-  localparam int unsigned S_PP = S_MUL - 1;
-
-  logic [ATS_BYTE_TIME_W-1:0] p_r    [S_CFG_OUT+1:S_PP-1];
-  logic [        BURST_W-1:0] cbs_r  [S_CFG_OUT+1:S_PP-1];
-  logic [          LEN_W-1:0] n_r    [S_CFG_OUT+1:S_PP-1];
-  logic [      ATS_DUR_W-1:0] d_lo_r;
-  logic [      ATS_DUR_W-1:0] d_hi_r;
-  logic [       ATS_FULL_W:0] f_lo_r;
-  logic [       ATS_FULL_W:0] f_hi_r;
-  logic [              W-1:0] d_r;
-  logic [              W-1:0] f_r;
-
-  always_ff @(posedge i_clk) begin
-    p_r[S_CFG_OUT+1]   <= cfg_row.byte_time;
-    cbs_r[S_CFG_OUT+1] <= cfg_row.cbs;
-    n_r[S_CFG_OUT+1]   <= len_r[S_CFG_OUT];
-    for (int s = S_CFG_OUT + 2; s < S_PP; s++) begin
-      p_r[s]   <= p_r[s-1];
-      cbs_r[s] <= cbs_r[s-1];
-      n_r[s]   <= n_r[s-1];
-    end
-    d_lo_r <= ATS_DUR_W'(n_r[S_PP-1][N_LO_W-1:0]) * ATS_DUR_W'(p_r[S_PP-1]);
-    d_hi_r <= ATS_DUR_W'(n_r[S_PP-1][LEN_W-1:N_LO_W]) * ATS_DUR_W'(p_r[S_PP-1]);
-    f_lo_r <= (ATS_FULL_W + 1)'(cbs_r[S_PP-1][CBS_LO_W-1:0]) * (ATS_FULL_W + 1)'(p_r[S_PP-1]);
-    f_hi_r <= (ATS_FULL_W + 1)'(cbs_r[S_PP-1][BURST_W-1:CBS_LO_W]) * (ATS_FULL_W + 1)'(p_r[S_PP-1]);
-    d_r <= W'(d_lo_r) + (W'(d_hi_r) << N_LO_W);
-    f_r <= W'(f_lo_r) + (W'(f_hi_r) << CBS_LO_W);
-  end
-
-  // TERMS OF THE STEP
-  // The terms are formed over two stages, one two-input add each, and
-  // registered into the step.
-  logic [W-1:0] a_r;
-  logic [W-1:0] pre_a_r;
-  logic [W-1:0] pre_d_r;
-  logic [W-1:0] pre_f_r;
-  logic [W-1:0] pre_d_neg_r;
-  logic [W-1:0] pre_d_ceil_r;
-  logic [W-1:0] pre_a_ceil_r;
-  logic [W-1:0] pre_a_d_r;
-  logic [W-1:0] pre_a_f_r;
-  logic [W-1:0] pre_fd_r;
-  logic         pre_f_ge_d_r;
-
-  always_ff @(posedge i_clk) begin
-    a_r <= tau_r[S_MUL-1] - (W'($signed(age_r[S_MUL-1])) << ATS_FRAC);
-    pre_a_r <= a_r;
-    pre_d_r <= d_r;
-    pre_f_r <= f_r;
-    pre_d_neg_r <= -d_r;
-    pre_d_ceil_r <= d_r + CEIL_OFS;
-    pre_a_ceil_r <= a_r + CEIL_OFS;
-    pre_a_d_r <= a_r - d_r;
-    pre_a_f_r <= a_r - f_r;
-    pre_fd_r <= f_r - d_r;
-    pre_f_ge_d_r <= (f_r >= d_r);
-  end
-
   // DECODE STAGE
   ats_kind_e         dec_kind;
   logic              dec_reach;
   logic      [W-1:0] dec_tau;
   logic      [W-1:0] dec_res;
+  logic              step_reach_r;
 
   assign dec_kind  = kind_r[S_DEC];
   assign dec_reach = (dec_kind != ATS_KIND_FRAME) || i_act_pass;
   assign dec_tau   = tau_r[S_DEC];
   assign dec_res   = W'(residence_r[S_DEC]) << ATS_FRAC;
-
-  logic         step_reach_r;
-  logic [W-1:0] step_d_r;
-  logic [W-1:0] step_d_neg_r;
-  logic [W-1:0] step_f_r;
-  logic [W-1:0] step_d_ceil_r;
-  logic [W-1:0] step_a_r;
-  logic [W-1:0] step_a_ceil_r;
-  logic [W-1:0] step_a_d_r;
-  logic [W-1:0] step_a_f_r;
-  logic [W-1:0] step_a_fd_r;
-  logic [W-1:0] step_fd_r;
-  logic [W-1:0] step_f2d_r;
-  logic         step_f_ge_d_r;
-  logic [W-1:0] step_ar_r;
-  logic [W-1:0] step_ar_d_r;
-  logic [W-1:0] step_floor_s_r;
-  logic [W-1:0] step_floor_g_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -499,24 +420,50 @@ module hm_ats
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    step_d_r <= pre_d_r;
-    step_d_neg_r <= pre_d_neg_r;
-    step_f_r <= pre_f_r;
-    step_d_ceil_r <= pre_d_ceil_r;
-    step_a_r <= pre_a_r;
-    step_a_ceil_r <= pre_a_ceil_r;
-    step_a_d_r <= pre_a_d_r;
-    step_a_f_r <= pre_a_f_r;
-    step_a_fd_r <= pre_a_f_r + pre_d_r;
-    step_fd_r <= pre_fd_r;
-    step_f2d_r <= pre_fd_r - pre_d_r;
-    step_f_ge_d_r <= pre_f_ge_d_r;
-    step_ar_r <= pre_a_r + dec_res;
-    step_ar_d_r <= pre_a_d_r + dec_res;
-    step_floor_s_r <= dec_tau + BET_FLOOR_OFS;
-    step_floor_g_r <= dec_tau + GET_FLOOR_OFS;
-  end
+  // TERMS OF THE STEP
+  logic [W-1:0] step_d;
+  logic [W-1:0] step_d_neg;
+  logic [W-1:0] step_f;
+  logic [W-1:0] step_d_ceil;
+  logic [W-1:0] step_a;
+  logic [W-1:0] step_a_ceil;
+  logic [W-1:0] step_a_d;
+  logic [W-1:0] step_a_f;
+  logic [W-1:0] step_a_fd;
+  logic [W-1:0] step_fd;
+  logic [W-1:0] step_f2d;
+  logic         step_f_ge_d;
+  logic [W-1:0] step_ar;
+  logic [W-1:0] step_ar_d;
+  logic [W-1:0] step_floor_s;
+  logic [W-1:0] step_floor_g;
+
+  hm_ats_terms u_terms (
+      .i_clk    (i_clk),
+      .i_p      (cfg_row.byte_time),
+      .i_cbs    (cfg_row.cbs),
+      .i_n      (len_r[S_CFG_OUT]),
+      .i_tau    (tau_r[S_MUL-1]),
+      .i_age    (age_r[S_MUL-1]),
+      .i_dec_tau(dec_tau),
+      .i_dec_res(dec_res),
+      .o_d      (step_d),
+      .o_d_neg  (step_d_neg),
+      .o_f      (step_f),
+      .o_d_ceil (step_d_ceil),
+      .o_a      (step_a),
+      .o_a_ceil (step_a_ceil),
+      .o_a_d    (step_a_d),
+      .o_a_f    (step_a_f),
+      .o_a_fd   (step_a_fd),
+      .o_fd     (step_fd),
+      .o_f2d    (step_f2d),
+      .o_f_ge_d (step_f_ge_d),
+      .o_ar     (step_ar),
+      .o_ar_d   (step_ar_d),
+      .o_floor_s(step_floor_s),
+      .o_floor_g(step_floor_g)
+  );
 
   // STATE TABLES
   logic                     step_frame;
@@ -602,22 +549,22 @@ module hm_ats
           || (step_kind == ATS_KIND_GST_READ)),
       .i_reset_s(step_kind == ATS_KIND_ST_RESET),
       .i_reset_g(step_kind == ATS_KIND_GST_RESET),
-      .i_d(step_d_r),
-      .i_d_neg(step_d_neg_r),
-      .i_f(step_f_r),
-      .i_d_ceil(step_d_ceil_r),
-      .i_a(step_a_r),
-      .i_a_ceil(step_a_ceil_r),
-      .i_a_d(step_a_d_r),
-      .i_a_f(step_a_f_r),
-      .i_a_fd(step_a_fd_r),
-      .i_fd(step_fd_r),
-      .i_f2d(step_f2d_r),
-      .i_f_ge_d(step_f_ge_d_r),
-      .i_ar(step_ar_r),
-      .i_ar_d(step_ar_d_r),
-      .i_floor_s(step_floor_s_r),
-      .i_floor_g(step_floor_g_r),
+      .i_d(step_d),
+      .i_d_neg(step_d_neg),
+      .i_f(step_f),
+      .i_d_ceil(step_d_ceil),
+      .i_a(step_a),
+      .i_a_ceil(step_a_ceil),
+      .i_a_d(step_a_d),
+      .i_a_f(step_a_f),
+      .i_a_fd(step_a_fd),
+      .i_fd(step_fd),
+      .i_f2d(step_f2d),
+      .i_f_ge_d(step_f_ge_d),
+      .i_ar(step_ar),
+      .i_ar_d(step_ar_d),
+      .i_floor_s(step_floor_s),
+      .i_floor_g(step_floor_g),
       .o_bet(next_bet),
       .o_get(next_get),
       .o_residence(residence),

@@ -66,6 +66,7 @@ rtl/hm_ats_time.sv
 rtl/hm_ats_cfg.sv
 rtl/hm_ats_state.sv
 rtl/hm_ats_step.sv
+rtl/hm_ats_terms.sv
 rtl/hm_ats.sv
 rtl/hm_action.sv
 rtl/hm_stats_rmw.sv
