@@ -90,6 +90,7 @@ module fv_hm_ats
   op_t                       op_act;
   logic                      act_pass;
   logic     [ATS_TIME_W-1:0] ats_time;
+  logic                      ats_busy;
   logic     [  ATS_NS_W-1:0] ats_ns;
   ats_res_t                  ats;
   cmd_rsp_t                  rsp;
@@ -292,6 +293,7 @@ module fv_hm_ats
       .i_ats_load_value(i_ats_load_value),
       .o_ats_time      (ats_time),
       .o_ats_ns        (ats_ns),
+      .o_ats_busy      (ats_busy),
       .o_ats           (ats),
       .o_rsp           (rsp),
       .o_ecc           (ecc),
@@ -496,21 +498,46 @@ module fv_hm_ats
   // ATS TIME OF AN OP
   // time_hist[k] is the ATS time of k + 1 cycles ago, so an op at the decode
   // stage was dispatched at time_hist[S_DEC - 1]. No op carries an age, so
-  // every arrival is the dispatch time.
-  logic [    W-1:0] time_hist   [           S_DEC];
-  logic [    W-1:0] late_dut    [        1:S_TIME];
-  logic [    W-1:0] tau_dut     [  S_TIME+1:S_DEC];
-  logic [AGE_W-1:0] age_dut     [S_TIME+1:S_MUL-1];
-  logic             tau_ok;
-  logic             tau_line_ok;
+  // every arrival is the dispatch time. The histories are zero up to the
+  // reset, as the ATS time is.
+  localparam int unsigned LAG = TIME_LAG;
+  localparam int unsigned DEC_LAG = S_DEC - LAG;
+  localparam int unsigned LOADS = TIME_LOADS;
+  localparam int unsigned INCS = TIME_INCS;
+
+  logic [        W-1:0] time_hist   [           S_DEC];
+  logic [ATS_INC_W-1:0] inc_hist    [             LAG];
+  logic                 load_hist   [             LAG];
+  logic [        W-1:0] value_hist  [             LAG];
+  logic [        W-1:0] late_dut    [        1:S_TIME];
+  logic [    AGE_W-1:0] age_dut     [S_TIME+1:S_MUL-1];
+  logic                 tau_ok;
+  logic                 tau_line_ok;
+  logic                 copy_ok;
 
   always_ff @(posedge i_clk) begin
-    time_hist[0] <= ats_time;
-    for (int k = 1; k < S_DEC; k++) time_hist[k] <= time_hist[k-1];
+    if (!rst_n) begin
+      for (int k = 0; k < S_DEC; k++) time_hist[k] <= '0;
+      for (int k = 0; k < LAG; k++) begin
+        inc_hist[k] <= '0;
+        load_hist[k] <= 1'b0;
+        value_hist[k] <= '0;
+      end
+    end else begin
+      time_hist[0] <= ats_time;
+      for (int k = 1; k < S_DEC; k++) time_hist[k] <= time_hist[k-1];
+      inc_hist[0] <= i_ats_inc;
+      load_hist[0] <= i_ats_load;
+      value_hist[0] <= i_ats_load_value;
+      for (int k = 1; k < LAG; k++) begin
+        inc_hist[k] <= inc_hist[k-1];
+        load_hist[k] <= load_hist[k-1];
+        value_hist[k] <= value_hist[k-1];
+      end
+    end
   end
 
   assign late_dut = u_dut.u_time.late_r;
-  assign tau_dut  = u_dut.tau_r;
   assign age_dut  = u_dut.age_r;
 
   always_comb begin
@@ -519,13 +546,56 @@ module fv_hm_ats
     for (int j = 1; j <= S_TIME; j++) begin
       tau_line_ok &= (32'(since_r) < j) || (late_dut[j] == time_hist[j-1]);
     end
-    for (int j = S_TIME + 1; j <= S_DEC; j++) begin
-      tau_line_ok &= (32'(since_r) < j) || (tau_dut[j] == time_hist[j-1]);
+    tau_line_ok &= (u_dut.u_time.copy_r == time_hist[LAG-1]);
+    for (int j = 1; j <= DEC_LAG; j++) begin
+      tau_line_ok &= (u_dut.u_time.dec_r[j] == time_hist[LAG+j-1]);
     end
     for (int j = S_TIME + 1; j < S_MUL; j++) begin
       tau_line_ok &= (32'(since_r) < j) || (age_dut[j] == '0);
     end
-    tau_line_ok &= (32'(since_r) < S_MUL) || (u_dut.u_terms.a_r == tau_dut[S_MUL]);
+    tau_line_ok &= (32'(since_r) < S_MUL) || (u_dut.u_terms.a_r == time_hist[S_MUL-1]);
+  end
+
+  // The late copy of the ATS time: the ATS time of each cycle follows from
+  // the one before and the inputs, and the lines and queues of the copy hold
+  // exactly the changes of the last LAG cycles, oldest first
+  always_comb begin
+    int unsigned m;
+    copy_ok = (u_dut.u_time.time_r ==
+        (load_hist[0] ? value_hist[0] : time_hist[0] + W'(inc_hist[0])));
+    for (int j = 0; j < LAG - 1; j++) begin
+      copy_ok &= (time_hist[j] ==
+          (load_hist[j+1] ? value_hist[j+1] : time_hist[j+1] + W'(inc_hist[j+1])));
+    end
+    copy_ok &= (u_dut.u_time.inc_prev_r == inc_hist[0]);
+    copy_ok &= (u_dut.u_time.copy_inc_r == inc_hist[LAG-1]);
+    for (int j = 1; j <= LAG; j++) begin
+      copy_ok &= (u_dut.u_time.load_line_r[j] == load_hist[j-1]);
+    end
+    for (int j = 1; j < LAG; j++) begin
+      copy_ok &= (u_dut.u_time.inc_line_r[j] == (inc_hist[j-1] != inc_hist[j]));
+    end
+    copy_ok &= (32'(u_dut.u_time.load_count_r) <= LOADS) && (32'(u_dut.u_time.inc_count_r) <= INCS);
+    copy_ok &= (32'(u_dut.u_time.load_count_r) == $countones(u_dut.u_time.load_line_r));
+    copy_ok &= (32'(u_dut.u_time.inc_count_r) == $countones(u_dut.u_time.inc_line_r));
+    copy_ok &= (32'(u_dut.u_time.load_wr_r) ==
+        (32'(u_dut.u_time.load_rd_r) + 32'(u_dut.u_time.load_count_r)) % LOADS);
+    copy_ok &= (32'(u_dut.u_time.inc_wr_r) ==
+        (32'(u_dut.u_time.inc_rd_r) + 32'(u_dut.u_time.inc_count_r)) % INCS);
+    m = 0;
+    for (int j = LAG; j >= 1; j--) begin
+      if (u_dut.u_time.load_line_r[j]) begin
+        copy_ok &= (u_dut.u_time.load_q_r[(32'(u_dut.u_time.load_rd_r) + m) % LOADS] == value_hist[j-1]);
+        m++;
+      end
+    end
+    m = 0;
+    for (int j = LAG - 1; j >= 1; j--) begin
+      if (u_dut.u_time.inc_line_r[j]) begin
+        copy_ok &= (u_dut.u_time.inc_q_r[(32'(u_dut.u_time.inc_rd_r) + m) % INCS] == inc_hist[j-1]);
+        m++;
+      end
+    end
   end
 
   // CHECKS
@@ -621,11 +691,13 @@ module fv_hm_ats
   // ENVIRONMENT
   // A bounded task lets ops enter only as long as their write-back falls
   // within its depth. A filter row names an existing scheduler, and only a
-  // reset of a state row flips code bits.
+  // reset of a state row flips code bits. No load or increment change comes
+  // while the unit is busy, as the host interface holds them back.
   always_comb begin
     if (ISSUE_CYCLES != 0 && 32'(since_r) >= ISSUE_CYCLES) assume (!i_valid);
     if (i_ats_valid) assume (32'(i_ats_id) < SCHEDS);
     if (!(i_cmd.tbl inside {TBL_ATS_ST, TBL_ATS_GRP_ST})) assume (i_cmd.inject == 2'b00);
+    if (rst_n && ats_busy) assume (!i_ats_load && (i_ats_inc == inc_hist[0]));
   end
 
   // After the reset the rows hold any value with any injected code bits,
@@ -676,6 +748,7 @@ module fv_hm_ats
 `ifdef FV_TIME_ONLY
       f_tau : assert (tau_ok);
       f_tau_line : assert (tau_line_ok);
+      f_copy : assert (copy_ok);
 `else
       f_step_op : assert (step_op_ok);
       f_bet_from_last : assert (bet_from_last);
@@ -752,6 +825,8 @@ module fv_hm_ats
   assert property (@(posedge i_clk) disable iff (!rst_n) tau_ok);
   a_tau_line :
   assert property (@(posedge i_clk) disable iff (!rst_n) tau_line_ok);
+  a_copy :
+  assert property (@(posedge i_clk) disable iff (!rst_n) copy_ok);
 `endif
 
 endmodule

@@ -23,6 +23,7 @@ module hm_ats
     input  logic [ ATS_TIME_W-1:0] i_ats_load_value,
     output logic [ ATS_TIME_W-1:0] o_ats_time,        // A(k), for ATS_TIME reads
     output logic [   ATS_NS_W-1:0] o_ats_ns,          // registered, floor(A(k) / 2^20) in cycle k: the o_ats_time chip port
+    output logic                   o_ats_busy,        // the next load or ATS_INC change must wait
     output ats_res_t               o_ats,             // outcome at ST_ATS_OUT
     output cmd_rsp_t               o_rsp,
     output ecc_rep_t               o_ecc,
@@ -56,6 +57,8 @@ module hm_ats
   // ATS TIME
   logic [W-1:0] disp_time;
   logic         disp_window;
+  logic [W-1:0] mul_tau;
+  logic [W-1:0] dec_tau;
 
   hm_ats_time u_time (
       .i_clk        (i_clk),
@@ -67,15 +70,18 @@ module hm_ats
       .o_time       (o_ats_time),
       .o_ns         (o_ats_ns),
       .o_disp_time  (disp_time),
-      .o_disp_window(disp_window)
+      .o_disp_window(disp_window),
+      .o_mul_time   (mul_tau),
+      .o_dec_time   (dec_tau),
+      .o_busy       (o_ats_busy)
   );
 
   // ARRIVAL
-  // The op's ATS time and the age of an in-range descriptor dispatched with
-  // the window closed travel to the step, where a = tau - age x 2^20.
+  // The age of an in-range descriptor dispatched with the window closed
+  // travels to the terms, where a = tau - age x 2^20. The op's ATS time tau
+  // comes from the late copy of the ATS time at the stage that uses it.
   logic [TIME_W-1:0] age_ns;
   logic              use_age;
-  logic [     W-1:0] tau_r   [  S_TIME+1:S_DEC];
   logic [ AGE_W-1:0] age_r   [S_TIME+1:S_MUL-1];
 
   assign age_ns = i_op_lin.local_ns - i_op_lin.time_ns;
@@ -83,11 +89,7 @@ module hm_ats
       && !i_op_lin.malformed && !disp_window;
 
   always_ff @(posedge i_clk) begin
-    tau_r[S_TIME+1] <= disp_time;
     age_r[S_TIME+1] <= use_age ? age_ns[AGE_W-1:0] : '0;
-    for (int s = S_TIME + 2; s <= S_DEC; s++) begin
-      tau_r[s] <= tau_r[s-1];
-    end
     for (int s = S_TIME + 2; s < S_MUL; s++) begin
       age_r[s] <= age_r[s-1];
     end
@@ -403,13 +405,11 @@ module hm_ats
   // DECODE STAGE
   ats_kind_e         dec_kind;
   logic              dec_reach;
-  logic      [W-1:0] dec_tau;
   logic      [W-1:0] dec_res;
   logic              step_reach_r;
 
   assign dec_kind  = kind_r[S_DEC];
   assign dec_reach = (dec_kind != ATS_KIND_FRAME) || i_act_pass;
-  assign dec_tau   = tau_r[S_DEC];
   assign dec_res   = W'(residence_r[S_DEC]) << ATS_FRAC;
 
   always_ff @(posedge i_clk) begin
@@ -443,7 +443,7 @@ module hm_ats
       .i_p      (cfg_row.byte_time),
       .i_cbs    (cfg_row.cbs),
       .i_n      (len_r[S_CFG_OUT]),
-      .i_tau    (tau_r[S_MUL-1]),
+      .i_tau    (mul_tau),
       .i_age    (age_r[S_MUL-1]),
       .i_dec_tau(dec_tau),
       .i_dec_res(dec_res),
@@ -797,6 +797,28 @@ module hm_ats
   assert property (@(posedge i_clk)
     ((dec_kind == ATS_KIND_VISIT) || (dec_kind == ATS_KIND_SCRUB))
         |-> (ROW_W'(i_op_act.index) == row_r[S_DEC]));
+  // Reference line of the ATS time of every op, beside the late copy. Both
+  // hold the ATS time of every cycle since the reset, so they are compared
+  // in every cycle once the line is full.
+  logic        [W-1:0] tau_r       [S_TIME+1:S_DEC];
+  int unsigned         tau_since_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tau_since_r <= 0;
+    end else if (tau_since_r < S_DEC) begin
+      tau_since_r <= tau_since_r + 1;
+    end
+    tau_r[S_TIME+1] <= disp_time;
+    for (int s = S_TIME + 2; s <= S_DEC; s++) begin
+      tau_r[s] <= tau_r[s-1];
+    end
+  end
+
+  a_mul_time :
+  assert property (@(posedge i_clk) (tau_since_r >= S_MUL - 1) |-> (mul_tau == tau_r[S_MUL-1]));
+  a_dec_time :
+  assert property (@(posedge i_clk) (tau_since_r >= S_DEC) |-> (dec_tau == tau_r[S_DEC]));
   a_state_rows_match :
   assert property (@(posedge i_clk)
     (rd_s_r[S_STEP] |-> (32'(step_sched) == 32'(row_r[S_STEP])))

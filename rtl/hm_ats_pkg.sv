@@ -55,4 +55,9 @@ package hm_ats_pkg;
   // Age of an in-range descriptor in ns, from -2^10 to 2^13
   localparam int unsigned AGE_W = 16;
 
+  // LATE COPY OF THE ATS TIME
+  localparam int unsigned TIME_LAG = S_MUL - 1;  // cycles behind A
+  localparam int unsigned TIME_LOADS = 2;  // loads waiting to be replayed
+  localparam int unsigned TIME_INCS = 4;  // ATS_INC changes waiting to be replayed
+
 endpackage

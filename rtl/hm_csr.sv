@@ -66,6 +66,7 @@ module hm_csr
     output logic                       o_ats_load,
     output logic      [ATS_TIME_W-1:0] o_ats_load_value,
     input  logic      [ATS_TIME_W-1:0] i_ats_time,
+    input  logic                       i_ats_busy,        // ATS_INC and ATS_TIME_HI writes wait
     output logic                       o_irq
 );
 
@@ -366,9 +367,11 @@ module hm_csr
   assign wr_word = wr_addr[BLOCK_LSB-1:WORD_LSB];
   assign rd_word = rd_addr[BLOCK_LSB-1:WORD_LSB];
 
-  // Command registers and data are held while a command runs
+  // Command registers and data are held while a command runs, and the ATS
+  // time writes while the late copy of the ATS time has no room
   assign wr_error = wr_sel == '0;
-  assign wr_ready = !(cmd_busy && (wr_sel[SEL_CMD] || wr_sel[SEL_CMD_INDEX] || wr_sel[SEL_DATA]));
+  assign wr_ready = !(cmd_busy && (wr_sel[SEL_CMD] || wr_sel[SEL_CMD_INDEX] || wr_sel[SEL_DATA]))
+      && !(i_ats_busy && (wr_sel[SEL_ATS_INC] || wr_sel[SEL_ATS_TIME_HI]));
   assign rd_error = rd_sel == '0;
   assign rd_ready = !(cmd_busy && (rd_sel[SEL_CMD] || rd_sel[SEL_CMD_INDEX] || rd_sel[SEL_DATA]));
 

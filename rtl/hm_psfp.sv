@@ -190,6 +190,7 @@ module hm_psfp
   logic               ats_load;
   logic [ATS_TIME_W-1:0] ats_load_value;
   logic [ATS_TIME_W-1:0] ats_time;
+  logic               ats_busy;
   logic               evt_ats_discard;
 
   logic [31:0]        ecc_corr_count;
@@ -387,6 +388,7 @@ module hm_psfp
     .i_ats_load_value(ats_load_value),
     .o_ats_time      (ats_time),
     .o_ats_ns        (o_ats_time),
+    .o_ats_busy      (ats_busy),
     .o_ats           (ats_res),
     .o_rsp           (rsp[7]),
     .o_ecc           (ecc_evt[7]),
@@ -528,6 +530,7 @@ module hm_psfp
     .o_ats_load      (ats_load),
     .o_ats_load_value(ats_load_value),
     .i_ats_time      (ats_time),
+    .i_ats_busy      (ats_busy),
     .o_irq           (o_irq)
   );
 
