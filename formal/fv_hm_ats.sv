@@ -514,9 +514,11 @@ module fv_hm_ats
   logic                 tau_ok;
   logic                 tau_line_ok;
   logic                 copy_ok;
+  logic                 busy_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
+      busy_r <= 1'b0;
       for (int k = 0; k < S_DEC; k++) time_hist[k] <= '0;
       for (int k = 0; k < LAG; k++) begin
         inc_hist[k] <= '0;
@@ -524,6 +526,7 @@ module fv_hm_ats
         value_hist[k] <= '0;
       end
     end else begin
+      busy_r <= ats_busy;
       time_hist[0] <= ats_time;
       for (int k = 1; k < S_DEC; k++) time_hist[k] <= time_hist[k-1];
       inc_hist[0] <= i_ats_inc;
@@ -548,7 +551,7 @@ module fv_hm_ats
     end
     tau_line_ok &= (u_dut.u_time.copy_r == time_hist[LAG-1]);
     for (int j = 1; j <= DEC_LAG; j++) begin
-      tau_line_ok &= (u_dut.u_time.dec_r[j] == time_hist[LAG+j-1]);
+      tau_line_ok &= (32'(since_r) < j) || (u_dut.u_time.dec_r[j] == time_hist[LAG+j-1]);
     end
     for (int j = S_TIME + 1; j < S_MUL; j++) begin
       tau_line_ok &= (32'(since_r) < j) || (age_dut[j] == '0);
@@ -576,6 +579,8 @@ module fv_hm_ats
       copy_ok &= (u_dut.u_time.inc_line_r[j] == (inc_hist[j-1] != inc_hist[j]));
     end
     copy_ok &= (32'(u_dut.u_time.load_count_r) <= LOADS) && (32'(u_dut.u_time.inc_count_r) <= INCS);
+    copy_ok &= busy_r || ((32'(u_dut.u_time.load_count_r) < LOADS) &&
+        (32'(u_dut.u_time.inc_count_r) < INCS));
     copy_ok &= (32'(u_dut.u_time.load_count_r) == $countones(u_dut.u_time.load_line_r));
     copy_ok &= (32'(u_dut.u_time.inc_count_r) == $countones(u_dut.u_time.inc_line_r));
     copy_ok &= (32'(u_dut.u_time.load_wr_r) ==
@@ -692,12 +697,12 @@ module fv_hm_ats
   // A bounded task lets ops enter only as long as their write-back falls
   // within its depth. A filter row names an existing scheduler, and only a
   // reset of a state row flips code bits. No load or increment change comes
-  // while the unit is busy, as the host interface holds them back.
+  // in the cycle after the unit was busy, as the host interface holds them.
   always_comb begin
     if (ISSUE_CYCLES != 0 && 32'(since_r) >= ISSUE_CYCLES) assume (!i_valid);
     if (i_ats_valid) assume (32'(i_ats_id) < SCHEDS);
     if (!(i_cmd.tbl inside {TBL_ATS_ST, TBL_ATS_GRP_ST})) assume (i_cmd.inject == 2'b00);
-    if (rst_n && ats_busy) assume (!i_ats_load && (i_ats_inc == inc_hist[0]));
+    if (rst_n && busy_r) assume (!i_ats_load && (i_ats_inc == inc_hist[0]));
   end
 
   // After the reset the rows hold any value with any injected code bits,

@@ -94,8 +94,8 @@ module hm_ats_time
   // OP TIME COPY
   // A second counter runs LAG cycles behind A and replays its loads and
   // increment changes that much later, in place of a 72-bit time carried
-  // with every op. The values wait in two short queues. While either is
-  // full, o_busy holds off the next change, and the host interface waits.
+  // with every op. The values wait in two short queues, and o_busy holds
+  // off further changes before they overflow.
   localparam int unsigned LAG = TIME_LAG;
   localparam int unsigned DEC_LAG = S_DEC - LAG;
   localparam int unsigned LOADS = TIME_LOADS;
@@ -210,7 +210,10 @@ module hm_ats_time
 
   assign o_mul_time = copy_r;
   assign o_dec_time = dec_r[DEC_LAG];
-  assign o_busy = (32'(load_count_r) == LOADS) || (32'(inc_count_r) == INCS);
+  // Busy while either queue has room for one change at most. The host
+  // interface registers the flag, so a change can still come in the cycle
+  // after it rises.
+  assign o_busy = (32'(load_count_r) >= LOADS - 1) || (32'(inc_count_r) >= INCS - 1);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

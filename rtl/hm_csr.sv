@@ -66,7 +66,7 @@ module hm_csr
     output logic                       o_ats_load,
     output logic      [ATS_TIME_W-1:0] o_ats_load_value,
     input  logic      [ATS_TIME_W-1:0] i_ats_time,
-    input  logic                       i_ats_busy,        // ATS_INC and ATS_TIME_HI writes wait
+    input  logic                       i_ats_busy,        // ATS_INC and ATS_TIME_HI writes wait from the next cycle
     output logic                       o_irq
 );
 
@@ -209,6 +209,7 @@ module hm_csr
   logic      [   ATS_HI_W-1:0] ats_hi_word;
   logic      [ATS_UPPER_W-1:0] ats_upper_r;  // upper bits kept by a LO read
   logic                        ats_sample;
+  logic                        ats_busy_r;
 
   // COMMAND SEQUENCER
   logic                        cmd_start;
@@ -368,10 +369,10 @@ module hm_csr
   assign rd_word = rd_addr[BLOCK_LSB-1:WORD_LSB];
 
   // Command registers and data are held while a command runs, and the ATS
-  // time writes while the late copy of the ATS time has no room
+  // time writes in the cycle after the ATS unit is busy
   assign wr_error = wr_sel == '0;
   assign wr_ready = !(cmd_busy && (wr_sel[SEL_CMD] || wr_sel[SEL_CMD_INDEX] || wr_sel[SEL_DATA]))
-      && !(i_ats_busy && (wr_sel[SEL_ATS_INC] || wr_sel[SEL_ATS_TIME_HI]));
+      && !(ats_busy_r && (wr_sel[SEL_ATS_INC] || wr_sel[SEL_ATS_TIME_HI]));
   assign rd_error = rd_sel == '0;
   assign rd_ready = !(cmd_busy && (rd_sel[SEL_CMD] || rd_sel[SEL_CMD_INDEX] || rd_sel[SEL_DATA]));
 
@@ -525,7 +526,9 @@ module hm_csr
       ats_lo_r <= '0;
       ats_mid_r <= '0;
       ats_upper_r <= '0;
+      ats_busy_r <= 1'b0;
     end else begin
+      ats_busy_r <= i_ats_busy;
       if (wr_fire && wr_sel[SEL_ATS_INC]) begin
         if (ats_inc_word < ATS_INC_MIN) begin
           ats_inc_r <= ATS_INC_MIN;
