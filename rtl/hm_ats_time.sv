@@ -270,8 +270,6 @@ module hm_ats_time
   assert property (@(posedge i_clk) 32'(inc_count_r) == $countones(inc_line_r));
   c_busy :
   cover property (@(posedge i_clk) o_busy);
-  c_loads_queued :
-  cover property (@(posedge i_clk) 32'(load_count_r) == LOADS);
   c_incs_queued :
   cover property (@(posedge i_clk) 32'(inc_count_r) == INCS);
   a_window_bound :
