@@ -104,16 +104,17 @@ lower() {
   fi
 }
 
-# unnest FILE takes the instance names of EQ_RTL_MOVED off the names in FILE.
-# The checker pairs registers by name, so a register that the change moved
-# into a new submodule is named there as it was before the move. A name that
-# the move makes twice would be refused by the checker.
+# unnest FILE takes the instance names of EQ_RTL_MOVED off the register
+# cells (NAME_reg) in FILE. The checker pairs registers by name, so a
+# register that the change moved into a new submodule is named there as it
+# was before the move. Wires keep their names, because a port of the
+# submodule can share its name with a port of the block.
 unnest() {
   local file=$1
   local instance
   for instance in ${EQ_RTL_MOVED:-}; do
-    sed -i "s/\\\\$instance\\./\\\\/g" "$file"
-    echo "eq_rtl: names under $instance taken as names of $block" >&2
+    sed -i "s/\\\\$instance\\.\\([^ ]*_reg\\)\\([[ ]\\)/\\\\\\1\\2/g" "$file"
+    echo "eq_rtl: registers under $instance taken as registers of $block" >&2
   done
 }
 
