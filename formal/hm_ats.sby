@@ -41,9 +41,9 @@ lemmas_ceil: smtbmc yices
 cover: smtbmc yices
 
 [script]
-fwd: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_STEP -D FV_NARROW --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 -G ISSUE_CYCLES=7 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
-time: read_slang --no-implicit-memories -D FORMAL -D FV_TIME_ONLY --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
-cover: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_STEP -D FV_NARROW -D FV_COVER --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
+fwd: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_STEP -D FV_NARROW --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 -G ISSUE_CYCLES=7 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_report.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
+time: read_slang --no-implicit-memories -D FORMAL -D FV_TIME_ONLY --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_report.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
+cover: read_slang --no-implicit-memories -D FORMAL -D FV_CUT_STEP -D FV_NARROW -D FV_COVER --top fv_hm_ats -G SCHEDS=4 -G GROUPS=2 hm_pkg.sv hm_ats_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_scrub_hold.sv hm_cfg_read.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_report.sv hm_ats_time.sv hm_ats.sv fv_hm_ats.sv
 step: read_slang --no-implicit-memories -D FORMAL --top fv_hm_ats_step hm_pkg.sv hm_ats_pkg.sv hm_ats_step.sv fv_hm_ats_step.sv
 lemmas_max: read_slang --no-implicit-memories -D FORMAL -D FV_STEP_LEMMAS -G LEMMAS=16'h8007 --top fv_hm_ats_step hm_pkg.sv hm_ats_pkg.sv hm_ats_step.sv fv_hm_ats_step.sv
 lemmas_bound: read_slang --no-implicit-memories -D FORMAL -D FV_STEP_LEMMAS -G LEMMAS=16'h0078 --top fv_hm_ats_step hm_pkg.sv hm_ats_pkg.sv hm_ats_step.sv fv_hm_ats_step.sv
@@ -83,6 +83,7 @@ abstract/hm_ecc_dec.sv
 ../rtl/hm_ats_state.sv
 ../rtl/hm_ats_step.sv
 ../rtl/hm_ats_terms.sv
+../rtl/hm_ats_report.sv
 ../rtl/hm_ats_time.sv
 ../rtl/hm_ats.sv
 fv_hm_ats.sv

@@ -20,8 +20,8 @@ reset: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-~reset: read_slang --no-implicit-memories -D FORMAL --top fv_hm_order hm_pkg.sv hm_gate_pkg.sv hm_meter_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p_tile.sv hm_ram_1p.sv hm_ram_2p_tile.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_sync.sv hm_reset.sv hm_init.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_sid_key.sv hm_sid_hash.sv hm_sid_cam.sv hm_sid_match.sv hm_scrub_hold.sv hm_cfg_read.sv hm_sid_ways.sv hm_sid_ecc.sv hm_sid_select.sv hm_sid_host.sv hm_sid.sv hm_filter_scrub.sv hm_filter_idx.sv hm_filter_cfg.sv hm_filter.sv hm_gate_div.sv hm_gate_sequence.sv hm_gate_boundary.sv hm_gate_engine.sv hm_gate_slot_scrub.sv hm_gate_window.sv hm_gate_decide.sv hm_gate_host.sv hm_gate_scrub.sv hm_gate.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter_stage.sv hm_meter_ecc.sv hm_meter_carry.sv hm_meter_wb.sv hm_meter.sv hm_sweep.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv hm_ats_pkg.sv hm_ats_time.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats.sv hm_action.sv hm_stats_rmw.sv hm_stats.sv hm_axil_slice.sv hm_axil_slave.sv hm_cmd_ctrl.sv hm_csr.sv hm_psfp.sv fv_hm_order.sv
-reset: read_slang --no-implicit-memories -D FORMAL -D FV_RESET --top fv_hm_order hm_pkg.sv hm_gate_pkg.sv hm_meter_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p_tile.sv hm_ram_1p.sv hm_ram_2p_tile.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_sync.sv hm_reset.sv hm_init.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_sid_key.sv hm_sid_hash.sv hm_sid_cam.sv hm_sid_match.sv hm_scrub_hold.sv hm_cfg_read.sv hm_sid_ways.sv hm_sid_ecc.sv hm_sid_select.sv hm_sid_host.sv hm_sid.sv hm_filter_scrub.sv hm_filter_idx.sv hm_filter_cfg.sv hm_filter.sv hm_gate_div.sv hm_gate_sequence.sv hm_gate_boundary.sv hm_gate_engine.sv hm_gate_slot_scrub.sv hm_gate_window.sv hm_gate_decide.sv hm_gate_host.sv hm_gate_scrub.sv hm_gate.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter_stage.sv hm_meter_ecc.sv hm_meter_carry.sv hm_meter_wb.sv hm_meter.sv hm_sweep.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv hm_ats_pkg.sv hm_ats_time.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats.sv hm_action.sv hm_stats_rmw.sv hm_stats.sv hm_axil_slice.sv hm_axil_slave.sv hm_cmd_ctrl.sv hm_csr.sv hm_psfp.sv fv_hm_order.sv
+~reset: read_slang --no-implicit-memories -D FORMAL --top fv_hm_order hm_pkg.sv hm_gate_pkg.sv hm_meter_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p_tile.sv hm_ram_1p.sv hm_ram_2p_tile.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_sync.sv hm_reset.sv hm_init.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_sid_key.sv hm_sid_hash.sv hm_sid_cam.sv hm_sid_match.sv hm_scrub_hold.sv hm_cfg_read.sv hm_sid_ways.sv hm_sid_ecc.sv hm_sid_select.sv hm_sid_host.sv hm_sid.sv hm_filter_scrub.sv hm_filter_idx.sv hm_filter_cfg.sv hm_filter.sv hm_gate_div.sv hm_gate_sequence.sv hm_gate_boundary.sv hm_gate_engine.sv hm_gate_slot_scrub.sv hm_gate_window.sv hm_gate_decide.sv hm_gate_host.sv hm_gate_scrub.sv hm_gate.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter_stage.sv hm_meter_ecc.sv hm_meter_carry.sv hm_meter_wb.sv hm_meter.sv hm_sweep.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv hm_ats_pkg.sv hm_ats_time.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_report.sv hm_ats.sv hm_action.sv hm_stats_rmw.sv hm_stats.sv hm_axil_slice.sv hm_axil_slave.sv hm_cmd_ctrl.sv hm_csr.sv hm_psfp.sv fv_hm_order.sv
+reset: read_slang --no-implicit-memories -D FORMAL -D FV_RESET --top fv_hm_order hm_pkg.sv hm_gate_pkg.sv hm_meter_pkg.sv hm_assert_off.sv hm_assert_track.sv hm_ram_read.sv hm_ram_1p_tile.sv hm_ram_1p.sv hm_ram_2p_tile.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_ecc_join.sv hm_ecc_log.sv hm_sync.sv hm_reset.sv hm_init.sv hm_ingress_fifo.sv hm_arbiter.sv hm_linearize.sv hm_ingress.sv hm_sid_key.sv hm_sid_hash.sv hm_sid_cam.sv hm_sid_match.sv hm_scrub_hold.sv hm_cfg_read.sv hm_sid_ways.sv hm_sid_ecc.sv hm_sid_select.sv hm_sid_host.sv hm_sid.sv hm_filter_scrub.sv hm_filter_idx.sv hm_filter_cfg.sv hm_filter.sv hm_gate_div.sv hm_gate_sequence.sv hm_gate_boundary.sv hm_gate_engine.sv hm_gate_slot_scrub.sv hm_gate_window.sv hm_gate_decide.sv hm_gate_host.sv hm_gate_scrub.sv hm_gate.sv hm_meter_time.sv hm_meter_mul.sv hm_meter_bucket.sv hm_meter_fwd.sv hm_meter_stage.sv hm_meter_ecc.sv hm_meter_carry.sv hm_meter_wb.sv hm_meter.sv hm_sweep.sv hm_seqrec_pkg.sv hm_seqrec_tick.sv hm_seqrec_map.sv hm_seqrec_cfg.sv hm_seqrec_step.sv hm_seqrec_fwd.sv hm_seqrec.sv hm_ats_pkg.sv hm_ats_time.sv hm_ats_cfg.sv hm_ats_state.sv hm_ats_step.sv hm_ats_terms.sv hm_ats_report.sv hm_ats.sv hm_action.sv hm_stats_rmw.sv hm_stats.sv hm_axil_slice.sv hm_axil_slave.sv hm_cmd_ctrl.sv hm_csr.sv hm_psfp.sv fv_hm_order.sv
 hierarchy -top fv_hm_order
 proc
 # Unit results, requests and times leave the op chain free
@@ -103,6 +103,7 @@ prep -top fv_hm_order
 ../rtl/hm_ats_state.sv
 ../rtl/hm_ats_step.sv
 ../rtl/hm_ats_terms.sv
+../rtl/hm_ats_report.sv
 ../rtl/hm_ats.sv
 ../rtl/hm_action.sv
 ../rtl/hm_stats_rmw.sv

@@ -614,114 +614,36 @@ module hm_ats
   assign o_ats = ats_r;
   assign o_evt_discard = discard_r;
 
-  // ECC EVENTS
-  // A frame counts the rows it used only when it reaches ATS. The flags of
-  // a row are set only for the ops that read it.
-  ecc_evt_t evt_nxt[4];
-  ecc_evt_t evt_r[4];
-  ecc_rep_t cfg_rep;
-  ecc_rep_t st_rep;
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      evt_nxt[k] = '0;
-    end
-    if (step_reach_r) begin
-      evt_nxt[0].corr = cfg_corr_r[S_STEP];
-      evt_nxt[0].uncorr = cfg_uncorr_r[S_STEP];
-      evt_nxt[0].tbl = TBL_ATS_CFG;
-      evt_nxt[0].index = INDEX_W'(row_r[S_STEP]);
-      evt_nxt[1].corr = gcfg_err_r[S_STEP][0];
-      evt_nxt[1].uncorr = gcfg_err_r[S_STEP][1];
-      evt_nxt[1].tbl = TBL_ATS_GRP_CFG;
-      evt_nxt[1].index = INDEX_W'(group_r[S_STEP]);
-    end
-    if (step_uses_s) begin
-      evt_nxt[2].corr = st_s_corr;
-      evt_nxt[2].uncorr = st_s_uncorr;
-      evt_nxt[2].tbl = TBL_ATS_ST;
-      evt_nxt[2].index = INDEX_W'(step_sched);
-    end
-    if (step_uses_g) begin
-      evt_nxt[3].corr = st_g_corr;
-      evt_nxt[3].uncorr = st_g_uncorr;
-      evt_nxt[3].tbl = TBL_ATS_GRP_ST;
-      evt_nxt[3].index = INDEX_W'(step_group);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < 4; k++) begin
-        evt_r[k] <= '0;
-      end
-    end else begin
-      for (int k = 0; k < 4; k++) begin
-        evt_r[k] <= (evt_nxt[k].corr || evt_nxt[k].uncorr) ? evt_nxt[k] : '0;
-      end
-    end
-  end
-
-  hm_ecc_join u_cfg_join (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_evt_a(ecc_rep_of(evt_r[0])),
-      .i_evt_b(ecc_rep_of(evt_r[1])),
-      .o_evt  (cfg_rep)
+  // ECC EVENTS AND RESPONSE
+  hm_ats_report u_report (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_reach      (step_reach_r),
+      .i_uses_s     (step_uses_s),
+      .i_uses_g     (step_uses_g),
+      .i_cfg_corr   (cfg_corr_r[S_STEP]),
+      .i_cfg_uncorr (cfg_uncorr_r[S_STEP]),
+      .i_cfg_index  (INDEX_W'(row_r[S_STEP])),
+      .i_gcfg_corr  (gcfg_err_r[S_STEP][0]),
+      .i_gcfg_uncorr(gcfg_err_r[S_STEP][1]),
+      .i_gcfg_index (INDEX_W'(group_r[S_STEP])),
+      .i_st_s_corr  (st_s_corr),
+      .i_st_s_uncorr(st_s_uncorr),
+      .i_st_s_index (INDEX_W'(step_sched)),
+      .i_st_g_corr  (st_g_corr),
+      .i_st_g_uncorr(st_g_uncorr),
+      .i_st_g_index (INDEX_W'(step_group)),
+      .i_cfg_host   (host_r[S_CFG_OUT]),
+      .i_cfg_row    (cfg_row),
+      .i_host       (host_r[S_STEP]),
+      .i_err        (host_err_r),
+      .i_kind       (step_kind),
+      .i_gcfg_row   (gcfg_keep_r[S_STEP]),
+      .i_next_bet   (next_bet),
+      .i_next_get   (next_get),
+      .o_ecc        (o_ecc),
+      .o_rsp        (o_rsp)
   );
-
-  hm_ecc_join u_st_join (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_evt_a(ecc_rep_of(evt_r[2])),
-      .i_evt_b(ecc_rep_of(evt_r[3])),
-      .o_evt  (st_rep)
-  );
-
-  hm_ecc_join u_join (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_evt_a(st_rep),
-      .i_evt_b(cfg_rep),
-      .o_evt  (o_ecc)
-  );
-
-  // RESPONSE
-  // The configuration row of a read is kept from its decode to the response.
-  ats_cfg_t rsp_cfg_r;
-  cmd_rsp_t rsp_nxt;
-  cmd_rsp_t rsp_r;
-
-  always_ff @(posedge i_clk) begin
-    if (host_r[S_CFG_OUT]) begin
-      rsp_cfg_r <= cfg_row;
-    end
-  end
-
-  always_comb begin
-    rsp_nxt = '0;
-    if (host_r[S_STEP]) begin
-      rsp_nxt.valid = 1'b1;
-      rsp_nxt.err   = host_err_r;
-      case (step_kind)
-        ATS_KIND_CFG_READ: rsp_nxt.rdata = DATA_W'(rsp_cfg_r);
-        ATS_KIND_GCFG_READ: rsp_nxt.rdata = DATA_W'(gcfg_keep_r[S_STEP]);
-        ATS_KIND_ST_READ: rsp_nxt.rdata = DATA_W'(next_bet);
-        ATS_KIND_GST_READ: rsp_nxt.rdata = DATA_W'(next_get);
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r <= '0;
-    end else begin
-      rsp_r <= rsp_nxt;
-    end
-  end
-
-  assign o_rsp = rsp_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -892,16 +814,6 @@ module hm_ats
   c_lost_by_reset :
   cover property (@(posedge i_clk)
     step_lost && (step_kind inside {ATS_KIND_ST_RESET, ATS_KIND_GST_RESET}));
-
-  // Corrected rows of each table
-  c_corr_cfg :
-  cover property (@(posedge i_clk) evt_nxt[0].corr);
-  c_corr_group_cfg :
-  cover property (@(posedge i_clk) evt_nxt[1].corr);
-  c_corr_state :
-  cover property (@(posedge i_clk) evt_nxt[2].corr);
-  c_corr_group_state :
-  cover property (@(posedge i_clk) evt_nxt[3].corr);
 `endif
 
 endmodule

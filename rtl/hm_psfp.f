@@ -67,6 +67,7 @@ rtl/hm_ats_cfg.sv
 rtl/hm_ats_state.sv
 rtl/hm_ats_step.sv
 rtl/hm_ats_terms.sv
+rtl/hm_ats_report.sv
 rtl/hm_ats.sv
 rtl/hm_action.sv
 rtl/hm_stats_rmw.sv
