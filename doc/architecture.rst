@@ -2045,14 +2045,19 @@ scheduler, or of different schedulers of one group, in consecutive cycles
 see each other exactly, because every older op that has not written back is
 forwarded.
 
-The unit is split into five modules. Stage numbers, row widths, the op
+The unit is split into seven modules. Stage numbers, row widths, the op
 kinds and the time offsets are shared through ``hm_ats_pkg``.
 
 - ``hm_ats``: command checks and op kinds, the op pipeline from stage 16 to
-  28, the products ``d`` and ``f``, the arrival and the terms of the step,
-  the outcome, the ECC reports and the command response.
-- ``hm_ats_time``: the ATS time, its copy for the op at stage 2 and the step
-  window.
+  28, the age of the arrival and the outcome.
+- ``hm_ats_terms``: the products ``d`` and ``f``, the arrival and the terms
+  of the step, from the scheduler configuration at stage 20 to the step
+  registers at stage 28.
+- ``hm_ats_report``: the ECC events of the rows an op used and the command
+  response.
+- ``hm_ats_time``: the ATS time, its copy for the op at stage 2, the late
+  copy that gives the ops at stages 25 and 27 the time of their dispatch,
+  and the step window.
 - ``hm_ats_cfg``: a configuration table with its code, reads and writes in
   the op's own slot and the scrub hold. It holds the scheduler and the group
   configurations.
@@ -2075,8 +2080,9 @@ Stages
      - ATS time of the op's dispatch cycle (``tau``) and the step window.
        Age ``T_local - t`` of an in-range descriptor, zero for every other
        op and whenever the window is open.
-   * - 3 to 27
-     - ``tau`` carried to stage 27, the 16-bit age to stage 25.
+   * - 3 to 25
+     - The 16-bit age carried to stage 25. ``tau`` is not carried, the late
+       copy of the ATS time gives it at stages 25 and 27.
    * - 16
      - ``i_op_flt``, ``i_flt`` and the command checks. Scheduler
        configuration read at ``ats_id``, or a host read or write, or a scrub
@@ -2267,6 +2273,43 @@ because an in-range descriptor has an age from -2^10 to 2^13 ns. It is
 zero for an op that is not a descriptor, is out of range or malformed, or
 was dispatched with the window open, so such an op arrives at ``tau``.
 
+Late copy of the ATS time
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The op at stage 25 needs the ``A`` of its dispatch cycle for the arrival,
+and the op at stage 27 for the floors and the lost-row values. Carrying
+72 bits with every op from stage 3 to 27 took 1,800 flip-flops. Instead, a
+second counter runs ``TIME_LAG = S_MUL - 1`` cycles (25) behind ``A`` and
+two registers behind it give the time at stage 27. Both lags come from the
+stage constants, so they follow a change of the pipeline depth.
+
+The copy adds the increment that ``A`` added ``TIME_LAG`` cycles before,
+or takes the value that ``A`` was loaded with then:
+
+- Every load and every change of ``i_ats_inc`` is marked on a one-bit delay
+  line (``load_line_r``, ``inc_line_r``), and its value waits in a short
+  queue (two loads, four increments, ``TIME_LOADS`` and ``TIME_INCS``).
+- When a load mark leaves its line, the copy takes the oldest load value.
+  When an increment mark leaves its line one cycle earlier, the oldest
+  increment becomes the copy's own increment.
+- ``inc_prev_r`` resets to 0, so the increment of the first cycle after a
+  reset is a change like any other and the copy starts from 0 as ``A``
+  does.
+
+``o_ats_busy`` is high while either queue has room for one more change at
+most. ``hm_csr`` takes the flag into a register and holds a write of
+``ATS_INC`` or ``ATS_TIME_HI`` on the register bus in the cycle after it was
+high, so that no unit input reaches its load strobe. A change can therefore
+still come in the cycle in which the flag rises, and a change of
+``ATS_INC`` shows one cycle after its write, which the spare entry covers.
+``a_load_room`` and ``a_inc_room`` check that no change meets a full queue.
+The unit testbench drives the unit without the flag and changes the
+increment up to four times within the lag, which the queues hold.
+
+In simulation the old delay line is kept beside the copy as a reference, and
+``a_mul_time`` and ``a_dec_time`` check the copy against it in every cycle
+once the line is full.
+
 ECC and scrubbing
 ~~~~~~~~~~~~~~~~~
 
@@ -2331,12 +2374,14 @@ Timing
 
 Synthesis of the unit alone at the default size and the slow corner, with
 the block constraints (the synthesis step of ``make pnr-block-hm_ats``),
-meets the clock in the layout estimate with almost nothing to spare, on the
-path from the group state row through the step into the eligibility time of
-the outcome. The next paths form the arrival, ``f - 2d`` and ``f``.
-Synthesis trades spare time for area, so its margins are tighter than the
-layout. The unit's own layout meets every target. The figures of both are
-in the synthesis notes (``syn/README.rst``, Layout results).
+meets the clock in the layout estimate with a few tens of picoseconds to
+spare. The latest paths are ``o_ats_busy``, two gates behind the queue
+counts, against the unit output budget, and the adder of the late copy.
+Before the late copy it was the path from the group state row through the
+step into the eligibility time. Synthesis trades spare time for area, so
+its margins are tighter than the layout. The unit's own layout meets every
+target. The figures of both are in the synthesis notes (``syn/README.rst``,
+Layout results).
 
 Sequence recovery
 -----------------

@@ -1559,6 +1559,12 @@ and keeps the upper 40 bits, which reads of ``ATS_TIME_MID`` and
 ``ATS_TIME_HI`` then return. Writes of ``ATS_TIME_LO`` and ``ATS_TIME_MID``
 are held, and a write of ``ATS_TIME_HI`` loads the 72 bits from the held words
 and its own, so ``A`` holds them in the cycle after the write takes effect.
+A write of ``ATS_INC`` or ``ATS_TIME_HI`` waits in every cycle ``k`` in
+which a write of ``ATS_TIME_HI`` took effect in cycles ``k - L + 6`` to
+``k - 2``, or three writes that changed the value of ``ATS_INC`` took effect
+in cycles ``k - L + 6`` to ``k - 3``, where ``L`` is the latency. The last
+cycle of a reset counts as such a write of ``ATS_INC``. A waiting write
+takes effect in the first cycle without either.
 Stored ATS times are not moved by a load, so software loads the ATS time
 before it enables a scheduler, or resets every scheduler and group in use
 after the load. ``o_irq`` is high while any bit of

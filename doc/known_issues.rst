@@ -166,10 +166,14 @@ Verification
   that reads a lost recovery row in the window between the rewrites of the
   map and the configuration row, which the longer pipeline of L = 32 moved a
   visit into. It demanded zero before.
-- ``hm_reset`` and ``hm_sync`` have no planted-fault rows. The draw script's
-  fixed operator list finds no line in either file that it can change, so
-  ``make mutants-draw`` drew nothing there. The AXI register slice has two
-  rows (m40, m41).
+- The rows m52, m54 and m55 of ``hm_reset`` are caught first by the
+  assertion that all unit copies of the reset are equal. Whether the port
+  checks of the reset tests alone catch a copy one register shorter was not
+  tried.
+- ``make coverage`` has not run since the late copy of the ATS time, so its
+  new cover points (``c_busy``, ``c_incs_queued`` in ``hm_ats_time``) and
+  the ATS figures of the coverage row in the README are not yet counted on
+  the current RTL.
 - ``tb_top.reset_short_pulses`` (resets of 1 to 4 cycles under full
   traffic) also passes with the reset condition of the assertions as it was
   before. The difference between the two conditions shows only on single
@@ -217,7 +221,3 @@ Design
   a scheduler. Every later frame of that group or scheduler is then
   discarded for its residence time until the host resets the row, which the
   uncorrectable-error interrupt asks for.
-- ``hm_ats`` carries the 72-bit ATS time of every op from dispatch to the
-  step, about 1,800 of its 6,974 flip-flops (synthesis step of ``make
-  pnr-block-hm_ats``). A delayed copy of the time counter, as the recovery
-  tick uses, would save most of them.

@@ -556,7 +556,9 @@ still comes from the model or from the arithmetic of the specification.
 
 A register write takes effect two cycles before its ``BVALID``, and after a
 write of ``ATS_TIME_HI`` the ATS time holds the loaded value from the next
-cycle, one cycle before ``BVALID``. The monitor learns of the load at
+cycle, one cycle before ``BVALID``. A write of ``ATS_INC`` or
+``ATS_TIME_HI`` that waits while the ATS unit is busy keeps both relations,
+because the wait delays the whole write. The monitor learns of the load at
 ``BVALID``, after it has applied the ops of the cycle in which the load holds,
 and the specification gives no fixed delay from the handshake of the write to
 its effect. While a write of ``ATS_TIME_HI`` is open on the bus, the monitor
@@ -1762,6 +1764,11 @@ Testbench
 - The testbench keeps its own ATS time, increment, loads and step window.
   ``o_ats_time`` and the nanosecond output are compared with it in every
   cycle.
+- The driver changes the increment and loads the ATS time without looking
+  at ``o_ats_busy``. The tests change the increment at most four times
+  within the lag of the late copy of the ATS time (``random``, seed 2),
+  which its queue holds, and a change that found the queue full would stop
+  the test through ``a_inc_room``.
 - ``o_ats``, the residence discard event and every command response are
   compared with the reference. A command on another table must get no
   response, and in every reset cycle the outputs must be zero.
@@ -2486,7 +2493,7 @@ ran. ``tb_top.basic`` catches both: m40 through the slave's response checks,
 and m41, which loses a transfer taken while the slice output is held, through
 the cycle watchdog. The same draw on ``rtl/hm_reset.sv`` and
 ``rtl/hm_sync.sv`` found no line that the fixed operator list can change,
-so those two files have no rows.
+so the rows of those two files were written by hand (m52 to m55, below).
 
 Rows m42 to m51 are on the ATS unit and its wiring. The script drew them
 with its fixed seed and operator list: eight from ``rtl/hm_ats*.sv``
@@ -2547,6 +2554,43 @@ unique in their files, so m12 (``hm_csr``) and m16 (``hm_cmd_ctrl``) were
 set to the new line numbers of the same statements, and both are still
 caught by their tests.
 
-The table holds 46 rows that must be caught, 2 proved and 2 waived. The
+Rows m52 to m55 are on the reset synchronizer and its unit copies. The draw
+script cannot change those lines, so we wrote the faults by hand, committed
+the rows, and ran each against the test named in the table with ``make
+mutants-try``. Each fails at run time, as the table below gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Caught by
+   * - m52
+     - The reset copy of ``hm_csr`` one register shorter
+     - ``tb_top.reset_pulse``, through the assertion
+       ``a_reset_copies_equal`` of ``hm_psfp``
+   * - m53
+     - The second stage of the synchronizer bypassed, so the internal reset
+       follows ``i_rst_n`` by two cycles
+     - ``tb_top.reset_pulse``, through the testbench assertion that no
+       port is ready in reset and the check of ``o_ats_time`` from the
+       first cycle
+   * - m54
+     - The reset copy of ``hm_ats`` held in reset
+     - ``tb_top.ats_smoke``, through ``a_reset_copies_equal`` of
+       ``hm_psfp`` and ``a_copies_equal`` of ``hm_reset``
+   * - m55
+     - The reset copy of ``hm_ingress`` one register shorter
+     - ``tb_top.reset_first_cycle``, through ``a_reset_copies_equal``
+
+Three of the four are caught first by the assertion that every unit copy
+of the reset holds the same value. We did not run them with that assertion
+off, so whether the port checks of the reset tests alone would catch a copy
+one register shorter is not known.
+
+The ATS time change moved two ATS rows again: m44 and m45 were set to the
+new line numbers of the same statements in ``hm_ats``.
+
+The table holds 50 rows that must be caught, 2 proved and 2 waived. The
 result of the last ``make mutants`` is in the README (Measured results).
 

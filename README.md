@@ -122,12 +122,12 @@ versions, are listed in `tools/README.rst`.
 | Bucket and color mismatches against the model | 0 | 0, also across six PTP steps of 1 to 5 s with the sweep running and with host commands applied at their dispatch | `make test` (`tb_hm_meter.*`, `tb_top.*`, `tb_top.sweep_ptp_steps`) |
 | Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes, a cut plus a truncation and frames up to 2^10 ns ahead included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`, `gate_double_short`) |
 | Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); not met with one in two, see the known issues | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
-| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.554 ns on the layout estimate of synthesis, 442,571 cells, 46.22 mm², 183 SRAM macros | `make synth` |
-| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | met in all eleven units on the current RTL (`hm_gate` at 16 gates, the rest at full size): every net routed, no router violation, no negative setup or hold slack at either corner, the GDS merged, with each unit port budget counted from the port's own flip-flop; least setup slack at the slow corner +0.049 ns in `hm_ingress`, +0.322 to +0.459 ns in the others; `hm_sweep`, `hm_sid`, `hm_ingress` and `hm_ats` keep layouts of earlier RTL that `make eq-rtl-BLOCK` proved equal to the current RTL; see `syn/README.rst` | `make pnr-block-BLOCK` for each unit (`make pnr`) |
-| Routed netlist equal to its RTL | proved per unit | proved for all eleven units, seven on the current RTL and four on earlier RTL proved equal to it (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care) | `make pnr-block-BLOCK` for each unit (`make pnr`), `make eq-rtl-BLOCK` |
+| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.651 ns on the layout estimate of synthesis, 443,481 cells, 46.18 mm², 183 SRAM macros | `make synth` |
+| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | met in all eleven units on the current RTL (`hm_gate` at 16 gates, the rest at full size): every net routed, no router violation, no negative setup or hold slack at either corner, the GDS merged, with each unit port budget counted from the port's own flip-flop; least setup slack at the slow corner +0.049 ns in `hm_ingress`, +0.315 to +0.459 ns in the others; `hm_sweep`, `hm_sid` and `hm_ingress` keep layouts of earlier RTL that `make eq-rtl-BLOCK` proved equal to the current RTL; see `syn/README.rst` | `make pnr-block-BLOCK` for each unit (`make pnr`) |
+| Routed netlist equal to its RTL | proved per unit | proved for all eleven units, eight on the current RTL and three on earlier RTL proved equal to it (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care) | `make pnr-block-BLOCK` for each unit (`make pnr`), `make eq-rtl-BLOCK` |
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,186 descriptors, 0 lost, 0 mismatches, latency 32, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
-| Planted one-line faults | 30 caught, at most two waived | 46 caught (10 of them in the ATS unit and its wiring, 2 in the AXI register slice), 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
+| Planted one-line faults | 30 caught, at most two waived | 50 caught (10 of them in the ATS unit and its wiring, 2 in the AXI register slice, 4 written by hand in the reset synchronizer and its unit copies), 2 proved equivalent, 2 waived; the four reset rows by `make mutants-try`, the others in the last full run | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 32, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (depths in `formal/README.rst`, the ATS depth covering every older op in flight on both rows) | `make formal` |
 | Line and branch coverage of the RTL | 90% each, also for the recovery and ATS units alone, every cover point | 99.3% of lines (4,158 of 4,189) and 98.5% of branches (1,611 of 1,636); recovery unit and ATS unit 100% of both, each with the shared configuration read module; 351 of 351 cover group bins hit (26 waived) and 42 of 42 RTL cover properties, from the coverage step of the two-core CI run below | `make coverage` |
 | CI time on a 2-core machine | within 60 minutes | 42.1 minutes and 5,040 s of CPU for a full run of `.ci/run` (exit 0, `327 passed, 0 failed`), on a clean clone with an empty `HOME`, pinned to two cores of the otherwise idle 8-core machine with `taskset -c 0,1`; see doc/verification.rst, Run time | `make ci` |
