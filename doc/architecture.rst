@@ -2281,7 +2281,9 @@ and the op at stage 27 for the floors and the lost-row values. Carrying
 72 bits with every op from stage 3 to 27 took 1,800 flip-flops. Instead, a
 second counter runs ``TIME_LAG = S_MUL - 1`` cycles (25) behind ``A`` and
 two registers behind it give the time at stage 27. Both lags come from the
-stage constants, so they follow a change of the pipeline depth.
+stage constants, so they follow a change of the pipeline depth. The unit
+tests and the proof of the ATS time (``hm_ats.time``) also pass with the
+stage constants of a 39-cycle latency, where the copy runs 32 cycles behind.
 
 The copy adds the increment that ``A`` added ``TIME_LAG`` cycles before,
 or takes the value that ``A`` was loaded with then:
