@@ -210,9 +210,10 @@ module hm_ats_time
 
   assign o_mul_time = copy_r;
   assign o_dec_time = dec_r[DEC_LAG];
+
   // Busy while either queue has room for one change at most. The host
-  // interface registers the flag, so a change can still come in the cycle
-  // after it rises.
+  // interface registers the flag, so one more change can still come after
+  // it rises.
   assign o_busy = (32'(load_count_r) >= LOADS - 1) || (32'(inc_count_r) >= INCS - 1);
 
   // ASSERTIONS
