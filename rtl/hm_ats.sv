@@ -23,6 +23,7 @@ module hm_ats
     input  logic [ ATS_TIME_W-1:0] i_ats_load_value,
     output logic [ ATS_TIME_W-1:0] o_ats_time,        // A(k), for ATS_TIME reads
     output logic [   ATS_NS_W-1:0] o_ats_ns,          // registered, floor(A(k) / 2^20) in cycle k: the o_ats_time chip port
+    output logic                   o_ats_busy,        // the next load or ATS_INC change must wait
     output ats_res_t               o_ats,             // outcome at ST_ATS_OUT
     output cmd_rsp_t               o_rsp,
     output ecc_rep_t               o_ecc,
@@ -56,6 +57,8 @@ module hm_ats
   // ATS TIME
   logic [W-1:0] disp_time;
   logic         disp_window;
+  logic [W-1:0] mul_tau;
+  logic [W-1:0] dec_tau;
 
   hm_ats_time u_time (
       .i_clk        (i_clk),
@@ -67,15 +70,18 @@ module hm_ats
       .o_time       (o_ats_time),
       .o_ns         (o_ats_ns),
       .o_disp_time  (disp_time),
-      .o_disp_window(disp_window)
+      .o_disp_window(disp_window),
+      .o_mul_time   (mul_tau),
+      .o_dec_time   (dec_tau),
+      .o_busy       (o_ats_busy)
   );
 
   // ARRIVAL
-  // The op's ATS time and the age of an in-range descriptor dispatched with
-  // the window closed travel to the step, where a = tau - age x 2^20.
+  // The age of an in-range descriptor dispatched with the window closed
+  // travels to the terms, where a = tau - age x 2^20. The op's ATS time tau
+  // comes from the late copy of the ATS time at the stage that uses it.
   logic [TIME_W-1:0] age_ns;
   logic              use_age;
-  logic [     W-1:0] tau_r   [  S_TIME+1:S_DEC];
   logic [ AGE_W-1:0] age_r   [S_TIME+1:S_MUL-1];
 
   assign age_ns = i_op_lin.local_ns - i_op_lin.time_ns;
@@ -83,11 +89,7 @@ module hm_ats
       && !i_op_lin.malformed && !disp_window;
 
   always_ff @(posedge i_clk) begin
-    tau_r[S_TIME+1] <= disp_time;
     age_r[S_TIME+1] <= use_age ? age_ns[AGE_W-1:0] : '0;
-    for (int s = S_TIME + 2; s <= S_DEC; s++) begin
-      tau_r[s] <= tau_r[s-1];
-    end
     for (int s = S_TIME + 2; s < S_MUL; s++) begin
       age_r[s] <= age_r[s-1];
     end
@@ -400,96 +402,15 @@ module hm_ats
     end
   end
 
-  // PRODUCTS
-  // d = n x P and f = cbs x P, each from two partial products.
-  localparam int unsigned N_LO_W = LEN_W / 2;
-  localparam int unsigned CBS_LO_W = BURST_W / 2;
-  localparam int unsigned S_PP = S_MUL - 1;
-
-  logic [ATS_BYTE_TIME_W-1:0] p_r    [S_CFG_OUT+1:S_PP-1];
-  logic [        BURST_W-1:0] cbs_r  [S_CFG_OUT+1:S_PP-1];
-  logic [          LEN_W-1:0] n_r    [S_CFG_OUT+1:S_PP-1];
-  logic [      ATS_DUR_W-1:0] d_lo_r;
-  logic [      ATS_DUR_W-1:0] d_hi_r;
-  logic [       ATS_FULL_W:0] f_lo_r;
-  logic [       ATS_FULL_W:0] f_hi_r;
-  logic [              W-1:0] d_r;
-  logic [              W-1:0] f_r;
-
-  always_ff @(posedge i_clk) begin
-    p_r[S_CFG_OUT+1]   <= cfg_row.byte_time;
-    cbs_r[S_CFG_OUT+1] <= cfg_row.cbs;
-    n_r[S_CFG_OUT+1]   <= len_r[S_CFG_OUT];
-    for (int s = S_CFG_OUT + 2; s < S_PP; s++) begin
-      p_r[s]   <= p_r[s-1];
-      cbs_r[s] <= cbs_r[s-1];
-      n_r[s]   <= n_r[s-1];
-    end
-    d_lo_r <= ATS_DUR_W'(n_r[S_PP-1][N_LO_W-1:0]) * ATS_DUR_W'(p_r[S_PP-1]);
-    d_hi_r <= ATS_DUR_W'(n_r[S_PP-1][LEN_W-1:N_LO_W]) * ATS_DUR_W'(p_r[S_PP-1]);
-    f_lo_r <= (ATS_FULL_W + 1)'(cbs_r[S_PP-1][CBS_LO_W-1:0]) * (ATS_FULL_W + 1)'(p_r[S_PP-1]);
-    f_hi_r <= (ATS_FULL_W + 1)'(cbs_r[S_PP-1][BURST_W-1:CBS_LO_W]) * (ATS_FULL_W + 1)'(p_r[S_PP-1]);
-    d_r <= W'(d_lo_r) + (W'(d_hi_r) << N_LO_W);
-    f_r <= W'(f_lo_r) + (W'(f_hi_r) << CBS_LO_W);
-  end
-
-  // TERMS OF THE STEP
-  // The terms are formed over two stages, one two-input add each, and
-  // registered into the step.
-  logic [W-1:0] a_r;
-  logic [W-1:0] pre_a_r;
-  logic [W-1:0] pre_d_r;
-  logic [W-1:0] pre_f_r;
-  logic [W-1:0] pre_d_neg_r;
-  logic [W-1:0] pre_d_ceil_r;
-  logic [W-1:0] pre_a_ceil_r;
-  logic [W-1:0] pre_a_d_r;
-  logic [W-1:0] pre_a_f_r;
-  logic [W-1:0] pre_fd_r;
-  logic         pre_f_ge_d_r;
-
-  always_ff @(posedge i_clk) begin
-    a_r <= tau_r[S_MUL-1] - (W'($signed(age_r[S_MUL-1])) << ATS_FRAC);
-    pre_a_r <= a_r;
-    pre_d_r <= d_r;
-    pre_f_r <= f_r;
-    pre_d_neg_r <= -d_r;
-    pre_d_ceil_r <= d_r + CEIL_OFS;
-    pre_a_ceil_r <= a_r + CEIL_OFS;
-    pre_a_d_r <= a_r - d_r;
-    pre_a_f_r <= a_r - f_r;
-    pre_fd_r <= f_r - d_r;
-    pre_f_ge_d_r <= (f_r >= d_r);
-  end
-
   // DECODE STAGE
   ats_kind_e         dec_kind;
   logic              dec_reach;
-  logic      [W-1:0] dec_tau;
   logic      [W-1:0] dec_res;
+  logic              step_reach_r;
 
   assign dec_kind  = kind_r[S_DEC];
   assign dec_reach = (dec_kind != ATS_KIND_FRAME) || i_act_pass;
-  assign dec_tau   = tau_r[S_DEC];
   assign dec_res   = W'(residence_r[S_DEC]) << ATS_FRAC;
-
-  logic         step_reach_r;
-  logic [W-1:0] step_d_r;
-  logic [W-1:0] step_d_neg_r;
-  logic [W-1:0] step_f_r;
-  logic [W-1:0] step_d_ceil_r;
-  logic [W-1:0] step_a_r;
-  logic [W-1:0] step_a_ceil_r;
-  logic [W-1:0] step_a_d_r;
-  logic [W-1:0] step_a_f_r;
-  logic [W-1:0] step_a_fd_r;
-  logic [W-1:0] step_fd_r;
-  logic [W-1:0] step_f2d_r;
-  logic         step_f_ge_d_r;
-  logic [W-1:0] step_ar_r;
-  logic [W-1:0] step_ar_d_r;
-  logic [W-1:0] step_floor_s_r;
-  logic [W-1:0] step_floor_g_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -499,24 +420,50 @@ module hm_ats
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    step_d_r <= pre_d_r;
-    step_d_neg_r <= pre_d_neg_r;
-    step_f_r <= pre_f_r;
-    step_d_ceil_r <= pre_d_ceil_r;
-    step_a_r <= pre_a_r;
-    step_a_ceil_r <= pre_a_ceil_r;
-    step_a_d_r <= pre_a_d_r;
-    step_a_f_r <= pre_a_f_r;
-    step_a_fd_r <= pre_a_f_r + pre_d_r;
-    step_fd_r <= pre_fd_r;
-    step_f2d_r <= pre_fd_r - pre_d_r;
-    step_f_ge_d_r <= pre_f_ge_d_r;
-    step_ar_r <= pre_a_r + dec_res;
-    step_ar_d_r <= pre_a_d_r + dec_res;
-    step_floor_s_r <= dec_tau + BET_FLOOR_OFS;
-    step_floor_g_r <= dec_tau + GET_FLOOR_OFS;
-  end
+  // TERMS OF THE STEP
+  logic [W-1:0] step_d;
+  logic [W-1:0] step_d_neg;
+  logic [W-1:0] step_f;
+  logic [W-1:0] step_d_ceil;
+  logic [W-1:0] step_a;
+  logic [W-1:0] step_a_ceil;
+  logic [W-1:0] step_a_d;
+  logic [W-1:0] step_a_f;
+  logic [W-1:0] step_a_fd;
+  logic [W-1:0] step_fd;
+  logic [W-1:0] step_f2d;
+  logic         step_f_ge_d;
+  logic [W-1:0] step_ar;
+  logic [W-1:0] step_ar_d;
+  logic [W-1:0] step_floor_s;
+  logic [W-1:0] step_floor_g;
+
+  hm_ats_terms u_terms (
+      .i_clk    (i_clk),
+      .i_p      (cfg_row.byte_time),
+      .i_cbs    (cfg_row.cbs),
+      .i_n      (len_r[S_CFG_OUT]),
+      .i_tau    (mul_tau),
+      .i_age    (age_r[S_MUL-1]),
+      .i_dec_tau(dec_tau),
+      .i_dec_res(dec_res),
+      .o_d      (step_d),
+      .o_d_neg  (step_d_neg),
+      .o_f      (step_f),
+      .o_d_ceil (step_d_ceil),
+      .o_a      (step_a),
+      .o_a_ceil (step_a_ceil),
+      .o_a_d    (step_a_d),
+      .o_a_f    (step_a_f),
+      .o_a_fd   (step_a_fd),
+      .o_fd     (step_fd),
+      .o_f2d    (step_f2d),
+      .o_f_ge_d (step_f_ge_d),
+      .o_ar     (step_ar),
+      .o_ar_d   (step_ar_d),
+      .o_floor_s(step_floor_s),
+      .o_floor_g(step_floor_g)
+  );
 
   // STATE TABLES
   logic                     step_frame;
@@ -602,22 +549,22 @@ module hm_ats
           || (step_kind == ATS_KIND_GST_READ)),
       .i_reset_s(step_kind == ATS_KIND_ST_RESET),
       .i_reset_g(step_kind == ATS_KIND_GST_RESET),
-      .i_d(step_d_r),
-      .i_d_neg(step_d_neg_r),
-      .i_f(step_f_r),
-      .i_d_ceil(step_d_ceil_r),
-      .i_a(step_a_r),
-      .i_a_ceil(step_a_ceil_r),
-      .i_a_d(step_a_d_r),
-      .i_a_f(step_a_f_r),
-      .i_a_fd(step_a_fd_r),
-      .i_fd(step_fd_r),
-      .i_f2d(step_f2d_r),
-      .i_f_ge_d(step_f_ge_d_r),
-      .i_ar(step_ar_r),
-      .i_ar_d(step_ar_d_r),
-      .i_floor_s(step_floor_s_r),
-      .i_floor_g(step_floor_g_r),
+      .i_d(step_d),
+      .i_d_neg(step_d_neg),
+      .i_f(step_f),
+      .i_d_ceil(step_d_ceil),
+      .i_a(step_a),
+      .i_a_ceil(step_a_ceil),
+      .i_a_d(step_a_d),
+      .i_a_f(step_a_f),
+      .i_a_fd(step_a_fd),
+      .i_fd(step_fd),
+      .i_f2d(step_f2d),
+      .i_f_ge_d(step_f_ge_d),
+      .i_ar(step_ar),
+      .i_ar_d(step_ar_d),
+      .i_floor_s(step_floor_s),
+      .i_floor_g(step_floor_g),
       .o_bet(next_bet),
       .o_get(next_get),
       .o_residence(residence),
@@ -667,114 +614,36 @@ module hm_ats
   assign o_ats = ats_r;
   assign o_evt_discard = discard_r;
 
-  // ECC EVENTS
-  // A frame counts the rows it used only when it reaches ATS. The flags of
-  // a row are set only for the ops that read it.
-  ecc_evt_t evt_nxt[4];
-  ecc_evt_t evt_r[4];
-  ecc_rep_t cfg_rep;
-  ecc_rep_t st_rep;
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      evt_nxt[k] = '0;
-    end
-    if (step_reach_r) begin
-      evt_nxt[0].corr = cfg_corr_r[S_STEP];
-      evt_nxt[0].uncorr = cfg_uncorr_r[S_STEP];
-      evt_nxt[0].tbl = TBL_ATS_CFG;
-      evt_nxt[0].index = INDEX_W'(row_r[S_STEP]);
-      evt_nxt[1].corr = gcfg_err_r[S_STEP][0];
-      evt_nxt[1].uncorr = gcfg_err_r[S_STEP][1];
-      evt_nxt[1].tbl = TBL_ATS_GRP_CFG;
-      evt_nxt[1].index = INDEX_W'(group_r[S_STEP]);
-    end
-    if (step_uses_s) begin
-      evt_nxt[2].corr = st_s_corr;
-      evt_nxt[2].uncorr = st_s_uncorr;
-      evt_nxt[2].tbl = TBL_ATS_ST;
-      evt_nxt[2].index = INDEX_W'(step_sched);
-    end
-    if (step_uses_g) begin
-      evt_nxt[3].corr = st_g_corr;
-      evt_nxt[3].uncorr = st_g_uncorr;
-      evt_nxt[3].tbl = TBL_ATS_GRP_ST;
-      evt_nxt[3].index = INDEX_W'(step_group);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < 4; k++) begin
-        evt_r[k] <= '0;
-      end
-    end else begin
-      for (int k = 0; k < 4; k++) begin
-        evt_r[k] <= (evt_nxt[k].corr || evt_nxt[k].uncorr) ? evt_nxt[k] : '0;
-      end
-    end
-  end
-
-  hm_ecc_join u_cfg_join (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_evt_a(ecc_rep_of(evt_r[0])),
-      .i_evt_b(ecc_rep_of(evt_r[1])),
-      .o_evt  (cfg_rep)
+  // ECC EVENTS AND RESPONSE
+  hm_ats_report u_report (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_reach      (step_reach_r),
+      .i_uses_s     (step_uses_s),
+      .i_uses_g     (step_uses_g),
+      .i_cfg_corr   (cfg_corr_r[S_STEP]),
+      .i_cfg_uncorr (cfg_uncorr_r[S_STEP]),
+      .i_cfg_index  (INDEX_W'(row_r[S_STEP])),
+      .i_gcfg_corr  (gcfg_err_r[S_STEP][0]),
+      .i_gcfg_uncorr(gcfg_err_r[S_STEP][1]),
+      .i_gcfg_index (INDEX_W'(group_r[S_STEP])),
+      .i_st_s_corr  (st_s_corr),
+      .i_st_s_uncorr(st_s_uncorr),
+      .i_st_s_index (INDEX_W'(step_sched)),
+      .i_st_g_corr  (st_g_corr),
+      .i_st_g_uncorr(st_g_uncorr),
+      .i_st_g_index (INDEX_W'(step_group)),
+      .i_cfg_host   (host_r[S_CFG_OUT]),
+      .i_cfg_row    (cfg_row),
+      .i_host       (host_r[S_STEP]),
+      .i_err        (host_err_r),
+      .i_kind       (step_kind),
+      .i_gcfg_row   (gcfg_keep_r[S_STEP]),
+      .i_next_bet   (next_bet),
+      .i_next_get   (next_get),
+      .o_ecc        (o_ecc),
+      .o_rsp        (o_rsp)
   );
-
-  hm_ecc_join u_st_join (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_evt_a(ecc_rep_of(evt_r[2])),
-      .i_evt_b(ecc_rep_of(evt_r[3])),
-      .o_evt  (st_rep)
-  );
-
-  hm_ecc_join u_join (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_evt_a(st_rep),
-      .i_evt_b(cfg_rep),
-      .o_evt  (o_ecc)
-  );
-
-  // RESPONSE
-  // The configuration row of a read is kept from its decode to the response.
-  ats_cfg_t rsp_cfg_r;
-  cmd_rsp_t rsp_nxt;
-  cmd_rsp_t rsp_r;
-
-  always_ff @(posedge i_clk) begin
-    if (host_r[S_CFG_OUT]) begin
-      rsp_cfg_r <= cfg_row;
-    end
-  end
-
-  always_comb begin
-    rsp_nxt = '0;
-    if (host_r[S_STEP]) begin
-      rsp_nxt.valid = 1'b1;
-      rsp_nxt.err   = host_err_r;
-      case (step_kind)
-        ATS_KIND_CFG_READ: rsp_nxt.rdata = DATA_W'(rsp_cfg_r);
-        ATS_KIND_GCFG_READ: rsp_nxt.rdata = DATA_W'(gcfg_keep_r[S_STEP]);
-        ATS_KIND_ST_READ: rsp_nxt.rdata = DATA_W'(next_bet);
-        ATS_KIND_GST_READ: rsp_nxt.rdata = DATA_W'(next_get);
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r <= '0;
-    end else begin
-      rsp_r <= rsp_nxt;
-    end
-  end
-
-  assign o_rsp = rsp_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -850,6 +719,28 @@ module hm_ats
   assert property (@(posedge i_clk)
     ((dec_kind == ATS_KIND_VISIT) || (dec_kind == ATS_KIND_SCRUB))
         |-> (ROW_W'(i_op_act.index) == row_r[S_DEC]));
+  // Reference line of the ATS time of every op, beside the late copy. Both
+  // hold the ATS time of every cycle since the reset, so they are compared
+  // in every cycle once the line is full.
+  logic        [W-1:0] tau_r       [S_TIME+1:S_DEC];
+  int unsigned         tau_since_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tau_since_r <= 0;
+    end else if (tau_since_r < S_DEC) begin
+      tau_since_r <= tau_since_r + 1;
+    end
+    tau_r[S_TIME+1] <= disp_time;
+    for (int s = S_TIME + 2; s <= S_DEC; s++) begin
+      tau_r[s] <= tau_r[s-1];
+    end
+  end
+
+  a_mul_time :
+  assert property (@(posedge i_clk) (tau_since_r >= S_MUL - 1) |-> (mul_tau == tau_r[S_MUL-1]));
+  a_dec_time :
+  assert property (@(posedge i_clk) (tau_since_r >= S_DEC) |-> (dec_tau == tau_r[S_DEC]));
   a_state_rows_match :
   assert property (@(posedge i_clk)
     (rd_s_r[S_STEP] |-> (32'(step_sched) == 32'(row_r[S_STEP])))
@@ -923,16 +814,6 @@ module hm_ats
   c_lost_by_reset :
   cover property (@(posedge i_clk)
     step_lost && (step_kind inside {ATS_KIND_ST_RESET, ATS_KIND_GST_RESET}));
-
-  // Corrected rows of each table
-  c_corr_cfg :
-  cover property (@(posedge i_clk) evt_nxt[0].corr);
-  c_corr_group_cfg :
-  cover property (@(posedge i_clk) evt_nxt[1].corr);
-  c_corr_state :
-  cover property (@(posedge i_clk) evt_nxt[2].corr);
-  c_corr_group_state :
-  cover property (@(posedge i_clk) evt_nxt[3].corr);
 `endif
 
 endmodule

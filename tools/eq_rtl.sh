@@ -4,7 +4,7 @@ set -euo pipefail
 main() {
   source tools/block_inputs.sh
   if [ $# -lt 4 ]; then
-    echo "usage: tools/eq_rtl.sh BLOCK PARAMS|- REVISION OUT_DIR MACRO.." >&2
+    echo "usage: [EQ_RTL_MOVED=INSTANCE..] tools/eq_rtl.sh BLOCK PARAMS|- REVISION OUT_DIR MACRO.." >&2
     exit 2
   fi
   block=$1
@@ -99,6 +99,23 @@ lower() {
   steps+="; write_verilog -noexpr -noattr $out/in/${name}_gates.v"
   yosys -q -p "$steps" > "$out/lower_$name.log" 2>&1 \
     || { echo "eq_rtl: lowering of $block ($name) failed, see $out/lower_$name.log" >&2; exit 1; }
+  if [ "$name" = change ]; then
+    unnest "$out/in/${name}_gates.v"
+  fi
+}
+
+# unnest FILE takes the instance names of EQ_RTL_MOVED off the register
+# cells (NAME_reg) in FILE. The checker pairs registers by name, so a
+# register that the change moved into a new submodule is named there as it
+# was before the move. Wires keep their names, because a port of the
+# submodule can share its name with a port of the block.
+unnest() {
+  local file=$1
+  local instance
+  for instance in ${EQ_RTL_MOVED:-}; do
+    sed -i "s/\\\\$instance\\.\\([^ ]*_reg\\)\\([[ ]\\)/\\\\\\1\\2/g" "$file"
+    echo "eq_rtl: registers under $instance taken as registers of $block" >&2
+  done
 }
 
 main "$@"; exit
