@@ -477,6 +477,7 @@ module hm_envelope
 
   hm_envelope_mul u_mul (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rate   (rate_r),
       .i_elapsed(elapsed),
       .o_product(product)

@@ -17,6 +17,7 @@ module hm_envelope_bucket
     input  logic                    i_fill,
     input  logic                    i_hold,
     input  logic                    i_fresh,
+    input  logic                    i_check,       // stage holds an op, for the checks only
     output logic [    BUCKET_W-1:0] o_bucket,      // written back, and fed back
     output logic [ ENV_OFFER_W-1:0] o_ovf,         // max(0, B + o - L), zero on hold
     output logic [ ENV_OFFER_W-1:0] o_next_offer,
@@ -139,9 +140,13 @@ module hm_envelope_bucket
   assign o_covered = color && covered;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
+`ifdef SYNTHESIS
+  logic unused_check;
+  assign unused_check = i_check;
+`else
   // The module has no clock, so the checks are deferred to the end of the
-  // time step, and an unknown input before reset passes them.
+  // time step. They hold only for a stage with an op, because an empty stage
+  // carries whatever its registers held from a random start.
   logic [SW-1:0] over_ref;
   logic [SW-1:0] ovf_ref;
   logic [SW-1:0] next_offer_ref;
@@ -157,23 +162,23 @@ module hm_envelope_bucket
     assert final ($onehot0({i_hold, i_fill, i_clamp, color}) !== 1'b0)
     else $error("hm_envelope_bucket: more than one of hold, fill, clamp and color");
     a_within_limit :
-    assert final ((i_hold || (bucket_out <= bucket_limit)) !== 1'b0)
+    assert final ((!i_check || (i_hold || (bucket_out <= bucket_limit))) !== 1'b0)
     else $error("hm_envelope_bucket: bucket %0d above its limit %0d", bucket_out, bucket_limit);
     a_bucket_fits :
-    assert final ((bucket_out < (SW'(1) << BUCKET_W)) !== 1'b0)
+    assert final ((!i_check || (bucket_out < (SW'(1) << BUCKET_W))) !== 1'b0)
     else $error("hm_envelope_bucket: bucket %0d does not fit", bucket_out);
     a_hold_keeps :
-    assert final ((!i_hold || ((o_bucket == base_bucket) && (o_ovf == '0))) !== 1'b0)
+    assert final ((!i_check || (!i_hold || ((o_bucket == base_bucket) && (o_ovf == '0)))) !== 1'b0)
     else $error("hm_envelope_bucket: hold changed the bucket or overflowed");
     a_ovf_exact :
-    assert final ((SW'(o_ovf) == ovf_ref) !== 1'b0)
+    assert final ((!i_check || (SW'(o_ovf) == ovf_ref)) !== 1'b0)
     else $error("hm_envelope_bucket: overflow %0d, expected %0d", o_ovf, ovf_ref);
     a_next_offer_exact :
-    assert final ((SW'(o_next_offer) == next_offer_ref) !== 1'b0)
+    assert final ((!i_check || (SW'(o_next_offer) == next_offer_ref)) !== 1'b0)
     else $error("hm_envelope_bucket: next offer %0d, expected %0d", o_next_offer, next_offer_ref);
     a_next_take_capped :
-    assert final (((o_next_take <= o_next_offer) && (SW'(o_next_take) <= next_cap)
-        && ((o_next_take == o_next_offer) || (SW'(o_next_take) == next_cap))) !== 1'b0)
+    assert final ((!i_check || ((o_next_take <= o_next_offer) && (SW'(o_next_take) <= next_cap)
+        && ((o_next_take == o_next_offer) || (SW'(o_next_take) == next_cap)))) !== 1'b0)
     else
       $error(
           "hm_envelope_bucket: next take %0d is not min(%0d, %0d)",
@@ -182,10 +187,10 @@ module hm_envelope_bucket
           next_cap
       );
     a_offer_fits :
-    assert final ((passed[SW-1:ENV_OFFER_W] == '0 || !pass_on) !== 1'b0)
+    assert final ((!i_check || (passed[SW-1:ENV_OFFER_W] == '0 || !pass_on)) !== 1'b0)
     else $error("hm_envelope_bucket: next offer beyond ENV_OFFER_W");
     a_covered_only_colored :
-    assert final ((!o_covered || color) !== 1'b0)
+    assert final ((!i_check || (!o_covered || color)) !== 1'b0)
     else $error("hm_envelope_bucket: covered without a decision");
   end
 `endif

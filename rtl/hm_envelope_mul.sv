@@ -4,6 +4,7 @@ module hm_envelope_mul
   import hm_envelope_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n, // checks only
 
     // Product inputs, registered by the top
     input logic [ENV_RANKS-1:0][ENV_RATES-1:0][RATE_W-1:0] i_rate,  // CIR, CIRmax, EIR, EIRmax
@@ -67,22 +68,28 @@ module hm_envelope_mul
   end
 
   // ASSERTIONS
-`ifndef SYNTHESIS
+`ifdef SYNTHESIS
+  logic unused_rst_n;
+  assign unused_rst_n = i_rst_n;
+`else
   initial begin
     a_three_slices : assert (SLICES == 3 && SLICES * SLICE_W >= ENV_ELAPSED_W);
     a_room : assert (P_W > ENV_PRODUCT_LOG2);
   end
 
   // The pipeline has no reset and its inputs may be unknown until the first
-  // op, so the checks wait three cycles and let unknown products pass.
+  // op, so the checks wait three cycles after reset and let unknown products
+  // pass.
   localparam int unsigned P_FULL_W = RATE_W + ENV_ELAPSED_W;
 
   logic [1:0] filled;
 
-  initial filled = '0;
-
-  always @(posedge i_clk) begin
-    if (filled != 2'd3) filled <= filled + 2'd1;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filled <= '0;
+    end else if (filled != 2'd3) begin
+      filled <= filled + 2'd1;
+    end
   end
 
   for (genvar p = 0; p < PRODUCTS; p++) begin : g_check

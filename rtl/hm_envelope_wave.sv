@@ -316,6 +316,7 @@ module hm_envelope_wave
         .i_fill      (mode == ENV_MODE_FILL),
         .i_hold      (mode == ENV_MODE_HOLD),
         .i_fresh     (fresh_r[STAGE]),
+        .i_check     (active),
         .o_bucket    (bucket_out[j]),
         .o_ovf       (ovf[j]),
         .o_next_offer(next_offer[j]),
@@ -457,9 +458,7 @@ module hm_envelope_wave
       .o_off  (assert_off)
   );
 
-  default disable iff ($sampled(
-      assert_off
-  ));
+  default disable iff ($sampled(assert_off));
 
   localparam logic [ENV_PROD_W-1:0] PROD_MAX = ENV_PROD_W'(1) << ENV_PRODUCT_LOG2;
 
