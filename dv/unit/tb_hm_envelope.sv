@@ -243,9 +243,15 @@ module tb_hm_envelope;
 
   `include "tb_unit_ecc.svh"
 
+  // The kind of an injected row is known from the response of the command
+  // that wrote it on, because that command still reports the old row
+  string inject_key;
+  int unsigned inject_next;
+
   function automatic void note_inject(table_e tbl, int unsigned index, logic [1:0] bits);
     if (bits == 2'b00) return;
-    inject_kind[row_key(tbl, index)] = (bits == 2'b11) ? 2 : 1;
+    inject_key = row_key(tbl, index);
+    inject_next = (bits == 2'b11) ? 2 : 1;
   endfunction
 
   // A read of a row with flipped code bits must be reported
@@ -365,6 +371,11 @@ module tb_hm_envelope;
     end
     env_ref_pkg::refill(st[e], ecfg[e], row, d, info);
     note_update(e, info);
+    if ($test$plusargs("TRACE")) begin
+      $display("REF cyc %0d env %0d t %0d d %0d C %0d %0d %0d %0d E %0d %0d %0d %0d", cyc, e, t, d,
+               st[e].c[0], st[e].c[1], st[e].c[2], st[e].c[3], st[e].e[0], st[e].e[1], st[e].e[2],
+               st[e].e[3]);
+    end
   endfunction
 
   function automatic void model_desc(ref slot_t s);
@@ -477,6 +488,7 @@ module tb_hm_envelope;
     end
     ecfg[e] = cfg;
     ecfg_flips[e] = s.cmd.inject;
+    if ($test$plusargs("TRACE")) $display("REF cyc %0d envelope %0d on %0b row %p", cyc, e, on, cfg);
     note_inject(TBL_ENV_CFG, e, s.cmd.inject);
     en[e] = on;
   endfunction
@@ -582,6 +594,7 @@ module tb_hm_envelope;
     end
     mrow[m] = cfg;
     mbad[m] = (s.cmd.inject == 2'b11);
+    if ($test$plusargs("TRACE")) $display("REF cyc %0d meter %0d row %p", cyc, m, cfg);
   endfunction
 
   // A scrub corrects both envelope rows of its index and restarts a lost
@@ -696,6 +709,8 @@ module tb_hm_envelope;
 
   function automatic void release_cmd();
     if (rsp_pending && rsp_commit) env_commits_in_flight--;
+    if (inject_key != "") inject_kind[inject_key] = inject_next;
+    inject_key = "";
     rsp_pending = 1'b0;
     cmd_busy = 1'b0;
     cmd_release = 1'b1;
@@ -739,6 +754,7 @@ module tb_hm_envelope;
     cmd_release = 1'b1;
     rsp_pending = 1'b0;
     env_commits_in_flight = 0;
+    inject_key = "";
   endfunction
 
   function automatic void reset_step();
@@ -774,7 +790,7 @@ module tb_hm_envelope;
 
     running = rst_n && (reset_left == 0);
     if (running && !init_busy) monitor();
-    else if (cyc > 0) quiet_check();
+    else if (!rst_n && cyc > 0) quiet_check();
     reset_step();
 
     if (cmd_release) begin
@@ -809,9 +825,12 @@ module tb_hm_envelope;
     // The window of this dispatch cycle
     if (window_set && (now_ns - jump_now - window_base) >= WINDOW) window_set = 1'b0;
 
+    // An op queued during reset waits for the first cycle after init
     s = empty_slot();
-    if (rst_n && !init_busy) s = pend;
-    pend = empty_slot();
+    if (rst_n && !init_busy) begin
+      s = pend;
+      pend = empty_slot();
+    end
     if (s.set_cmd) cmd = s.cmd;
     if (s.valid) begin
       s.op.local_ns = now_ns;
@@ -1054,12 +1073,6 @@ module tb_hm_envelope;
     count("PTP step");
   endtask
 
-  task automatic reset_unit(int unsigned cycles);
-    reset_left = cycles + 1;
-    next();
-    wait (rst_n && !init_busy);
-  endtask
-
   // Random ops on every envelope
   task automatic random_op(int unsigned groups);
     int unsigned pick;
@@ -1127,6 +1140,33 @@ module tb_hm_envelope;
     setup_group(1);
     for (int n = 0; n < 300; n++) random_frame($urandom_range(2 * ENV_RANKS - 1));
     required = '{"update 1 cycles behind the last", "update 16 cycles behind the last"};
+  endtask
+
+  // Every pattern of coupling flags and CF0, with buckets full and empty
+  task automatic test_coupling();
+    for (int pattern = 0; pattern < 32; pattern++) begin
+      for (int k = 0; k < ENV_RANKS; k++) begin
+        meter_cfg_t cfg;
+        cfg = plain_cfg(64'd1_000_000_000 >> k, 3000, 64'd100_000_000, 5000, pattern[k]);
+        meter_commit(k, cfg, 1'b1);
+      end
+      env_commit(0, open_env(pattern[4]), 1'b1, 1'b1);
+      wait_cmd();
+      read_state(0);
+      tick_ns = 500;
+      for (int n = 0; n < 8; n++) begin
+        frame(n % ENV_RANKS, 1500);
+        idle(3);
+        read_state(0);
+      end
+      for (int n = 0; n < 8; n++) begin
+        frame($urandom_range(3), 64 + $urandom_range(1454));
+        idle($urandom_range(3));
+      end
+      tick_ns = 10;
+      read_state(0);
+    end
+    required = '{"coupled overflow to the excess bucket", "committed overflow to the next rank", "CF0 feeds E4"};
   endtask
 
   // Op times far apart: the elapsed time passes 2^51 ns and the products
@@ -1305,6 +1345,7 @@ module tb_hm_envelope;
     inject_cmd(2'b01, CMD_RESET, TBL_ENV_ST, 0);
     idle(5);
     frame(0, 100);
+    idle(OUT_DELAY);
     inject_cmd(2'b11, CMD_RESET, TBL_ENV_ST, 0);
     idle(5);
     frame(1, 100);
@@ -1323,7 +1364,7 @@ module tb_hm_envelope;
     // Envelope row: correctable, then lost with frames, commits and a read
     inject_cmd(2'b10, CMD_COMMIT, TBL_ENV_CFG, 2, env_data(open_env(1'b1), 1'b1, 1'b1));
     frame(8, 100);
-    idle(5);
+    idle(OUT_DELAY);
     inject_cmd(2'b11, CMD_COMMIT, TBL_ENV_CFG, 2, env_data(open_env(1'b1), 1'b1, 1'b1));
     frame(9, 100);
     frame(10, 100, 0, 1'b0);
@@ -1393,7 +1434,7 @@ module tb_hm_envelope;
       setup_all();
       for (int n = 0; n < 300; n++) random_op(ENVELOPES);
       reset_left = 3 + round;
-      next();
+      wait (!rst_n);
       case (round)
         0: pend = frame_slot(0, 100, 0, 1'b1, 1'b0);
         1: begin
@@ -1496,6 +1537,7 @@ module tb_hm_envelope;
     case (test_name)
       "random_rates": test_random_rates();
       "back_to_back": test_back_to_back();
+      "coupling": test_coupling();
       "saturation": test_saturation();
       "commits": test_commits();
       "mark_red": test_mark_red();
