@@ -80,6 +80,8 @@ FORMAL_TASKS += hm_ecc.prove
 FORMAL_TASKS += hm_seqrec.prove hm_seqrec.step hm_seqrec.fwd hm_seqrec.bmc hm_seqrec.cover
 FORMAL_TASKS += hm_ats.fwd hm_ats.time hm_ats.step hm_ats.lemmas_max hm_ats.lemmas_bound hm_ats.lemmas_floor \
   hm_ats.lemmas_res hm_ats.lemmas_ceil hm_ats.cover
+FORMAL_TASKS += hm_envelope.bucket hm_envelope.sat_stage hm_envelope.sat_stage_products \
+  hm_envelope.saturation_reduced hm_envelope.saturation_cover
 
 # The slowest tasks start first, so that none of them is left to run alone
 # at the end of make ci
@@ -107,6 +109,7 @@ formal-sim:
 	$(FORMAL_SIM_CMD)
 	$(FORMAL_SIM_SEQREC_CMD)
 	$(FORMAL_SIM_ATS_CMD)
+	$(FORMAL_SIM_ENV_CMD)
 
 # Line and branch coverage of the RTL over the unit and top-level tests. A
 # unit named here must meet the targets by itself as well. hm_cfg_read counts
