@@ -31,6 +31,8 @@ FORMAL_SIM_SEQREC_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv_seqrec.f 
   +seed=1 --two-state=random:1 --two-state-module hm_seqrec
 FORMAL_SIM_ATS_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv_ats.f --top tb_fv_ats --seed 1 +seed=1 \
   --two-state=random:1 --two-state-module hm_ats
+FORMAL_SIM_ENV_CMD = $(SIM) sim --timescale 1ns/1ps -f formal/tb_fv_env.f --top tb_fv_env --seed 1 +seed=1 \
+  --two-state=random:1
 
 # Elaboration check: no latch, loop, undriven or multiply driven net. The
 # macro models are trusted and stay black boxes.
