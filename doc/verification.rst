@@ -1823,6 +1823,150 @@ The tiled build runs ``step``, ``back_to_back``, ``host_cmds``, ``sweep``,
 takes about 2 s (``make test ONLY=tb_hm_ats``). The same tests built with
 Verilator count toward the ATS unit figure of ``make coverage``.
 
+Unit verification of the envelopes
+----------------------------------
+
+``hm_envelope`` has a testbench of its own, ``tb_hm_envelope``, written from
+the specification with a reference of its own. The update, the coloring and
+the time step are functions in ``dv/unit/env_ref_pkg.sv``. They compute in
+128-bit signed integers and saturate nothing, neither the elapsed time nor
+a product, so every result of the unit is compared with the exact
+algorithm and the saturation argument of the specification is checked along
+with it. The testbench keeps the member rows as the meter holds them, the
+envelope rows and enables, the state of every envelope and the code bits
+written into each row, and applies every op to them in dispatch order.
+
+Testbench
+~~~~~~~~~
+
+- The unit is built with 16 meters in 4 groups.
+- The driver plays the ingress and the meter. An op dispatched in cycle
+  ``d`` shows its jump sum and step window in ``d + 2``, its op, filter
+  result and command in ``d + 16``, the four rows of its group with their
+  lost flags and the meter's verdict on its commit in ``d + 19``, and its
+  charge and whether it is colored in ``d + 23``. Its verdict is read in
+  ``d + 32``, and ``o_member`` in ``d + 19``.
+- The testbench keeps the local time, the sum of the jumps and the step
+  window, and it drives the times of the ops itself. Op times more than
+  2^51 ns apart and rates whose products pass 2^61 are therefore reached in
+  a short simulation.
+- The mark-all-red latches are kept as the meter would hold them. A red
+  frame of a member with ``mark_red_en`` sets its latch from the cycle after
+  its excess stage, and a test can set or clear a latch 40 cycles ahead, as
+  a standalone frame or a clear would. Each lane of ``o_latch_set`` is
+  compared in every cycle with the op in that lane's excess stage.
+- Every verdict of a descriptor on an enabled member, every command response
+  on the two envelope tables (error, and the data of every read) and
+  ``o_enable`` between commits are compared with the reference. A command on
+  another table must get no response, and outputs must be quiet in reset.
+- Every ECC report must name a row with injected bits of the kind reported,
+  and every read of such a row that the reference sees must be reported at
+  least once. Lost member rows come from meter commits with two flipped bits,
+  as the meter would report them.
+- At the end every row is read back once no op is in flight, and each test
+  fails unless the outcomes it targets were reached.
+
+Tests
+~~~~~
+
+.. list-table:: ``tb_hm_envelope``
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``random_rates``
+     - Members with rates of zero, 1 kb/s, 40 Gb/s and log-uniform between,
+       bursts of zero, 2^24 octets and between, caps that bind and do not,
+       every CF and CF0, then 12,000 random frames, commits, resets, reads,
+       scrubs, PTP steps and idle gaps (seeds 1 and 2)
+   * - ``back_to_back``
+     - Frames on one envelope in every cycle, pairs at every distance from 1
+       to 18 cycles with state reads between, then two envelopes interleaved
+   * - ``coupling``
+     - All 32 patterns of the four coupling flags and CF0, with state reads
+       after each frame
+   * - ``saturation``
+     - Op times 2^51 ns to 2^53 ns apart and 60 ms to 1.1 s apart, so that the
+       elapsed time and the products saturate
+   * - ``commits``
+     - Enable, disable, envelope row commits with and without refill, member
+       commits that clamp and refill, with frames 0 to 19 cycles behind, and
+       commits refused for an RFC 2698 member and rates below 1 kb/s
+   * - ``mark_red``
+     - Frames 1 to 17 cycles behind a red frame on a mark-all-red member, a
+       disable, and latches set and cleared as the meter would
+   * - ``host_cmds``
+     - Reads and resets between frames on the same envelope, and a reset and
+       read of a group that is not enabled
+   * - ``cmd_errors``
+     - Every refused op, indexes at the table ends, enables refused for
+       member rows, and commands on other tables
+   * - ``ecc_inject``
+     - Corrected and lost state rows found by a frame, a read and an envelope
+       commit, a corrected and a lost envelope row with frames and commits,
+       a lost member row with commits on it and on another member, and a
+       lost envelope row of a group that is not enabled
+   * - ``scrub``
+     - Scrubs of every index with corrected and lost rows, and 600 ops with
+       scrubs between frames
+   * - ``reset_traffic``
+     - Resets in the middle of random traffic, with a frame or a state read
+       in the first cycle after initialization
+   * - ``steps``
+     - PTP steps of plus and minus 5 s and of a few microseconds under
+       traffic, with idle envelopes across each step
+
+Cover points
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - ``cg_color``
+     - rank x color (12)
+   * - ``cg_update``
+     - CIRmax binding at each rank, EIRmax binding at each rank, a coupled
+       overflow to the excess bucket at each rank, a committed overflow
+       passed down from ranks 4 to 2
+   * - ``cg_saturation``
+     - saturated elapsed time, a product saturated with the elapsed time
+       not, CF0 feeding E4, E1 overflow lost
+   * - ``cg_distance``
+     - 1 to 18 cycles between two updates of one envelope
+
+Rules where the specification is open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests take these readings until the specification settles them:
+
+- The group rows of a member commit at ``d + 19`` are the rows before the
+  commit, and the new limits come from the command data.
+- ``o_latch_set`` of a red frame is high in the cycle of its excess stage,
+  and a member tests ``i_latch`` in its committed stage.
+- A refused commit changes nothing. A descriptor that is not colored gets a
+  verdict with ``metered`` clear.
+- A lost state row is restarted by a descriptor, a commit, a read or a scrub
+  that finds it. The tests do not find one with a disable or with a
+  descriptor on a group that is not enabled.
+- A response may come at any stage up to 64 cycles after dispatch. The data
+  of a commit or reset response is not checked.
+
+Results
+~~~~~~~
+
+Run against the envelope RTL as first merged, ``cmd_errors``, ``mark_red``,
+``ecc_inject`` and ``reset_traffic`` pass their checks. The other tests find
+bucket mismatches in the excess chain (``coupling``, ``host_cmds``,
+``random_rates``) and between two envelopes (``back_to_back``). The
+forwarding wrapper of the state table shows the second as a write-back of one
+envelope handed to a read of the other. Every run also ends with an error,
+because assertions of ``hm_envelope_bucket`` and ``hm_envelope_mul`` fail
+in the reset cycles from a random start. These are listed as known issues
+until the RTL is mended. The tests need ``hm_envelope`` and its modules in
+``rtl/hm_psfp.f``.
+
 Unit verification of the RAM wrappers
 -------------------------------------
 

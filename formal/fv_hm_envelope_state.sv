@@ -5,6 +5,7 @@ module fv_hm_envelope_state
 #(
     parameter  int unsigned ENVELOPES    = 2,
     parameter  int unsigned ISSUE_CYCLES = 20,  // ops enter in cycles 1 to ISSUE_CYCLES
+    parameter  logic [8:0]  CHECK        = '1,  // buckets 0 to 7, and the time in bit 8
     localparam int unsigned ADDR_W       = (ENVELOPES > 1) ? $clog2(ENVELOPES) : 1
 ) (
     input logic                                 i_clk,
@@ -175,9 +176,11 @@ module fv_hm_envelope_state
   // PROPERTIES
   always_comb begin
     if (i_rst_n && !init_r) begin
-      f_time_from_last : assert (time_ok);
-      f_bucket_from_last : assert (&bucket_ok);
-      f_write_back_time : assert (wb_ok);
+      if (CHECK[8]) begin
+        f_time_from_last : assert (time_ok);
+        f_write_back_time : assert (wb_ok);
+      end
+      f_bucket_from_last : assert (&(bucket_ok | ~CHECK[7:0]));
     end
   end
 `else

@@ -1,5 +1,7 @@
 [tasks]
-fwd
+fwd_time
+fwd_c4
+fwd_e1
 bucket
 sat_stage
 sat_stage_products
@@ -9,8 +11,12 @@ saturation_reduced
 saturation_cover
 
 [options]
-fwd: mode bmc
-fwd: depth 39
+fwd_time: mode bmc
+fwd_c4: mode bmc
+fwd_e1: mode bmc
+fwd_time: depth 39
+fwd_c4: depth 39
+fwd_e1: depth 39
 sat_stage: mode bmc
 sat_stage: depth 1
 sat_stage_products: mode bmc
@@ -27,18 +33,24 @@ saturation_cover: mode cover
 saturation_cover: depth 1
 
 [engines]
-fwd: smtbmc yices
+fwd_time: smtbmc yices
+fwd_c4: smtbmc yices
+fwd_e1: smtbmc yices
 sat_stage: smtbmc bitwuzla
 sat_stage_products: smtbmc bitwuzla
 bucket: smtbmc bitwuzla
 saturation: smtbmc bitwuzla
 saturation_products: smtbmc bitwuzla
-saturation_reduced: smtbmc bitwuzla
+saturation_reduced: smtbmc yices
 saturation_cover: smtbmc yices
 
 [script]
-fwd: read_slang --no-implicit-memories -D FORMAL -D FV_NARROW --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=20 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
-fwd: prep -top fv_hm_envelope_state
+fwd_time: read_slang --no-implicit-memories -D FORMAL -D FV_NARROW --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=20 -G CHECK=9'h100 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
+fwd_c4: read_slang --no-implicit-memories -D FORMAL -D FV_NARROW --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=20 -G CHECK=9'h001 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
+fwd_e1: read_slang --no-implicit-memories -D FORMAL -D FV_NARROW --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=20 -G CHECK=9'h080 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
+fwd_time: prep -top fv_hm_envelope_state
+fwd_c4: prep -top fv_hm_envelope_state
+fwd_e1: prep -top fv_hm_envelope_state
 sat_stage: read_slang --no-implicit-memories -D FORMAL --top fv_env_sat_stage hm_pkg.sv fv_env_sat_stage.sv
 sat_stage_products: read_slang --no-implicit-memories -D FORMAL -G SAT_SUMS=0 --top fv_env_sat_stage hm_pkg.sv fv_env_sat_stage.sv
 sat_stage: prep -top fv_env_sat_stage
@@ -55,24 +67,18 @@ saturation_reduced: prep -top fv_env_saturation
 saturation_cover: prep -top fv_env_saturation
 
 [files]
-fwd: ../rtl/hm_pkg.sv
-fwd: ../rtl/hm_meter_pkg.sv
-fwd: ../rtl/hm_envelope_pkg.sv
-fwd: ../rtl/hm_assert_off.sv
-fwd: ../rtl/hm_ram_read.sv
-fwd: ../rtl/hm_ram_1p.sv
-fwd: ../rtl/hm_ram_2p.sv
-fwd: abstract/hm_ecc_enc.sv
-fwd: abstract/hm_ecc_dec.sv
-fwd: ../rtl/hm_envelope_state.sv
-fwd: fv_hm_envelope_state.sv
-sat_stage: ../rtl/hm_pkg.sv
-sat_stage: fv_env_sat_stage.sv
-sat_stage_products: ../rtl/hm_pkg.sv
-sat_stage_products: fv_env_sat_stage.sv
-bucket: ../rtl/hm_pkg.sv
-bucket: ../rtl/hm_meter_pkg.sv
-bucket: ../rtl/hm_envelope_pkg.sv
-bucket: ../rtl/hm_envelope_bucket.sv
-bucket: fv_hm_envelope_bucket.sv
+../rtl/hm_pkg.sv
+../rtl/hm_meter_pkg.sv
+../rtl/hm_envelope_pkg.sv
+../rtl/hm_assert_off.sv
+../rtl/hm_ram_read.sv
+../rtl/hm_ram_1p.sv
+../rtl/hm_ram_2p.sv
+abstract/hm_ecc_enc.sv
+abstract/hm_ecc_dec.sv
+../rtl/hm_envelope_state.sv
+fv_hm_envelope_state.sv
+fv_env_sat_stage.sv
+../rtl/hm_envelope_bucket.sv
+fv_hm_envelope_bucket.sv
 fv_env_saturation.sv
