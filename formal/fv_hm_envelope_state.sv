@@ -10,6 +10,8 @@ module fv_hm_envelope_state
 ) (
     input logic                                 i_clk,
     input logic                                 i_rst_n,
+    input logic                                 i_init_busy,
+    input logic [    INDEX_W-1:0]               i_init_idx,
     input logic                                 i_valid,   // an op enters the read stage
     input logic                                 i_st,      // and uses the state row
     input logic [     ADDR_W-1:0]               i_env,
@@ -17,7 +19,8 @@ module fv_hm_envelope_state
     input logic [ENV_BUCKETS-1:0][BUCKET_W-1:0] i_result   // bucket j of the op one stage past it
 );
 
-  localparam int unsigned DEPTH = S_WB - S_RD + 1;
+  // line[a] holds the op in stage S_RD + 1 + a
+  localparam int unsigned DEPTH = S_WB - S_RD;
 
   typedef struct packed {
     logic                                 st;
@@ -28,7 +31,6 @@ module fv_hm_envelope_state
   } op_rec_t;
 
   // OPS BY STAGE
-  // Stage S_RD + a holds the op that entered a cycles ago
   op_rec_t                 line   [DEPTH];
   op_rec_t                 entry;
   logic    [ENVELOPES-1:0] seen_r;
@@ -53,10 +55,10 @@ module fv_hm_envelope_state
   logic [TIME_W-1:0] wb_t;
 
   always_comb begin
-    for (int s = S_RD + 1; s <= S_WB; s++) env_by_stage[s] = line[s-S_RD].env;
-    for (int s = S_MUL; s <= S_WB; s++) st_by_stage[s] = line[s-S_RD].st;
+    for (int s = S_RD + 1; s <= S_WB; s++) env_by_stage[s] = line[s-S_RD-1].env;
+    for (int s = S_MUL; s <= S_WB; s++) st_by_stage[s] = line[s-S_RD-1].st;
     // The last bucket's result arrives in the write-back stage itself
-    wb_bucket = line[S_WB-S_RD].result;
+    wb_bucket = line[S_WB-S_RD-1].result;
     wb_bucket[ENV_BUCKETS-1] = i_result[ENV_BUCKETS-1];
   end
 
@@ -65,15 +67,15 @@ module fv_hm_envelope_state
   ) u_dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_init_busy(1'b0),
-      .i_init_idx ('0),
+      .i_init_busy(i_init_busy),
+      .i_init_idx (i_init_idx),
       .i_read     (entry.st),
       .i_read_env (entry.env),
       .i_env      (env_by_stage),
       .i_st       (st_by_stage),
       .i_inj      ('0),
       .i_fresh    ('0),
-      .i_st_now   (line[S_TIME-S_RD].st),
+      .i_st_now   (line[S_TIME-S_RD-1].st),
       .o_t_base   (t_base),
       .o_hit      (hit),
       .o_corr     (corr),
@@ -106,9 +108,9 @@ module fv_hm_envelope_state
   always_comb begin
     shadow_b_nxt = shadow_b;
     shadow_t_nxt = shadow_t;
-    at_time = line[S_TIME-S_RD];
-    at_mul = line[S_MUL-S_RD];
-    at_wb = line[S_WB-S_RD];
+    at_time = line[S_TIME-S_RD-1];
+    at_mul = line[S_MUL-S_RD-1];
+    at_wb = line[S_WB-S_RD-1];
 
     // Time stage: the op one stage ahead is fed back, older ops come from
     // the table
@@ -124,8 +126,8 @@ module fv_hm_envelope_state
       op_rec_t here;
       op_rec_t ahead;
       logic [BUCKET_W-1:0] want;
-      here = line[S_WAVE+j-S_RD];
-      ahead = line[S_WAVE+j+1-S_RD];
+      here = line[S_WAVE+j-S_RD-1];
+      ahead = line[S_WAVE+j-S_RD];
       want = (ahead.st && ahead.env == here.env) ? i_result[j] : shadow_b[here.env][j];
       bucket_ok[j] = !here.st || here.first || bucket[j] == want;
       if (here.st && here.first) shadow_b_nxt[here.env][j] = bucket[j];
@@ -147,9 +149,9 @@ module fv_hm_envelope_state
       line[0] <= entry;
       for (int a = 1; a < DEPTH; a++) line[a] <= line[a-1];
       // Record the time step and each result as the op presents them
-      line[S_MUL+1-S_RD].t_step <= i_t_step;
+      line[S_MUL-S_RD].t_step <= i_t_step;
       for (int j = 0; j < ENV_BUCKETS - 1; j++) begin
-        line[S_WAVE+j+2-S_RD].result[j] <= i_result[j];
+        line[S_WAVE+j+1-S_RD].result[j] <= i_result[j];
       end
       if (entry.st) seen_r[entry.env] <= 1'b1;
       cycle_r <= cycle_r + 8'd1;
@@ -166,6 +168,7 @@ module fv_hm_envelope_state
 
   always_comb begin
     assume (i_rst_n == !init_r);
+    assume (!i_init_busy);
     if (cycle_r >= 8'(ISSUE_CYCLES)) assume (!i_valid);
 `ifdef FV_NARROW
     assume (i_t_step < (TIME_W'(1) << 8));

@@ -151,6 +151,8 @@ module tb_fv_env;
 
   // STATE TABLE FORWARDING
   logic fwd_rst_n;
+  logic fwd_init_busy;
+  logic [INDEX_W-1:0] fwd_init_idx;
   logic fwd_valid;
   logic fwd_st;
   logic fwd_env;
@@ -163,6 +165,8 @@ module tb_fv_env;
   ) u_state (
       .i_clk   (clk),
       .i_rst_n (fwd_rst_n),
+      .i_init_busy(fwd_init_busy),
+      .i_init_idx(fwd_init_idx),
       .i_valid (fwd_valid),
       .i_st    (fwd_st),
       .i_env   (fwd_env),
@@ -171,10 +175,12 @@ module tb_fv_env;
   );
 
   // Ops on two envelopes in bursts, so that every distance occurs; a reset
-  // now and then
+  // and the init sweep of both rows now and then
   task automatic drive_state(int n);
     fwd_rst_n = (n % 25_000) >= 3;
-    fwd_valid = ($urandom_range(3) != 0);
+    fwd_init_busy = fwd_rst_n && (n % 25_000) < 5;
+    fwd_init_idx = INDEX_W'((n % 25_000) - 3);
+    fwd_valid = !fwd_init_busy && ($urandom_range(3) != 0);
     fwd_st = ($urandom_range(5) != 0);
     fwd_env = ((n / 40) % 3 == 0) ? 1'b0 : 1'($urandom);
     fwd_t_step = {$urandom, $urandom};

@@ -1142,6 +1142,43 @@ module tb_hm_envelope;
     required = '{"update 1 cycles behind the last", "update 16 cycles behind the last"};
   endtask
 
+  // A frame on one envelope and one on another 1 to 20 cycles later, so
+  // that the second reads its row while the first is at every stage
+  task automatic test_two_envelopes();
+    for (int e = 0; e < 2; e++) begin
+      for (int k = 0; k < ENV_RANKS; k++) begin
+        meter_commit(ENV_RANKS * e + k, plain_cfg(64'd10_000_000 * (e + 1), 2000 + 1000 * e,
+                                                  64'd5_000_000, 4000 - 1000 * e, k % 2), 1'b1);
+      end
+      env_commit(e, open_env(1'b1), 1'b1, 1'b1);
+    end
+    wait_cmd();
+    for (int gap = 1; gap <= 20; gap++) begin
+      tick_ns = 200;
+      frame(gap % ENV_RANKS, 1000);
+      idle(gap - 1);
+      frame(ENV_RANKS + gap % ENV_RANKS, 700);
+      idle(OUT_DELAY);
+      tick_ns = 10;
+      read_state(0);
+      read_state(1);
+    end
+    // A frame on the other envelope just before a pair 16 cycles apart,
+    // whose second reads the row as the first writes it back
+    for (int gap = 1; gap <= 10; gap++) begin
+      tick_ns = 200;
+      frame(gap % ENV_RANKS, 300);
+      idle(gap - 1);
+      frame(ENV_RANKS + gap % ENV_RANKS, 400);
+      idle(OUT_DELAY - IN_DELAY - 1);
+      frame(ENV_RANKS + (gap + 1) % ENV_RANKS, 500);
+      idle(OUT_DELAY);
+      tick_ns = 10;
+      read_state(0);
+      read_state(1);
+    end
+  endtask
+
   // Every pattern of coupling flags and CF0, with buckets full and empty
   task automatic test_coupling();
     for (int pattern = 0; pattern < 32; pattern++) begin
@@ -1538,6 +1575,7 @@ module tb_hm_envelope;
       "random_rates": test_random_rates();
       "back_to_back": test_back_to_back();
       "coupling": test_coupling();
+      "two_envelopes": test_two_envelopes();
       "saturation": test_saturation();
       "commits": test_commits();
       "mark_red": test_mark_red();
