@@ -1153,11 +1153,13 @@ module tb_hm_envelope;
       env_commit(e, open_env(1'b1), 1'b1, 1'b1);
     end
     wait_cmd();
-    for (int gap = 1; gap <= 20; gap++) begin
+    for (int gap = 1; gap <= 40; gap++) begin
+      int unsigned first;
+      first = (gap > 20) ? 1 : 0;
       tick_ns = 200;
-      frame(gap % ENV_RANKS, 1000);
-      idle(gap - 1);
-      frame(ENV_RANKS + gap % ENV_RANKS, 700);
+      frame(ENV_RANKS * first + gap % ENV_RANKS, 1000);
+      idle((gap - 1) % 20);
+      frame(ENV_RANKS * (1 - first) + gap % ENV_RANKS, 700);
       idle(OUT_DELAY);
       tick_ns = 10;
       read_state(0);
