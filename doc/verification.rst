@@ -1882,6 +1882,10 @@ Tests
    * - ``back_to_back``
      - Frames on one envelope in every cycle, pairs at every distance from 1
        to 18 cycles with state reads between, then two envelopes interleaved
+   * - ``two_envelopes``
+     - A frame on one envelope and one on the other 0 to 19 cycles later, in
+       both orders, and a frame on the other envelope just ahead of a pair
+       16 cycles apart
    * - ``coupling``
      - All 32 patterns of the four coupling flags and CF0, with state reads
        after each frame
@@ -1936,6 +1940,10 @@ Cover points
    * - ``cg_distance``
      - 1 to 18 cycles between two updates of one envelope
 
+The testbench also has cover properties on the ports (each lane of
+``o_latch_set``, each color, an ECC drop and a refused command), and each
+test counts its outcomes by name and prints them as ``COVER`` lines.
+
 Rules where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1956,16 +1964,16 @@ The tests take these readings until the specification settles them:
 Results
 ~~~~~~~
 
-Run against the envelope RTL as first merged, ``cmd_errors``, ``mark_red``,
-``ecc_inject`` and ``reset_traffic`` pass their checks. The other tests find
-bucket mismatches in the excess chain (``coupling``, ``host_cmds``,
-``random_rates``) and between two envelopes (``back_to_back``). The
-forwarding wrapper of the state table shows the second as a write-back of one
-envelope handed to a read of the other. Every run also ends with an error,
-because assertions of ``hm_envelope_bucket`` and ``hm_envelope_mul`` fail
-in the reset cycles from a random start. These are listed as known issues
-until the RTL is mended. The tests need ``hm_envelope`` and its modules in
-``rtl/hm_psfp.f``.
+Run in the simulator against the envelope RTL as merged so far,
+``cmd_errors``, ``mark_red``, ``ecc_inject``, ``reset_traffic`` and
+``two_envelopes`` pass their checks. The other tests find excess buckets
+that differ from the reference when committed overflows pass through the
+excess chain (``coupling``, ``back_to_back``, ``host_cmds``, ``commits``,
+``scrub``, ``steps``, ``saturation``, ``random_rates``). Every run also
+ends with an error, because assertions of ``hm_envelope_bucket`` and
+``hm_envelope_mul`` fail in the reset cycles from a random start, and the
+Verilator build stops on the second. The tests need ``hm_envelope`` and its
+modules in ``rtl/hm_psfp.f``.
 
 Unit verification of the RAM wrappers
 -------------------------------------

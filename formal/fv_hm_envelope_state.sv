@@ -6,6 +6,7 @@ module fv_hm_envelope_state
     parameter  int unsigned ENVELOPES    = 2,
     parameter  int unsigned ISSUE_CYCLES = 20,  // ops enter in cycles 1 to ISSUE_CYCLES
     parameter  logic [8:0]  CHECK        = '1,  // buckets 0 to 7, and the time in bit 8
+    parameter  int unsigned VALUE_W      = 8,   // width of the free results and time steps
     localparam int unsigned ADDR_W       = (ENVELOPES > 1) ? $clog2(ENVELOPES) : 1
 ) (
     input logic                                 i_clk,
@@ -15,9 +16,19 @@ module fv_hm_envelope_state
     input logic                                 i_valid,   // an op enters the read stage
     input logic                                 i_st,      // and uses the state row
     input logic [     ADDR_W-1:0]               i_env,
-    input logic [     TIME_W-1:0]               i_t_step,  // time step of the op after the time stage
-    input logic [ENV_BUCKETS-1:0][BUCKET_W-1:0] i_result   // bucket j of the op one stage past it
+    input logic [    VALUE_W-1:0]               i_t_step,  // time step of the op after the time stage
+    input logic [ENV_BUCKETS-1:0][ VALUE_W-1:0] i_result   // bucket j of the op one stage past it
 );
+
+  // The table moves values without computing on them, so narrow ones tell
+  // apart every row in flight
+  logic [TIME_W-1:0] t_step;
+  logic [ENV_BUCKETS-1:0][BUCKET_W-1:0] result;
+
+  always_comb begin
+    t_step = TIME_W'(i_t_step);
+    for (int j = 0; j < ENV_BUCKETS; j++) result[j] = BUCKET_W'(i_result[j]);
+  end
 
   // line[a] holds the op in stage S_RD + 1 + a
   localparam int unsigned DEPTH = S_WB - S_RD;
@@ -59,7 +70,7 @@ module fv_hm_envelope_state
     for (int s = S_MUL; s <= S_WB; s++) st_by_stage[s] = line[s-S_RD-1].st;
     // The last bucket's result arrives in the write-back stage itself
     wb_bucket = line[S_WB-S_RD-1].result;
-    wb_bucket[ENV_BUCKETS-1] = i_result[ENV_BUCKETS-1];
+    wb_bucket[ENV_BUCKETS-1] = result[ENV_BUCKETS-1];
   end
 
   hm_envelope_state #(
@@ -80,8 +91,8 @@ module fv_hm_envelope_state
       .o_hit      (hit),
       .o_corr     (corr),
       .o_uncorr   (uncorr),
-      .i_t_step   (i_t_step),
-      .i_result   (i_result),
+      .i_t_step   (t_step),
+      .i_result   (result),
       .o_bucket   (bucket),
       .i_wb_bucket(wb_bucket),
       .o_wb_t     (wb_t)
@@ -115,10 +126,10 @@ module fv_hm_envelope_state
     // Time stage: the op one stage ahead is fed back, older ops come from
     // the table
     want_hit = at_mul.st && at_mul.env == at_time.env;
-    want_t = want_hit ? i_t_step : shadow_t[at_time.env];
+    want_t = want_hit ? t_step : shadow_t[at_time.env];
     time_ok = !at_time.st || (hit == want_hit && (hit || at_time.first || t_base == want_t));
     if (at_time.st && at_time.first) shadow_t_nxt[at_time.env] = t_base;
-    if (at_mul.st) shadow_t_nxt[at_mul.env] = i_t_step;
+    if (at_mul.st) shadow_t_nxt[at_mul.env] = t_step;
 
     // Bucket j in its stage: the result of the op one stage ahead, or what
     // the older ops left
@@ -128,10 +139,10 @@ module fv_hm_envelope_state
       logic [BUCKET_W-1:0] want;
       here = line[S_WAVE+j-S_RD-1];
       ahead = line[S_WAVE+j-S_RD];
-      want = (ahead.st && ahead.env == here.env) ? i_result[j] : shadow_b[here.env][j];
+      want = (ahead.st && ahead.env == here.env) ? result[j] : shadow_b[here.env][j];
       bucket_ok[j] = !here.st || here.first || bucket[j] == want;
       if (here.st && here.first) shadow_b_nxt[here.env][j] = bucket[j];
-      if (ahead.st) shadow_b_nxt[ahead.env][j] = i_result[j];
+      if (ahead.st) shadow_b_nxt[ahead.env][j] = result[j];
     end
 
     // Write-back: the time after the op's step
@@ -149,9 +160,9 @@ module fv_hm_envelope_state
       line[0] <= entry;
       for (int a = 1; a < DEPTH; a++) line[a] <= line[a-1];
       // Record the time step and each result as the op presents them
-      line[S_MUL-S_RD].t_step <= i_t_step;
+      line[S_MUL-S_RD].t_step <= t_step;
       for (int j = 0; j < ENV_BUCKETS - 1; j++) begin
-        line[S_WAVE+j+1-S_RD].result[j] <= i_result[j];
+        line[S_WAVE+j+1-S_RD].result[j] <= result[j];
       end
       if (entry.st) seen_r[entry.env] <= 1'b1;
       cycle_r <= cycle_r + 8'd1;
@@ -170,10 +181,6 @@ module fv_hm_envelope_state
     assume (i_rst_n == !init_r);
     assume (!i_init_busy);
     if (cycle_r >= 8'(ISSUE_CYCLES)) assume (!i_valid);
-`ifdef FV_NARROW
-    assume (i_t_step < (TIME_W'(1) << 8));
-    for (int j = 0; j < ENV_BUCKETS; j++) assume (i_result[j] < (BUCKET_W'(1) << 8));
-`endif
   end
 
   // PROPERTIES

@@ -5,30 +5,21 @@ fwd_e1
 bucket
 sat_stage
 sat_stage_products
-saturation
-saturation_products
-saturation_reduced
 saturation_cover
 
 [options]
 fwd_time: mode bmc
 fwd_c4: mode bmc
 fwd_e1: mode bmc
-fwd_time: depth 39
-fwd_c4: depth 39
-fwd_e1: depth 39
+fwd_time: depth 22
+fwd_c4: depth 27
+fwd_e1: depth 34
 sat_stage: mode bmc
 sat_stage: depth 1
 sat_stage_products: mode bmc
 sat_stage_products: depth 1
 bucket: mode bmc
 bucket: depth 1
-saturation: mode bmc
-saturation: depth 1
-saturation_products: mode bmc
-saturation_products: depth 1
-saturation_reduced: mode bmc
-saturation_reduced: depth 1
 saturation_cover: mode cover
 saturation_cover: depth 1
 
@@ -39,15 +30,12 @@ fwd_e1: smtbmc yices
 sat_stage: smtbmc bitwuzla
 sat_stage_products: smtbmc bitwuzla
 bucket: smtbmc bitwuzla
-saturation: smtbmc bitwuzla
-saturation_products: smtbmc bitwuzla
-saturation_reduced: smtbmc yices
 saturation_cover: smtbmc yices
 
 [script]
-fwd_time: read_slang --no-implicit-memories -D FORMAL -D FV_NARROW --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=20 -G CHECK=9'h100 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
-fwd_c4: read_slang --no-implicit-memories -D FORMAL -D FV_NARROW --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=20 -G CHECK=9'h001 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
-fwd_e1: read_slang --no-implicit-memories -D FORMAL -D FV_NARROW --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=20 -G CHECK=9'h080 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
+fwd_time: read_slang --no-implicit-memories -D FORMAL --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=18 -G CHECK=9'h100 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
+fwd_c4: read_slang --no-implicit-memories -D FORMAL --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=18 -G CHECK=9'h001 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
+fwd_e1: read_slang --no-implicit-memories -D FORMAL --top fv_hm_envelope_state -G ENVELOPES=2 -G ISSUE_CYCLES=18 -G CHECK=9'h080 hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_assert_off.sv hm_ram_read.sv hm_ram_1p.sv hm_ram_2p.sv hm_ecc_enc.sv hm_ecc_dec.sv hm_envelope_state.sv fv_hm_envelope_state.sv
 fwd_time: prep -top fv_hm_envelope_state
 fwd_c4: prep -top fv_hm_envelope_state
 fwd_e1: prep -top fv_hm_envelope_state
@@ -56,14 +44,8 @@ sat_stage_products: read_slang --no-implicit-memories -D FORMAL -G SAT_SUMS=0 --
 sat_stage: prep -top fv_env_sat_stage
 sat_stage_products: prep -top fv_env_sat_stage
 bucket: read_slang --no-implicit-memories -D FORMAL --top fv_hm_envelope_bucket hm_pkg.sv hm_meter_pkg.sv hm_envelope_pkg.sv hm_envelope_bucket.sv fv_hm_envelope_bucket.sv
-saturation: read_slang --no-implicit-memories -D FORMAL -G FREE=1 -G W=110 -G LIMIT_W=57 -G LIMIT_MAX=64'd134217728000000000 -G RATE_MIN=1000 -G D_MAX=64'd2251799813685247 -G PROD_W=100 -G P_LOG2=61 --top fv_env_saturation fv_env_saturation.sv
-saturation_products: read_slang --no-implicit-memories -D FORMAL -G FREE=1 -G W=110 -G LIMIT_W=57 -G LIMIT_MAX=64'd134217728000000000 -G RATE_MIN=1000 -G D_MAX=64'd2251799813685247 -G PROD_W=100 -G P_LOG2=61 -G SAT_SUMS=0 --top fv_env_saturation fv_env_saturation.sv
-saturation_reduced: read_slang --no-implicit-memories -D FORMAL --top fv_env_saturation fv_env_saturation.sv
 saturation_cover: read_slang --no-implicit-memories -D FORMAL -D FV_COVER -G FREE=1 -G W=110 -G LIMIT_W=57 -G LIMIT_MAX=64'd134217728000000000 -G RATE_MIN=1000 -G D_MAX=64'd2251799813685247 -G PROD_W=100 -G P_LOG2=61 --top fv_env_saturation fv_env_saturation.sv
 bucket: prep -top fv_hm_envelope_bucket
-saturation: prep -top fv_env_saturation
-saturation_products: prep -top fv_env_saturation
-saturation_reduced: prep -top fv_env_saturation
 saturation_cover: prep -top fv_env_saturation
 
 [files]

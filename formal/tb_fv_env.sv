@@ -156,12 +156,13 @@ module tb_fv_env;
   logic fwd_valid;
   logic fwd_st;
   logic fwd_env;
-  logic [TIME_W-1:0] fwd_t_step;
+  logic [BUCKET_W-1:0] fwd_t_step;
   logic [2*ENV_RANKS-1:0][BUCKET_W-1:0] fwd_result;
 
   fv_hm_envelope_state #(
       .ENVELOPES   (2),
-      .ISSUE_CYCLES(CYCLES)
+      .ISSUE_CYCLES(CYCLES),
+      .VALUE_W     (BUCKET_W)
   ) u_state (
       .i_clk   (clk),
       .i_rst_n (fwd_rst_n),

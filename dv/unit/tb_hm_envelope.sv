@@ -231,6 +231,22 @@ module tb_hm_envelope;
     cp_distance: coverpoint distance {bins near[] = {[1 : OUT_DELAY - IN_DELAY + 2]};}
   endgroup
 
+  // Outcomes at the ports
+  for (genvar k = 0; k < ENV_RANKS; k++) begin : g_cover_lane
+    c_latch_set :
+    cover property (@(posedge clk) rst_n && latch_set[k]);
+  end
+  c_green :
+  cover property (@(posedge clk) mtr_valid && mtr_out.metered && mtr_out.color == COLOR_GREEN);
+  c_yellow :
+  cover property (@(posedge clk) mtr_valid && mtr_out.metered && mtr_out.color == COLOR_YELLOW);
+  c_red :
+  cover property (@(posedge clk) mtr_valid && mtr_out.metered && mtr_out.color == COLOR_RED);
+  c_ecc_drop :
+  cover property (@(posedge clk) mtr_valid && mtr_out.ecc_err);
+  c_refused :
+  cover property (@(posedge clk) rsp.valid && rsp.err == CERR_RANGE);
+
   cg_color cov_color = new();
   cg_update cov_update = new();
   cg_saturation cov_saturation = new();
