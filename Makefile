@@ -81,7 +81,8 @@ FORMAL_TASKS += hm_seqrec.prove hm_seqrec.step hm_seqrec.fwd hm_seqrec.bmc hm_se
 FORMAL_TASKS += hm_ats.fwd hm_ats.time hm_ats.step hm_ats.lemmas_max hm_ats.lemmas_bound hm_ats.lemmas_floor \
   hm_ats.lemmas_res hm_ats.lemmas_ceil hm_ats.cover
 FORMAL_TASKS += hm_envelope.bucket hm_envelope.sat_stage hm_envelope.sat_stage_products \
-  hm_envelope.saturation_cover hm_envelope.fwd_time hm_envelope.fwd_c4 hm_envelope.fwd_e1
+  hm_envelope.saturation_cover hm_envelope.fwd_time hm_envelope.fwd_c4 hm_envelope.fwd_c3 hm_envelope.fwd_c2 \
+  hm_envelope.fwd_c1 hm_envelope.fwd_e4 hm_envelope.fwd_e3 hm_envelope.fwd_e2 hm_envelope.fwd_e1
 
 # The slowest tasks start first, so that none of them is left to run alone
 # at the end of make ci

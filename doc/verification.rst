@@ -2174,6 +2174,17 @@ of the unit testbench:
 - The tick count follows the specification and the late copy that the step
   uses is the count 29 cycles before (unbounded, for every divider from 95).
 
+Envelopes, against references written in the wrappers:
+
+- The bucket stage computes the per-stage rules of the specification for
+  every legal input (unbounded).
+- Saturating the elapsed time, the products and the sums changes no bucket:
+  the lemmas of each step of the argument, at full width (unbounded). The
+  whole update computed both ways runs in simulation only.
+- With two envelopes, every op reads at the time stage and at each bucket
+  stage what the previous op on its envelope left, with every older op in
+  flight (bounded, with the bucket results and time steps cut free).
+
 The descriptors in the ingress proof carry only their acceptance number and
 port. The other fields are zero and the local time is tied to zero, because no
 property above depends on them. Every proof above starts in reset and leaves
