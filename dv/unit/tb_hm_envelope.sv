@@ -1258,7 +1258,7 @@ module tb_hm_envelope;
       case (round % 5)
         0: meter_commit(ENV_RANKS * e + $urandom_range(3), member_cfg(), 1'b0);
         1: meter_commit(ENV_RANKS * e + $urandom_range(3), member_cfg(), 1'b1);
-        2: env_commit(e, rand_env(), 1'b1, round % 2);
+        2: env_commit(e, rand_env(), 1'b1, (round / 5) % 2);
         3: env_commit(e, rand_env(), 1'b0);
         default: env_commit(e, rand_env(), 1'b1);
       endcase
@@ -1269,6 +1269,7 @@ module tb_hm_envelope;
     end
     // Refused commits: an RFC 2698 member, a rate below 1 kb/s
     env_commit(2, open_env(1'b0), 1'b0);
+    env_commit(2, open_env(1'b1), 1'b0);
     meter_commit(8, plain_cfg(999, 100, 0, 0, 1'b0));
     meter_commit(9, plain_cfg(1000, 100, 2000, 100, 1'b0));
     row[0] = plain_cfg(1000, 100, 0, 0, 1'b0);
@@ -1285,6 +1286,10 @@ module tb_hm_envelope;
     wait_cmd();
     read_state(2);
     // A CBS cut that clamps
+    env_commit(0, open_env(1'b0), 1'b1, 1'b1);
+    frame(1, 1000);
+    env_commit(0, rand_env(), 1'b1, 1'b1);
+    frame(2, 1000);
     meter_commit(0, plain_cfg(64'd1_000_000_000, 100_000, 64'd1_000_000, 100_000, 1'b1), 1'b1);
     frame(0, 100);
     meter_commit(0, plain_cfg(64'd1_000_000_000, 1_000, 64'd1_000_000, 500, 1'b1));
