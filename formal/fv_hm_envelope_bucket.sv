@@ -44,6 +44,7 @@ module fv_hm_envelope_bucket
       .i_fill      (i_fill),
       .i_hold      (i_hold),
       .i_fresh     (i_fresh),
+      .i_check     (1'b1),
       .o_bucket    (bucket),
       .o_ovf       (ovf),
       .o_next_offer(next_offer),
