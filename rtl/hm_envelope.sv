@@ -600,7 +600,10 @@ module hm_envelope
   always_comb begin
     cfg_evt_nxt = '0;
     st_evt_nxt  = '0;
-    if (st || (kind inside {ENV_KIND_CFG_READ, ENV_KIND_CFG_COMMIT})) begin
+    // The envelope row counts for the ops that use it, which a state read
+    // and a reset do not
+    if ((st && (kind inside {ENV_KIND_DESC, ENV_KIND_MTR_COMMIT}))
+        || (kind inside {ENV_KIND_CFG_READ, ENV_KIND_CFG_COMMIT, ENV_KIND_SCRUB})) begin
       cfg_evt_nxt.corr = env_cfg_corr;
       cfg_evt_nxt.uncorr = env_cfg_uncorr;
       cfg_evt_nxt.tbl = TBL_ENV_CFG;
