@@ -8,6 +8,7 @@ class hm_ref_meter;
   localparam longint unsigned REBASE_SPAN = 64'd1 << REBASE_LOG2;
   localparam longint unsigned LATCH_NONE = '1;
   localparam int unsigned LATCH_STAGE = ST_ENV_FIRST;  // standalone test and set
+  localparam int unsigned DROP_REACH = ENV_RANKS;  // farthest red frame a clear can drop
 
   int unsigned num_meters;
   meter_cfg_t cfg_q[];
@@ -16,6 +17,19 @@ class hm_ref_meter;
   longint unsigned t_last_q[];
   longint unsigned latch_at[];  // cycle in which the set reaches later ops, LATCH_NONE when clear
   longint unsigned op_cycle;  // dispatch cycle of the op being applied
+
+  // Sets that a later clear may still drop, and the drops by lane (member k,
+  // or ENV_RANKS for a meter outside an enabled group) and distance from the
+  // red frame's dispatch to the clear's
+  typedef struct {
+    int unsigned     meter;
+    longint unsigned disp;
+    longint unsigned at;
+    bit              raised;  // found the latch clear
+  } latch_set_t;
+  latch_set_t latch_sets[$];
+  int unsigned dropped_raises;
+  longint unsigned sets_dropped[ENV_RANKS+1][DROP_REACH+1];
 
   // GREEN-BYTES BOUND
   // One epoch per meter, restarted by a commit, a rebase and an ECC restart
@@ -42,6 +56,7 @@ class hm_ref_meter;
     t_last_q = new[meters];
     latch_at = new[meters];
     op_cycle = 0;
+    foreach (sets_dropped[i, j]) sets_dropped[i][j] = 0;
     bound_open = new[meters];
     bound_t0 = new[meters];
     bound_green = new[meters];
@@ -198,21 +213,47 @@ class hm_ref_meter;
   // MARK-ALL-RED LATCH
   // A red frame dispatched in cycle a with its decision in stage s reaches
   // an op dispatched in cycle b that tests the latch in stage u when
-  // a + s < b + u. A clear drops every set of an op dispatched before it.
+  // a + s < b + u. Ops are applied in dispatch order, so a clear removes
+  // every set of an op dispatched before it: those that land before the
+  // clear acts are cleared by it and the others are dropped.
   function bit latched(int unsigned m, int unsigned stage);
     return latch_at[m] != LATCH_NONE && latch_at[m] < op_cycle + stage;
   endfunction
 
-  // Returns whether the latch went from clear to set
+  // Returns whether the set found the latch clear. A clear dispatched later
+  // may still drop it, and then the interrupt it raised is taken back.
   function bit set_latch(int unsigned m, int unsigned stage);
     bit was_clear;
     was_clear = latch_at[m] == LATCH_NONE;
     if (was_clear || op_cycle + stage < latch_at[m]) latch_at[m] = op_cycle + stage;
+    prune_sets();
+    latch_sets.push_back('{m, op_cycle, op_cycle + stage, was_clear});
     return was_clear;
   endfunction
 
-  function void clear_latch(int unsigned m);
+  // Clear acting in cycle op_cycle + stage. Leaves in dropped_raises how
+  // many of the sets it drops had found the latch clear.
+  function void clear_latch(int unsigned m, int unsigned stage = LATCH_STAGE,
+                            int unsigned lane = ENV_RANKS);
+    longint unsigned distance;
+    dropped_raises = 0;
+    prune_sets();
+    for (int i = latch_sets.size() - 1; i >= 0; i--) begin
+      if (latch_sets[i].meter == m && latch_sets[i].at >= op_cycle + stage) begin
+        distance = op_cycle - latch_sets[i].disp;
+        if (distance <= DROP_REACH) sets_dropped[lane][distance]++;
+        dropped_raises += latch_sets[i].raised;
+        latch_sets.delete(i);
+      end
+    end
     latch_at[m] = LATCH_NONE;
+  endfunction
+
+  // A set that lands before any clear dispatched from now on can act stays
+  protected function void prune_sets();
+    while (latch_sets.size() > 0 && latch_sets[0].at < op_cycle + LATCH_STAGE) begin
+      void'(latch_sets.pop_front());
+    end
   endfunction
 
   // A lost state row restarts empty. A restart no earlier than the last

@@ -2,6 +2,7 @@ class hm_ref_psfp;
 
   localparam longint unsigned NS_PER_S = 64'd1_000_000_000;
   localparam longint unsigned NB_PER_BYTE = 64'd8_000_000_000;
+  localparam int unsigned CLEAR_REACH = 3;
 
   int unsigned                streams;
   int unsigned                sid_rows;
@@ -31,6 +32,22 @@ class hm_ref_psfp;
   longint unsigned            red_cycle       [];
   bit                         red_valid       [];
   bit                         red_member      [];
+
+  // Sets that raised IRQ_MARK_RED since the host last cleared it, less
+  // those that a clear dropped
+  int unsigned                mark_red_raises;
+
+  // Colored frames of the last few cycles, and the frames that a clear of
+  // their latch found 1 to CLEAR_REACH cycles before it, by lane (member k,
+  // or ENV_RANKS outside an enabled group), distance and whether latched
+  typedef struct {
+    int unsigned     meter;
+    longint unsigned disp;
+    bit              latched;
+  } recent_frame_t;
+  recent_frame_t              recent_frames   [$];
+  longint unsigned            last_clear_cycle;
+  longint unsigned            clear_behind    [ENV_RANKS+1][CLEAR_REACH+1][2];
 
   // Registers
   logic         [NUM_IRQ-1:0] int_status;
@@ -88,6 +105,21 @@ class hm_ref_psfp;
     red_cycle = new[meters];
     red_valid = new[meters];
     red_member = new[meters];
+    mark_red_raises = 0;
+    recent_frames.delete();
+    last_clear_cycle = 0;
+    foreach (clear_behind[i, j, l]) clear_behind[i][j][l] = 0;
+  endfunction
+
+  // Host write of INT_STATUS, one to clear
+  function void int_status_write(logic [NUM_IRQ-1:0] mask);
+    int_status &= ~mask;
+    if (mask[IRQ_MARK_RED]) mark_red_raises = 0;
+  endfunction
+
+  function void mark_red_raise();
+    int_status[IRQ_MARK_RED] = 1;
+    mark_red_raises++;
   endfunction
 
   // A copy that runs on independently of this model
@@ -317,8 +349,11 @@ class hm_ref_psfp;
       meter.frame(fcfg.meter_id, t, range_ok, filter_pass && gate_pass, d.length, d.dei, color,
                   colored, meter_drop, latch_set);
       if (latch_set) begin
-        int_status[IRQ_MARK_RED] = 1;
+        mark_red_raise();
         red_seen(fcfg.meter_id, 0);
+      end
+      if (colored) begin
+        frame_seen(fcfg.meter_id, meter.latched(fcfg.meter_id, hm_ref_meter::LATCH_STAGE));
       end
     end
     if (fcfg.meter_valid) begin
@@ -403,13 +438,44 @@ class hm_ref_psfp;
     if (red && rows[k].mark_red_en) begin
       env.count(hm_ref_env::OUT_LATCH_SET, k);
       if (meter.set_latch(m, ST_ENV_FIRST + ENV_RANKS + k)) begin
-        int_status[IRQ_MARK_RED] = 1;
+        mark_red_raise();
         red_seen(m, 1);
       end
     end
+    if (colorable) frame_seen(m, latched);
     colored = colorable;
     drop = color == COLOR_RED || (color == COLOR_YELLOW && rows[k].drop_yellow);
     return 1;
+  endfunction
+
+  function void frame_seen(int unsigned m, bit latched);
+    while (recent_frames.size() > 0 && recent_frames[0].disp + CLEAR_REACH < op_cycle) begin
+      void'(recent_frames.pop_front());
+    end
+    recent_frames.push_back('{m, op_cycle, latched});
+  endfunction
+
+  // A clear acts in the test stage of its meter, so that ops dispatched
+  // before it test the latch before it acts. Sets that land in or after
+  // that cycle are dropped.
+  function void latch_clear(int unsigned m);
+    int unsigned     lane;
+    longint unsigned distance;
+    lane = env.enable[m/ENV_RANKS] ? m % ENV_RANKS : ENV_RANKS;
+    last_clear_cycle = op_cycle;
+    foreach (recent_frames[i]) begin
+      distance = op_cycle - recent_frames[i].disp;
+      if (recent_frames[i].meter == m && distance >= 1 && distance <= CLEAR_REACH) begin
+        clear_behind[lane][distance][recent_frames[i].latched]++;
+      end
+    end
+    meter.clear_latch(m, ST_ENV_FIRST + (lane < ENV_RANKS ? lane : 0), lane);
+    if (meter.dropped_raises > 0) begin
+      mark_red_raises = mark_red_raises > meter.dropped_raises ?
+          mark_red_raises - meter.dropped_raises : 0;
+      if (mark_red_raises == 0) int_status[IRQ_MARK_RED] = 0;
+    end
+    red_valid[m] = 0;
   endfunction
 
   function void red_seen(int unsigned m, bit member);
@@ -736,8 +802,7 @@ class hm_ref_psfp;
             rdata = DATA_W'({meter.latched(c.index, hm_ref_meter::LATCH_STAGE), meter.state(c.index)});
             rdata_valid = 1;
           end else begin
-            meter.clear_latch(c.index);
-            red_valid[c.index] = 0;
+            latch_clear(c.index);
           end
         end
         TBL_GATE_ADMIN, TBL_GATE_OPER: begin

@@ -17,6 +17,9 @@ task automatic env_test(string name);
     `ifdef TB_TEST_env_mark_red
     "env_mark_red":           fork test_env_mark_red(); join
     `endif
+    `ifdef TB_TEST_env_mark_red_clear
+    "env_mark_red_clear":     fork test_env_mark_red_clear(); join
+    `endif
     `ifdef TB_TEST_env_ptp_step
     "env_ptp_step":           fork test_env_ptp_step(); join
     `endif
@@ -421,6 +424,153 @@ task automatic test_env_mark_red();
           "no standalone frame within 8 cycles of a red member frame missed the latch");
     check(across_latched > 0,
           "no standalone frame within 8 cycles of a red member frame saw the latch");
+  end
+endtask
+
+// CLEARS OF A MEMBER LATCH
+// A clear of member k acts in its test stage, k cycles later than on a
+// standalone meter. Envelope 25 gives each member a committed bucket of
+// 1,000 octets and no excess bucket, so a 1,500-octet frame is red and
+// minimum frames are green. In the first rounds of each member the latch is
+// set and a flood of minimum frames on the member meets the clear, so frames
+// dispatched 1 to 3 cycles before it are latched and those after it are
+// colored on their buckets. In the later rounds the latch is clear and a
+// lone red frame is aimed at 1 to 4 cycles before a clear, so its set lands
+// in or after the cycle in which the clear acts and is dropped. A minimum
+// frame after the clear must then be green, and the red frame raises no
+// IRQ_MARK_RED.
+localparam int unsigned CLEAR_ENV = 25;
+localparam int unsigned CLEAR_FLOOD_ROUNDS = 6;
+localparam int unsigned CLEAR_AIM_ROUNDS = 40;
+localparam int unsigned CLEAR_DROP_REACH = 4;
+
+task automatic env_mark_red_irq_check(string what);
+  logic [31:0] status;
+  reg_read(REG_INT_STATUS, status);
+  checks++;
+  check(status[IRQ_MARK_RED] == model.int_status[IRQ_MARK_RED], $sformatf(
+        "%s: IRQ_MARK_RED %0d, expected %0d",
+        what,
+        status[IRQ_MARK_RED],
+        model.int_status[IRQ_MARK_RED]
+        ));
+  reg_write(REG_INT_STATUS, 32'(1) << IRQ_MARK_RED);
+endtask
+
+// Clear of the latch of meter m, flooded by minimum frames on that meter
+task automatic env_clear_in_flood(int unsigned m);
+  foreach (flood_stream[p]) flood_stream[p] = p < 10 ? int'(m) : -1;
+  flood_start(MIN_FRAME);
+  run_cycles(60 + $urandom_range(20));
+  simple_cmd(CMD_CLEAR, TBL_METER_ST, m, '0, 0, CERR_NONE);
+  run_cycles(40);
+  flood_stop();
+endtask
+
+// A red frame on meter m whose dispatch leads the clear's by target cycles
+// when the clear's latency exceeds the frame's by lead cycles. Returns the
+// distance seen and the lead measured.
+task automatic env_clear_aimed(int unsigned m, int target, inout int lead, output int distance);
+  desc_t           d;
+  int              offset;
+  longint unsigned send_cycle;
+  longint unsigned issue_cycle;
+  d = stream_desc(m, 1);
+  d.length = 1_500;
+  offset = lead - target + $urandom_range(2) - 1;
+  if (offset >= 0) begin
+    issue_cycle = cycle;
+    send_cycle  = cycle + offset;
+    fork
+      begin
+        run_cycles(offset);
+        send(0, d, ptp_now(), 0);
+      end
+    join_none
+    simple_cmd(CMD_CLEAR, TBL_METER_ST, m, '0, 0, CERR_NONE);
+  end else begin
+    send_cycle = cycle;
+    send(0, d, ptp_now(), 0);
+    run_cycles(-offset);
+    issue_cycle = cycle;
+    simple_cmd(CMD_CLEAR, TBL_METER_ST, m, '0, 0, CERR_NONE);
+  end
+  drain();
+  distance = int'(longint'(model.last_clear_cycle) - longint'(model.red_cycle[m]));
+  lead = int'((longint'(model.last_clear_cycle) - longint'(issue_cycle)) -
+              (longint'(model.red_cycle[m]) - longint'(send_cycle)));
+endtask
+
+task automatic test_env_mark_red_clear();
+  meter_cfg_t      row;
+  env_cfg_t        caps;
+  desc_t           d;
+  int              lead;
+  int              distance;
+  int              target;
+  int              rounds;
+  bit              covered;
+  int unsigned     m;
+  longint unsigned seen     [CLEAR_DROP_REACH+1];
+  start_block();
+  row = mef_row(1 * MBPS, 1_000, 0, 0);
+  row.mark_red_en = 1;
+  caps = env_row(0, 1 * MBPS, 0);
+  for (int k = 0; k < ENV_RANKS; k++) env_member_setup(CLEAR_ENV, k, row);
+  env_commit(CLEAR_ENV, caps, 1, 0);
+  lead = 10;
+
+  for (int k = 0; k < ENV_RANKS; k++) begin
+    m = 4 * CLEAR_ENV + k;
+
+    // Latched frames just before the clear
+    for (int round = 0; round < CLEAR_FLOOD_ROUNDS; round++) begin
+      meter_commit(m, row, 1);
+      d = stream_desc(m, 1);
+      d.length = 1_500;
+      send(0, d, ptp_now(), 0);
+      drain();
+      check(model.meter.latch(m), $sformatf("latch of meter %0d not set before the flood", m));
+      env_clear_in_flood(m);
+      meter_state_check(m);
+      env_mark_red_irq_check($sformatf("flood on member %0d", k));
+    end
+
+    // Red frames whose set the clear drops
+    foreach (seen[i]) seen[i] = 0;
+    rounds = 0;
+    do begin
+      target = 1 + rounds % CLEAR_DROP_REACH;
+      simple_cmd(CMD_CLEAR, TBL_METER_ST, m, '0, 0, CERR_NONE);
+      meter_commit(m, row, 1);
+      env_mark_red_irq_check($sformatf("before the aimed clear on member %0d", k));
+      env_clear_aimed(m, target, lead, distance);
+      if (distance >= 1 && distance <= CLEAR_DROP_REACH) seen[distance]++;
+      meter_state_check(m);
+      send(0, stream_desc(m, 1), ptp_now(), 0);
+      drain();
+      env_mark_red_irq_check($sformatf(
+                             "red frame %0d cycles before a clear on member %0d", distance, k));
+      rounds++;
+      covered = 1;
+      for (int i = 1; i <= CLEAR_DROP_REACH; i++) covered &= seen[i] > 0;
+    end while (!covered && rounds < CLEAR_AIM_ROUNDS);
+    $display("MEASURE %s member %0d aimed_rounds=%0d lead=%0d", test_name, k, rounds, lead);
+  end
+  env_group_check(CLEAR_ENV);
+
+  for (int k = 0; k < ENV_RANKS; k++) begin
+    for (int i = 1; i <= hm_ref_psfp::CLEAR_REACH; i++) begin
+      check(model.clear_behind[k][i][1] > 0, $sformatf(
+            "no latched frame of member %0d dispatched %0d cycles before a clear", k, i));
+    end
+    for (int i = 1; i <= CLEAR_DROP_REACH; i++) begin
+      check(model.meter.sets_dropped[k][i] > 0, $sformatf(
+            "no set of member %0d dropped by a clear %0d cycles after its red frame", k, i));
+      $display("MEASURE %s member %0d distance %0d latched_before=%0d dropped=%0d", test_name, k,
+               i, i <= hm_ref_psfp::CLEAR_REACH ? model.clear_behind[k][i][1] : 0,
+               model.meter.sets_dropped[k][i]);
+    end
   end
 endtask
 

@@ -114,7 +114,7 @@ task automatic host_write_reg(input logic [15:0] addr, input logic [31:0] data, 
   if (lost) return;
   check(resp == RESP_OKAY, $sformatf("write of 0x%04h answered %0d", addr, resp));
   if (addr == REG_INT_ENABLE) model.int_enable = data[NUM_IRQ-1:0];
-  if (addr == REG_INT_STATUS) model.int_status &= ~data[NUM_IRQ-1:0];
+  if (addr == REG_INT_STATUS) model.int_status_write(data[NUM_IRQ-1:0]);
   if (addr == REG_ECC_INJECT) model.ecc_inject = data[1:0];
 endtask
 

@@ -87,6 +87,7 @@
 `define TB_TEST_env_exact_bucket
 `define TB_TEST_env_commit_traffic
 `define TB_TEST_env_mark_red
+`define TB_TEST_env_mark_red_clear
 `define TB_TEST_env_ptp_step
 `define TB_TEST_env_zero_octet
 `define TB_TEST_env_sweep
