@@ -49,6 +49,15 @@ class hm_ref_psfp;
   longint unsigned            last_clear_cycle;
   longint unsigned            clear_behind    [ENV_RANKS+1][CLEAR_REACH+1][2];
 
+  // ECC errors found in meter and envelope rows, and the rows with a
+  // correctable error (the uncorrectable ones are the poison bits)
+  int unsigned                ecc_corr;
+  int unsigned                ecc_uncorr;
+  bit                         meter_cfg_single[];
+  bit                         meter_st_single [];
+  bit                         env_cfg_single  [];
+  bit                         env_st_single   [];
+
   // Registers
   logic         [NUM_IRQ-1:0] int_status;
   logic         [NUM_IRQ-1:0] int_enable;
@@ -109,6 +118,12 @@ class hm_ref_psfp;
     recent_frames.delete();
     last_clear_cycle = 0;
     foreach (clear_behind[i, j, l]) clear_behind[i][j][l] = 0;
+    ecc_corr = 0;
+    ecc_uncorr = 0;
+    meter_cfg_single = new[meters];
+    meter_st_single = new[meters];
+    env_cfg_single = new[meters / ENV_RANKS];
+    env_st_single = new[meters / ENV_RANKS];
   endfunction
 
   // Host write of INT_STATUS, one to clear
@@ -288,6 +303,7 @@ class hm_ref_psfp;
     fcfg = filter.cfg[f];
     ats_named = fcfg.ats_valid;
     ats_named_id = fcfg.ats_id;
+    if (fcfg.meter_valid) ecc_meter_op(fcfg.meter_id, 1);
     if (fcfg.meter_valid && meter_restart(fcfg.meter_id, t_local)) begin
       if (env.enable[fcfg.meter_id/ENV_RANKS]) begin
         void'(member_frame(fcfg.meter_id, t, range_ok, t_local, 0, d, color, colored, meter_drop,
@@ -381,6 +397,52 @@ class hm_ref_psfp;
     meter_st_poison[m] = 0;
     meter.ecc_reinit(m, t_local + (64'd1 << 10));
     return 1;
+  endfunction
+
+  // ECC COUNTS
+  // An op counts every bad row it reads from the RAM, once. Configuration
+  // rows keep their error until a commit or a scrub rewrites them. A state
+  // row is written back with a good code by the op that reads it, so later
+  // ops count it no more.
+  function void ecc_found(bit single, bit uncorr);
+    if (uncorr) ecc_uncorr++;
+    else if (single) ecc_corr++;
+  endfunction
+
+  function void ecc_meter_st(int unsigned m);
+    ecc_found(meter_st_single[m], meter_st_poison[m]);
+    meter_st_single[m] = 0;
+  endfunction
+
+  function void ecc_env_st(int unsigned e, bit rewrite);
+    ecc_found(env_st_single[e], env.st_poison[e]);
+    if (rewrite) env_st_single[e] = 0;
+  endfunction
+
+  function void ecc_members(int unsigned e);
+    for (int k = 0; k < ENV_RANKS; k++) begin
+      ecc_found(meter_cfg_single[e*ENV_RANKS+k], meter_cfg_poison[e*ENV_RANKS+k]);
+    end
+  endfunction
+
+  // A descriptor or an accepted meter commit. On a member of an enabled
+  // group it reads the four member rows, the envelope row and the state
+  // row, and the meter state row of its own meter. A descriptor that finds
+  // a group row lost leaves the envelope state row as it is.
+  function void ecc_meter_op(int unsigned m, bit descriptor);
+    int unsigned e;
+    bit          any_lost;
+    e = m / ENV_RANKS;
+    if (env.enable[e]) begin
+      any_lost = env.cfg_poison[e];
+      for (int k = 0; k < ENV_RANKS; k++) any_lost |= meter_cfg_poison[e*ENV_RANKS+k];
+      ecc_members(e);
+      ecc_found(env_cfg_single[e], env.cfg_poison[e]);
+      ecc_env_st(e, !(descriptor && any_lost));
+    end else begin
+      ecc_found(meter_cfg_single[m], meter_cfg_poison[m]);
+    end
+    ecc_meter_st(m);
   endfunction
 
   // ENVELOPES
@@ -530,6 +592,7 @@ class hm_ref_psfp;
     rdata_valid = 0;
     if (c.tbl == TBL_ENV_CFG) begin
       e = c.index;
+      ecc_found(env_cfg_single[e], env.cfg_poison[e]);
       if (c.op == CMD_READ) begin
         rdata_valid = env.read_cfg(e, rdata);
         return CERR_NONE;
@@ -537,24 +600,31 @@ class hm_ref_psfp;
       enable_bit = c.wdata[$bits(env_cfg_t)];
       group_rows(e, rows, lost, any_lost);
       if (enable_bit) begin
+        ecc_members(e);
         for (int k = 0; k < ENV_RANKS; k++) begin
           if (lost[k] || !hm_ref_env::member_ok(rows[k])) begin
+            ecc_env_st(e, 0);
             env.count(hm_ref_env::OUT_REFUSED);
             return CERR_RANGE;
           end
         end
+        ecc_env_st(e, 1);
       end
       env.commit_row(e, env_cfg_t'(c.wdata[$bits(env_cfg_t)-1:0]), enable_bit,
                      c.wdata[COMMIT_REFILL_BIT], double_inject(), t_local, rows);
+      env_cfg_single[e] = single_inject();
       return CERR_NONE;
     end
 
     e = c.index / 2;
+    ecc_env_st(e, 1);
     if (c.op == CMD_READ) begin
       rdata_valid = env.read_state(e, c.index % 2, t_local, rdata);
     end else begin
+      ecc_members(e);
       group_rows(e, rows, lost, any_lost);
       env.reset_state(e, t_local, rows, lost, double_inject());
+      env_st_single[e] = single_inject();
     end
     return CERR_NONE;
   endfunction
@@ -583,6 +653,8 @@ class hm_ref_psfp;
   function void sweep_visit(int unsigned row, longint unsigned t_local,
                             logic [TICK_W-1:0] tick);
     if (row < meters) begin
+      ecc_found(meter_cfg_single[row], meter_cfg_poison[row]);
+      ecc_meter_st(row);
       void'(meter_restart(row, t_local));
       meter.refresh(row, t_local - (64'd1 << REFRESH_LAG_LOG2));
     end
@@ -591,10 +663,21 @@ class hm_ref_psfp;
     ats.visit(row);
   endfunction
 
-  // A scrub that finds a lost envelope state row restarts it
+  // A scrub restarts a lost state row and writes back a corrected
+  // configuration row
   function void scrub(int unsigned row, logic [TICK_W-1:0] tick);
-    if (row < env.envelopes) void'(env.restart_if_lost(row, op_local));
-    if (row < meters) void'(meter_restart(row, op_local));
+    if (row < env.envelopes) begin
+      ecc_found(env_cfg_single[row], env.cfg_poison[row]);
+      env_cfg_single[row] = 0;
+      ecc_env_st(row, 1);
+      void'(env.restart_if_lost(row, op_local));
+    end
+    if (row < meters) begin
+      ecc_found(meter_cfg_single[row], meter_cfg_poison[row]);
+      meter_cfg_single[row] = 0;
+      ecc_meter_st(row);
+      void'(meter_restart(row, op_local));
+    end
     seq.scrub(row, tick);
     ats.scrub(row);
   endfunction
@@ -777,6 +860,7 @@ class hm_ref_psfp;
         end
         TBL_METER_CFG: begin
           if (c.op == CMD_READ) begin
+            ecc_found(meter_cfg_single[c.index], meter_cfg_poison[c.index]);
             rdata = DATA_W'(meter.cfg(c.index));
             rdata_valid = !meter_cfg_poison[c.index];
           end else begin
@@ -787,16 +871,20 @@ class hm_ref_psfp;
               err = CERR_RANGE;
               env.count(hm_ref_env::OUT_REFUSED);
             end else begin
+              ecc_meter_op(c.index, 0);
               void'(meter_restart(c.index, t_local));
               if (env.enable[c.index/ENV_RANKS]) env_member_commit(c, mcfg, t_local);
               meter.commit(c.index, mcfg, c.wdata[COMMIT_REFILL_BIT],
                            t_local - (1 << REFRESH_LAG_LOG2), meter_cfg_poison[c.index]);
               meter_cfg_poison[c.index] = double_inject();
               meter_st_poison[c.index] = double_inject();
+              meter_cfg_single[c.index] = single_inject();
+              meter_st_single[c.index] = single_inject();
             end
           end
         end
         TBL_METER_ST: begin
+          ecc_meter_st(c.index);
           void'(meter_restart(c.index, t_local));
           if (c.op == CMD_READ) begin
             rdata = DATA_W'({meter.latched(c.index, hm_ref_meter::LATCH_STAGE), meter.state(c.index)});
