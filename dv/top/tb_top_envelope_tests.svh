@@ -696,9 +696,18 @@ endtask
 // Single and double errors in the envelope row, the envelope state and each
 // bank of the meter configuration, found by frames on the members. Commits
 // go to the group while a row is lost. The envelope row of the disabled
-// group 49 is lost, and its meters go on metering.
+// group 49 is lost, and its meters go on metering. Both error counters are
+// compared with the model after every step.
 task automatic env_ecc_burst(int unsigned e, int unsigned frames);
   for (int i = 0; i < frames; i++) send(i % NUM_PORTS, env_desc(e, i % ENV_RANKS), ptp_now(), 200);
+  drain();
+endtask
+
+// Frames on every member of group e but member k
+task automatic env_ecc_burst_others(int unsigned e, int unsigned k, int unsigned frames);
+  for (int i = 0; i < frames; i++) begin
+    send(i % NUM_PORTS, env_desc(e, (k + 1 + i % (ENV_RANKS - 1)) % ENV_RANKS), ptp_now(), 200);
+  end
   drain();
 endtask
 
@@ -721,11 +730,100 @@ task automatic env_ecc_last(bit uncorr, table_e tbl, int unsigned index, string 
       ));
 endtask
 
+// ERROR COUNTS
+// The model counts the errors of the meter and envelope rows that each op
+// reads. No other table has an error in these tests.
+int unsigned env_corr_model;
+int unsigned env_uncorr_model;
+
+task automatic env_ecc_count_start();
+  ecc_counts(corr_seen, uncorr_seen);
+  env_corr_model   = model.ecc_corr;
+  env_uncorr_model = model.ecc_uncorr;
+endtask
+
+task automatic env_ecc_count(string what, int unsigned corr_min = 0, int unsigned uncorr_min = 0);
+  int unsigned corr;
+  int unsigned uncorr;
+  corr   = model.ecc_corr - env_corr_model;
+  uncorr = model.ecc_uncorr - env_uncorr_model;
+  check(corr >= corr_min && uncorr >= uncorr_min, $sformatf(
+        "%s: the model counts %0d and %0d errors, the case needs at least %0d and %0d",
+        what,
+        corr,
+        uncorr,
+        corr_min,
+        uncorr_min
+        ));
+  ecc_expect(corr, uncorr, what);
+  env_corr_model   = model.ecc_corr;
+  env_uncorr_model = model.ecc_uncorr;
+endtask
+
+// ERRORS IN ANOTHER MEMBER ROW
+// Member 1 of group 2 holds a bad row while descriptors and commits on the
+// other members, a reset and an enabling commit read it with the group's
+// other rows.
+localparam int unsigned ECC_OTHER_ENV = 2;
+localparam int unsigned ECC_OTHER_MEMBER = 1;
+localparam int unsigned ECC_OTHER_FRAMES = 18;
+
+task automatic env_ecc_other_member(meter_cfg_t rows[ENV_RANKS], env_cfg_t row);
+  int unsigned e;
+  int unsigned bad;
+  int unsigned other;
+  bit          uncorr;
+  string       kind;
+  e = ECC_OTHER_ENV;
+  bad = 4 * e + ECC_OTHER_MEMBER;
+  other = 4 * e + (ECC_OTHER_MEMBER + 2) % ENV_RANKS;
+  env_group_setup(e, rows, row);
+  env_ecc_count("clean group 2");
+  for (int pass = 0; pass < 2; pass++) begin
+    uncorr = pass == 1;
+    kind   = uncorr ? "double-bit" : "single-bit";
+    inject(uncorr ? INJECT_DOUBLE : INJECT_SINGLE);
+    meter_commit(bad, rows[ECC_OTHER_MEMBER], 0);
+    inject(0);
+    env_ecc_count({kind, " member row written"});
+
+    env_ecc_burst_others(e, ECC_OTHER_MEMBER, ECC_OTHER_FRAMES);
+    env_ecc_last(uncorr, TBL_METER_CFG, bad, {kind, " row of another member, descriptors"});
+    env_ecc_count({kind, " row of another member, descriptors"}, uncorr ? 0 : ECC_OTHER_FRAMES,
+                  uncorr ? ECC_OTHER_FRAMES : 0);
+
+    meter_commit(other, rows[(ECC_OTHER_MEMBER+2)%ENV_RANKS], 0);
+    env_ecc_count({kind, " row of another member, meter commit"}, !uncorr, uncorr);
+
+    env_reset(e);
+    env_ecc_count({kind, " row of another member, reset"}, !uncorr, uncorr);
+    env_state_check(e);
+    env_ecc_count({kind, " row of another member, state read"});
+
+    env_commit(e, row, 0, 0);
+    env_ecc_count({kind, " row of another member, disable"});
+    env_commit(e, row, 1, 0, uncorr ? CERR_RANGE : CERR_NONE);
+    env_ecc_count({kind, " row of another member, enabling commit"}, !uncorr, uncorr);
+    env_ecc_last(uncorr, TBL_METER_CFG, bad, {kind, " row of another member, enabling commit"});
+
+    // Rewritten with a good code, by a commit while the group is disabled
+    // when the row is lost
+    meter_commit(bad, rows[ECC_OTHER_MEMBER], 1);
+    if (uncorr) env_commit(e, row, 1, 0);
+    env_ecc_count({kind, " member row rewritten"});
+    env_ecc_burst(e, ECC_OTHER_FRAMES);
+    env_ecc_count({kind, " member row rewritten, descriptors"});
+    env_group_check(e);
+    env_ecc_count({kind, " member row rewritten, group read"});
+  end
+endtask
+
 task automatic test_env_ecc();
   meter_cfg_t rows[ENV_RANKS];
   env_cfg_t row;
   longint unsigned drops;
   start_block();
+  env_ecc_count_start();
   for (int k = 0; k < ENV_RANKS; k++)
     rows[k] = mef_row(400 * MBPS, 6_000, 400 * MBPS, 6_000, k % 2);
   row = env_row(1, 1 * GBPS, 1 * GBPS);
@@ -735,6 +833,7 @@ task automatic test_env_ecc();
   env_commit(49, row, 0, 0);
   inject(0);
   env_ecc_burst(48, 24);
+  env_ecc_count("set up");
 
   // Envelope row
   inject(INJECT_SINGLE);
@@ -742,21 +841,28 @@ task automatic test_env_ecc();
   inject(0);
   env_ecc_burst(48, 24);
   env_ecc_last(0, TBL_ENV_CFG, 48, "single-bit envelope row");
+  env_ecc_count("single-bit envelope row", 24);
   env_group_check(48);
+  env_ecc_count("single-bit envelope row, group read", 1);
 
   drops = env_outcome(hm_ref_env::OUT_ECC_CFG);
   inject(INJECT_DOUBLE);
   env_commit(48, row, 1, 0);
   inject(0);
+  env_ecc_count("double-bit envelope row written", 1);
   env_ecc_burst(48, 24);
   env_ecc_last(1, TBL_ENV_CFG, 48, "double-bit envelope row");
+  env_ecc_count("double-bit envelope row", 0, 24);
   meter_commit(193, mef_row(800 * MBPS, 3_000, 400 * MBPS, 6_000, 1), 0);
+  env_ecc_count("member commit on a double-bit envelope row", 0, 1);
   env_ecc_burst(48, 12);
   check(env_outcome(hm_ref_env::OUT_ECC_CFG) > drops + 24,
         "frames on a lost envelope row not dropped");
   env_commit(48, row, 1, 1);
+  env_ecc_count("double-bit envelope row, commits", 0, 13);
   env_ecc_burst(48, 24);
   env_group_check(48);
+  env_ecc_count("envelope row rewritten");
 
   // Envelope state
   inject(INJECT_SINGLE);
@@ -764,20 +870,24 @@ task automatic test_env_ecc();
   inject(0);
   env_ecc_burst(48, 12);
   env_ecc_last(0, TBL_ENV_ST, 48, "single-bit envelope state");
+  env_ecc_count("single-bit envelope state", 1);
   env_group_check(48);
   inject(INJECT_DOUBLE);
   env_reset(48);
   inject(0);
   env_ecc_burst(48, 12);
   env_ecc_last(1, TBL_ENV_ST, 48, "double-bit envelope state");
+  env_ecc_count("double-bit envelope state", 0, 1);
   env_group_check(48);
   inject(INJECT_DOUBLE);
   env_reset(48);
   inject(0);
   env_state_check(48, 1);
   env_ecc_last(1, TBL_ENV_ST, 48, "read of a double-bit envelope state");
+  env_ecc_count("read of a double-bit envelope state", 0, 1);
   env_ecc_burst(48, 12);
   env_group_check(48);
+  env_ecc_count("envelope state rewritten");
 
   // Each bank of the meter configuration
   for (int k = 0; k < ENV_RANKS; k++) begin
@@ -786,6 +896,7 @@ task automatic test_env_ecc();
     inject(0);
     env_ecc_burst(48, 12);
     env_ecc_last(0, TBL_METER_CFG, 192 + k, $sformatf("single-bit bank %0d", k));
+    env_ecc_count($sformatf("single-bit bank %0d", k), 12);
 
     drops = env_outcome(hm_ref_env::OUT_ECC_CFG);
     inject(INJECT_DOUBLE);
@@ -793,14 +904,20 @@ task automatic test_env_ecc();
     inject(0);
     env_ecc_burst(48, 12);
     env_ecc_last(1, TBL_METER_CFG, 192 + k, $sformatf("double-bit bank %0d", k));
+    env_ecc_count($sformatf("double-bit bank %0d", k), 1, 12);
     meter_commit(192 + (k + 1) % ENV_RANKS, rows[(k+1)%ENV_RANKS], k % 2);
     env_ecc_burst(48, 12);
     check(env_outcome(hm_ref_env::OUT_ECC_CFG) > drops,
           "frames on a group with a lost member row not dropped");
+    env_ecc_count($sformatf("double-bit bank %0d, commit on member %0d", k, (k + 1) % ENV_RANKS), 0,
+                  13);
     meter_commit(192 + k, rows[k], 1);
     env_ecc_burst(48, 12);
     env_group_check(48);
+    env_ecc_count($sformatf("bank %0d rewritten", k), 0, 1);
   end
+
+  env_ecc_other_member(rows, row);
 
   // Disabled group with a lost envelope row
   for (int p = 0; p < NUM_PORTS; p++) env_traffic_all(p, 49, 1, MIN_FRAME, 1_518, 1_000);
@@ -810,6 +927,7 @@ task automatic test_env_ecc();
     for (int c = 0; c < NUM_METER_CNT; c++) counter_check(TBL_METER_CNT, (196 + k) * 4 + c);
     meter_state_check(196 + k);
   end
+  env_ecc_count("traffic on the disabled group");
   check(model.stats.meter_cnt[196][COLOR_GREEN] > 0, "meter 196 colored no frame green");
   env_require(hm_ref_env::OUT_ECC_STATE, -1, "restart of a lost envelope state row");
   env_require(hm_ref_env::OUT_ECC_CFG, -1, "frame dropped on a lost group row");
