@@ -823,6 +823,12 @@ task automatic test_env_ecc();
   env_cfg_t row;
   longint unsigned drops;
   start_block();
+
+  // The scrubber passes the rows of groups 2, 48 and 49 before any of them
+  // goes bad, and comes back only after the test. A scrub's corrected
+  // write-back lands some cycles after its dispatch, and an op that reads a
+  // bad row in between counts it once more than the model does.
+  while (!scrub_seen || scrub_last <= 4 * 49 + ENV_RANKS) run_cycles(256);
   env_ecc_count_start();
   for (int k = 0; k < ENV_RANKS; k++)
     rows[k] = mef_row(400 * MBPS, 6_000, 400 * MBPS, 6_000, k % 2);
