@@ -15,6 +15,19 @@ Failing tests
   row pairs. With one in four IPv6 all 4,096 are placed. The guaranteed
   capacity of the specification therefore holds up to one in four IPv6
   identities.
+- ``tb_top.env_mark_red_clear`` fails (``make test``, listed in
+  ``dv/known_failing.list``). A clear of the mark-all-red latch of member
+  ``k`` acts in cycle ``disp(C) + 24`` instead of ``disp(C) + 24 + k``, so a
+  frame on member 2 dispatched one cycle before the clear, and frames on
+  member 3 dispatched one and two cycles before it, are colored on their
+  buckets (green) where the latch makes them red. The fix is in ``hm_meter``.
+- ``tb_top.env_ecc`` fails (``make test``, listed in
+  ``dv/known_failing.list``). An op on a member of an enabled group counts
+  the errors of its own member row only, not those of the other three member
+  rows (descriptors, meter commits, ``CMD_RESET`` on ``TBL_ENV_ST`` and the
+  commit of ``TBL_ENV_CFG`` that enables a group). ``CMD_READ`` on
+  ``TBL_ENV_ST`` also counts an error of the envelope row, which that read
+  does not use.
 
 Layout and sign-off
 -------------------
@@ -155,7 +168,16 @@ Verification
   the ATS cover samples keep the first decision of a replayed frame. Only
   the recovery tests require those tallies, and they do not load the ATS
   time.
-- The top-level model does not model ``ECC_CORR_COUNT``,
+- The top-level model counts the errors of the meter and envelope rows only,
+  and only ``tb_top.env_ecc`` compares its count. It takes a row that a
+  scrub corrects as clean for every op dispatched after the scrub, although
+  an op that reads the row before the write-back lands counts it again, so
+  the test keeps its bad rows out of the scrub's reach. Two rules that the
+  specification leaves open are taken as follows and not tested: host reads
+  and clears of ``TBL_METER_ST`` read no configuration row, and a
+  descriptor that finds a group row lost leaves a correctable error of the
+  envelope state row in place.
+- The top-level model does not model ``ECC_CORR_COUNT`` for other tables,
   ``ECC_LAST`` or the write-back of corrected ATS configuration rows, so the
   single-bit cases of ``tb_top.ats_ecc`` check a range of counts, and the
   exact counts rest on ``tb_hm_ats``.
