@@ -67,6 +67,7 @@ module hm_meter
   logic                                   scrub;
   logic                                   color_ok;
   logic                                   clear;
+  logic                                   clear_member;
   logic       [   TIME_W-1:0]             op_time;
   logic       [   TIME_W-1:0]             restart_time;
   logic       [    LEN_W-1:0]             op_len;
@@ -115,6 +116,7 @@ module hm_meter
       .o_dei       (op_dei),
       .o_cmt_cfg   (cmt_cfg),
       .o_cmt_refill(cmt_refill),
+      .o_env_clear (clear_member),
       .o_cmt_cbs_nb(cmt_cbs_nb),
       .o_cmt_ebs_nb(cmt_ebs_nb),
       .o_op        (o_op),
@@ -430,6 +432,7 @@ module hm_meter
       .o_pre_latch (pre_latch),
       .o_pre_lane  (pre_lane),
       .i_bkt_clear (clear_bkt_r),
+      .i_bkt_member(clear_member),
       .i_bkt_meter (meter_r[S_BKT]),
       .i_wb_set    (latch_set),
       .i_wb_meter  (wb_meter),

@@ -16,6 +16,7 @@ module hm_meter_latch
 
     // Bucket stage
     input logic              i_bkt_clear,
+    input logic              i_bkt_member,  // the clear is on a member of an enabled group
     input logic [ADDR_W-1:0] i_bkt_meter,
 
     // Write-back stage
@@ -30,23 +31,65 @@ module hm_meter_latch
     output logic [ENV_RANKS-1:0] o_lane_event  // lane set found the latch clear
 );
 
+  // CLEAR ACTION
+  // A clear on member k of an enabled group acts k cycles after its bucket
+  // stage, in the committed stage of that member. Member ops dispatched
+  // before the clear test the latch there, and must still find the sets that
+  // reached it before them. Every other clear acts in its bucket stage. Only
+  // one host command is in flight, so one register holds a waiting clear.
+  localparam int unsigned BANK_W = $clog2(ENV_RANKS);
+
+  logic              bkt_wait;
+  logic              wait_r;
+  logic [BANK_W-1:0] wait_left_r;
+  logic [ADDR_W-1:0] wait_meter_r;
+  logic              act;
+  logic              act_member;
+  logic [ADDR_W-1:0] act_meter;
+
+  assign bkt_wait = i_bkt_clear && i_bkt_member && (BANK_W'(i_bkt_meter) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= 1'b0;
+      wait_left_r <= '0;
+    end else if (bkt_wait) begin
+      wait_r <= 1'b1;
+      wait_left_r <= BANK_W'(i_bkt_meter) - BANK_W'(1);
+    end else if (wait_r) begin
+      wait_r <= (wait_left_r != '0);
+      wait_left_r <= wait_left_r - BANK_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bkt_wait) begin
+      wait_meter_r <= i_bkt_meter;
+    end
+  end
+
+  assign act = (i_bkt_clear && !bkt_wait) || (wait_r && (wait_left_r == '0));
+  assign act_member = wait_r || i_bkt_member;
+  assign act_meter = wait_r ? wait_meter_r : i_bkt_meter;
+
   // CLEAR TRACKING
   // A lane set reaches the latch four to seven cycles after its op passed
   // the bucket stage, so sets from ops dispatched before a clear keep
-  // arriving for a few cycles after the clear has been applied. Only one host
-  // command is in flight, so one register covers every clear.
+  // arriving for a few cycles after the clear has acted. Lane k carries
+  // member k only, so a delayed clear shortens its window by k.
   localparam int unsigned LAST_AGE = S_LANE + ENV_RANKS - 1 - S_BKT - 2;
   localparam int unsigned AGE_W = $clog2(LAST_AGE + 1);
 
   logic              clr_live_r;
   logic [ AGE_W-1:0] clr_age_r;
   logic [ADDR_W-1:0] clr_meter_r;
+  logic              clr_member_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clr_live_r <= 1'b0;
       clr_age_r  <= '0;
-    end else if (i_bkt_clear) begin
+    end else if (act) begin
       clr_live_r <= 1'b1;
       clr_age_r  <= '0;
     end else if (clr_live_r) begin
@@ -56,8 +99,9 @@ module hm_meter_latch
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_bkt_clear) begin
-      clr_meter_r <= i_bkt_meter;
+    if (act) begin
+      clr_meter_r  <= act_meter;
+      clr_member_r <= act_member;
     end
   end
 
@@ -67,9 +111,9 @@ module hm_meter_latch
 
   always_comb begin
     for (int k = 0; k < ENV_RANKS; k++) begin
-      lane_drop[k] = (i_bkt_clear && (32'(i_lane_meter[k]) == 32'(i_bkt_meter)))
+      lane_drop[k] = (act && (32'(i_lane_meter[k]) == 32'(act_meter)))
           || (clr_live_r && (32'(i_lane_meter[k]) == 32'(clr_meter_r))
-          && (32'(clr_age_r) + 1 < S_LANE + k - S_BKT));
+          && (32'(clr_age_r) + 1 < S_LANE - S_BKT + (clr_member_r ? 0 : k)));
       lane_ok[k] = i_lane_set[k] && !lane_drop[k];
     end
   end
@@ -86,7 +130,7 @@ module hm_meter_latch
       for (int k = 0; k < ENV_RANKS; k++) begin
         latch_nxt[m] = latch_nxt[m] || (lane_ok[k] && (32'(i_lane_meter[k]) == m));
       end
-      if (i_bkt_clear && (32'(i_bkt_meter) == m)) begin
+      if (act && (32'(act_meter) == m)) begin
         latch_nxt[m] = 1'b0;
       end
     end
@@ -133,11 +177,13 @@ module hm_meter_latch
 
   default disable iff ($sampled(assert_off));
 
-  // Clears of the last cycles, kept apart from the tracking register
+  // Clears at the bucket stage in the last cycles, kept apart from the
+  // action and tracking registers
   localparam int unsigned HISTORY = S_LANE + ENV_RANKS - S_BKT;
 
-  logic              hist_clear_q[HISTORY];
-  logic [ADDR_W-1:0] hist_meter_q[HISTORY];
+  logic              hist_clear_q [HISTORY];
+  logic              hist_member_q[HISTORY];
+  logic [ADDR_W-1:0] hist_meter_q [HISTORY];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,22 +199,31 @@ module hm_meter_latch
   end
 
   always_ff @(posedge i_clk) begin
-    hist_meter_q[0] <= i_bkt_meter;
+    hist_member_q[0] <= i_bkt_member;
+    hist_meter_q[0]  <= i_bkt_meter;
     for (int d = 1; d < HISTORY; d++) begin
-      hist_meter_q[d] <= hist_meter_q[d-1];
+      hist_member_q[d] <= hist_member_q[d-1];
+      hist_meter_q[d]  <= hist_meter_q[d-1];
     end
   end
 
-  // Lane k in this cycle comes from an op older than a clear applied d
-  // cycles ago when d < S_LANE + k - S_BKT.
+  function automatic int unsigned delay_of(logic member, logic [ADDR_W-1:0] meter);
+    return member ? 32'(meter) % ENV_RANKS : 0;
+  endfunction
+
+  // Lane k in this cycle comes from an op older than a clear that reached
+  // the bucket stage d cycles ago when d < S_LANE + k - S_BKT, and that
+  // clear has acted when d is at least its delay.
   for (genvar k = 0; k < ENV_RANKS; k++) begin : g_lane_check
     logic older_clear;
 
     always_comb begin
-      older_clear = i_bkt_clear && (32'(i_bkt_meter) == 32'(i_lane_meter[k]));
+      older_clear = i_bkt_clear && (32'(i_bkt_meter) == 32'(i_lane_meter[k])) &&
+          (delay_of(i_bkt_member, i_bkt_meter) == 0);
       for (int d = 1; d < S_LANE + k - S_BKT; d++) begin
         older_clear = older_clear || (hist_clear_q[d-1]
-            && (32'(hist_meter_q[d-1]) == 32'(i_lane_meter[k])));
+            && (32'(hist_meter_q[d-1]) == 32'(i_lane_meter[k]))
+            && (delay_of(hist_member_q[d-1], hist_meter_q[d-1]) <= d));
       end
     end
 
@@ -178,15 +233,46 @@ module hm_meter_latch
     assert property (@(posedge i_clk) (i_lane_set[k] && !older_clear) |-> lane_ok[k]);
     a_lane_meter_in_range :
     assert property (@(posedge i_clk) i_lane_set[k] |-> (32'(i_lane_meter[k]) < METERS));
+    a_lane_own_bank :
+    assert property (@(posedge i_clk) i_lane_set[k] |-> (32'(i_lane_meter[k]) % ENV_RANKS == k));
     a_lane_stored :
     assert property (@(posedge i_clk) lane_ok[k] |=> latch_q[$past(ADDR_W'(i_lane_meter[k]))]);
   end
 
+  // A clear acts exactly its delay after the bucket stage, and a set latch
+  // stays set while its clear waits
+  for (genvar d = 0; d < ENV_RANKS; d++) begin : g_clear_check
+    logic              due;
+    logic              waiting;
+    logic [ADDR_W-1:0] due_meter;
+
+    if (d == 0) begin : g_now
+      assign due = i_bkt_clear && (delay_of(i_bkt_member, i_bkt_meter) == 0);
+      assign waiting = i_bkt_clear && (delay_of(i_bkt_member, i_bkt_meter) > 0);
+      assign due_meter = i_bkt_meter;
+    end else begin : g_past
+      assign due = hist_clear_q[d-1] && (delay_of(hist_member_q[d-1], hist_meter_q[d-1]) == d);
+      assign waiting = hist_clear_q[d-1] && (delay_of(hist_member_q[d-1], hist_meter_q[d-1]) > d);
+      assign due_meter = hist_meter_q[d-1];
+    end
+
+    a_clear_acts :
+    assert property (@(posedge i_clk) due |=> !latch_q[$past(due_meter)]);
+    a_set_kept_while_waiting :
+    assert property (@(posedge i_clk) (waiting && latch_q[due_meter]) |=> latch_q[$past(
+        due_meter
+    )]);
+  end
+
   a_wb_set_stored :
   assert property (@(posedge i_clk)
-    (i_wb_set && !(i_bkt_clear && (i_bkt_meter == i_wb_meter))) |=> latch_q[$past(i_wb_meter)]);
-  a_clear_applied :
-  assert property (@(posedge i_clk) i_bkt_clear |=> !latch_q[$past(i_bkt_meter)]);
+    (i_wb_set && !(act && (act_meter == i_wb_meter))) |=> latch_q[$past(
+      i_wb_meter
+  )]);
+  a_one_clear_waiting :
+  assert property (@(posedge i_clk) i_bkt_clear |-> !wait_r);
+  a_no_own_set_while_waiting :
+  assert property (@(posedge i_clk) wait_r |-> !(i_wb_set && (i_wb_meter == wait_meter_r)));
 `endif
 
 endmodule

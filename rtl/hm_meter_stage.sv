@@ -50,6 +50,7 @@ module hm_meter_stage
     // Command in flight
     output meter_cfg_t               o_cmt_cfg,
     output logic                     o_cmt_refill,
+    output logic                     o_env_clear,   // clear on a member of an enabled group
     output logic       [LIMIT_W-1:0] o_cmt_cbs_nb,
     output logic       [LIMIT_W-1:0] o_cmt_ebs_nb,
 
@@ -250,8 +251,21 @@ module hm_meter_stage
     cmt_ebs_nb_r <= LIMIT_W'(cmt_cfg_r.ebs) * LIMIT_W'(NB_PER_BYTE);
   end
 
+  // The enable of the group is stable while the clear is in flight, because
+  // only a command changes it.
+  logic clear_member_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_member_r <= 1'b0;
+    end else if (rd_clear) begin
+      clear_member_r <= cmd_member;
+    end
+  end
+
   assign o_cmt_cfg = cmt_cfg_r;
   assign o_cmt_refill = cmt_refill_r;
+  assign o_env_clear = clear_member_r;
   assign o_cmt_cbs_nb = cmt_cbs_nb_r;
   assign o_cmt_ebs_nb = cmt_ebs_nb_r;
 
