@@ -34,9 +34,9 @@ m19: !sed -e 's/^module hm_meter$/module hm_meter_mut/' -e 's/^  hm_meter_fwd #(
 m20: !sed -e 's/^module hm_meter_bucket$/module hm_meter_bucket_mut/' -e "160s/commit_r <= 1'b0;/commit_r <= 1'b1;/" hm_meter_bucket.sv > hm_meter_bucket_mut.sv
 m20: !grep -q "commit_r <= 1'b1;" hm_meter_bucket_mut.sv
 m20: !sed -e 's/^module hm_meter$/module hm_meter_mut/' -e 's/^  hm_meter_bucket #(/  hm_meter_bucket_mut #(/' hm_meter.sv > hm_meter_mut.sv
-m24: !sed -e 's/^module hm_meter_ecc$/module hm_meter_ecc_mut/' -e "157s/hold_r\[s\]   <= 1'b0;/hold_r[s]   <= 1'b1;/" hm_meter_ecc.sv > hm_meter_ecc_mut.sv
+m24: !sed -e 's/^module hm_meter_ecc$/module hm_meter_ecc_mut/' -e "201s/hold_r\[s\]   <= 1'b0;/hold_r[s]   <= 1'b1;/" hm_meter_ecc.sv > hm_meter_ecc_mut.sv
 m24: !grep -q "hold_r\[s\]   <= 1'b1;" hm_meter_ecc_mut.sv
-m03: !sed -e 's/^module hm_meter_ecc$/module hm_meter_ecc_mut/' -e '119s/(inj_r\[S_MUL\] && (^inject_r))/(inj_r[S_MUL] || (^inject_r))/' hm_meter_ecc.sv > hm_meter_ecc_mut.sv
+m03: !sed -e 's/^module hm_meter_ecc$/module hm_meter_ecc_mut/' -e '126s/(inj_r\[S_MUL\] && (^inject_r))/(inj_r[S_MUL] || (^inject_r))/' hm_meter_ecc.sv > hm_meter_ecc_mut.sv
 m03: !grep -q 'inj_r\[S_MUL\] || (^inject_r)' hm_meter_ecc_mut.sv
 m03: !sed -e 's/^module hm_meter$/module hm_meter_mut/' -e 's/^  hm_meter_ecc #(/  hm_meter_ecc_mut #(/' hm_meter.sv > hm_meter_mut.sv
 m24: !sed -e 's/^module hm_meter$/module hm_meter_mut/' -e 's/^  hm_meter_ecc #(/  hm_meter_ecc_mut #(/' hm_meter.sv > hm_meter_mut.sv

@@ -68,6 +68,8 @@ module hm_meter
   logic                                   color_ok;
   logic                                   clear;
   logic                                   clear_member;
+  logic                                   time_desc;
+  logic                                   grp_op;
   logic       [   TIME_W-1:0]             op_time;
   logic       [   TIME_W-1:0]             restart_time;
   logic       [    LEN_W-1:0]             op_len;
@@ -110,6 +112,8 @@ module hm_meter
       .o_scrub     (scrub),
       .o_color_ok  (color_ok),
       .o_clear     (clear),
+      .o_desc_time (time_desc),
+      .o_grp_op    (grp_op),
       .o_time      (op_time),
       .o_restart   (restart_time),
       .o_length    (op_len),
@@ -213,7 +217,9 @@ module hm_meter
 
   // CONFIGURATION BANKS
   meter_cfg_t [ENV_RANKS-1:0] grp_cfg;
+  logic       [ENV_RANKS-1:0] grp_cfg_corr;
   logic       [ENV_RANKS-1:0] grp_cfg_bad;
+  logic       [  GROUP_W-1:0] grp_group;
 
   hm_meter_cfg #(
       .METERS (METERS),
@@ -240,7 +246,9 @@ module hm_meter
       .o_dec_corr    (dec_cfg_corr),
       .o_dec_uncorr  (dec_cfg_uncorr),
       .o_grp_cfg     (grp_cfg),
-      .o_grp_bad     (grp_cfg_bad)
+      .o_grp_corr    (grp_cfg_corr),
+      .o_grp_bad     (grp_cfg_bad),
+      .o_grp_group   (grp_group)
   );
 
   hm_meter_fwd #(
@@ -289,14 +297,20 @@ module hm_meter
   end
 
   // ECC
+  // A descriptor on an enabled member and the host ops that take a whole
+  // group report the four member rows in place of the own row.
+  logic               grp_count;
   logic               hit;
   logic               cfg_bad;
   logic [S_WB:S_TIME] reinit;
   logic [ S_WB:S_PRE] hold;
   logic               fix_cfg;
 
+  assign grp_count = grp_op || (time_desc && i_env_member);
+
   hm_meter_ecc #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W (ADDR_W),
+      .GROUP_W(GROUP_W)
   ) u_ecc (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -313,6 +327,10 @@ module hm_meter
       .i_meter         (meter_r[S_TIME]),
       .i_st_op         (st_op_r[S_TIME]),
       .i_scrub         (scrub),
+      .i_grp_count     (grp_count),
+      .i_grp_group     (grp_group),
+      .i_grp_corr      (grp_cfg_corr),
+      .i_grp_uncorr    (grp_cfg_bad),
       .o_inject        (inject),
       .o_inj           (inj),
       .o_hit           (hit),
@@ -663,6 +681,14 @@ module hm_meter
   assert property (@(posedge i_clk)
     (cfg_op_r[S_TIME] && !cfg_bad)
         |-> (grp_cfg[32'(meter_r[S_TIME]) % ENV_RANKS] == cfg_r));
+  a_own_row_flags_in_group :
+  assert property (@(posedge i_clk)
+    (cfg_op_r[S_TIME] && grp_count)
+        |-> ((grp_group == GROUP_W'(32'(meter_r[S_TIME]) / ENV_RANKS))
+        && (u_ecc.cfg_evt_r.corr == grp_cfg_corr[32'(meter_r[S_TIME]) % ENV_RANKS])
+        && (u_ecc.cfg_evt_r.uncorr == grp_cfg_bad[32'(meter_r[S_TIME]) % ENV_RANKS])));
+  a_member_is_desc :
+  assert property (@(posedge i_clk) i_env_member |-> time_desc);
   a_no_init_overlap :
   assert property (@(posedge i_clk) i_init_busy |-> !(wb_st || i_op.valid));
 

@@ -41,7 +41,9 @@ module hm_meter_cfg
 
     // Group rows at the time stage, forwarded
     output meter_cfg_t [ENV_RANKS-1:0] o_grp_cfg,
-    output logic       [ENV_RANKS-1:0] o_grp_bad
+    output logic       [ENV_RANKS-1:0] o_grp_corr,
+    output logic       [ENV_RANKS-1:0] o_grp_bad,
+    output logic       [  GROUP_W-1:0] o_grp_group
 );
 
   localparam int unsigned BANK_W = $clog2(ENV_RANKS);
@@ -55,8 +57,8 @@ module hm_meter_cfg
   endfunction
 
   // READ STAGE FLAGS
-  logic               re_r   [S_RD+1:S_DEC];
-  logic [GROUP_W-1:0] group_r[S_RD+1:S_DEC];
+  logic               re_r   [ S_RD+1:S_DEC];
+  logic [GROUP_W-1:0] group_r[S_RD+1:S_TIME];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -71,6 +73,7 @@ module hm_meter_cfg
   always_ff @(posedge i_clk) begin
     group_r[S_RD+1] <= i_rd_group;
     group_r[S_DEC]  <= group_r[S_RD+1];
+    group_r[S_TIME] <= group_r[S_DEC];
   end
 
   // BANKS
@@ -151,17 +154,21 @@ module hm_meter_cfg
 
   // TIME STAGE REGISTERS
   meter_cfg_t [ENV_RANKS-1:0] grp_cfg_r;
+  logic       [ENV_RANKS-1:0] grp_corr_r;
   logic       [ENV_RANKS-1:0] grp_bad_r;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < ENV_RANKS; k++) begin
-      grp_cfg_r[k] <= cfg_new[k] ? i_cmt_cfg : dec_cfg[k];
-      grp_bad_r[k] <= cfg_new[k] ? (&i_inject) : dec_uncorr[k];
+      grp_cfg_r[k]  <= cfg_new[k] ? i_cmt_cfg : dec_cfg[k];
+      grp_corr_r[k] <= cfg_new[k] ? (^i_inject) : dec_corr[k];
+      grp_bad_r[k]  <= cfg_new[k] ? (&i_inject) : dec_uncorr[k];
     end
   end
 
-  assign o_grp_cfg = grp_cfg_r;
-  assign o_grp_bad = grp_bad_r;
+  assign o_grp_cfg   = grp_cfg_r;
+  assign o_grp_corr  = grp_corr_r;
+  assign o_grp_bad   = grp_bad_r;
+  assign o_grp_group = group_r[S_TIME];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -185,6 +192,8 @@ module hm_meter_cfg
   assert property (@(posedge i_clk) (i_we && !i_init_wr) |-> (32'(i_waddr) < METERS));
   a_one_bank_forwarded :
   assert property (@(posedge i_clk) $onehot0(cfg_new));
+  a_one_kind_per_row :
+  assert property (@(posedge i_clk) (grp_corr_r & grp_bad_r) == '0);
 `endif
 
 endmodule

@@ -3,7 +3,8 @@ module hm_meter_ecc
   import hm_pkg::*;
   import hm_meter_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 10
+    parameter int unsigned ADDR_W  = 10,
+    parameter int unsigned GROUP_W = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,6 +27,12 @@ module hm_meter_ecc
     input logic [ADDR_W-1:0] i_meter,
     input logic              i_st_op,
     input logic              i_scrub,
+
+    // Time stage, the four member rows of a group after forwarding
+    input logic                 i_grp_count,  // op reports the group rows instead of its own
+    input logic [  GROUP_W-1:0] i_grp_group,
+    input logic [ENV_RANKS-1:0] i_grp_corr,
+    input logic [ENV_RANKS-1:0] i_grp_uncorr,
 
     output logic     [        1:0] o_inject,
     output logic     [S_WB:S_TIME] o_inj,      // op writes its rows with flipped code bits
@@ -138,11 +145,48 @@ module hm_meter_ecc
     end
   end
 
+  // CONFIGURATION ROWS
+  // The own row is one of the group rows, so an op that reports the group
+  // counts it once. The log takes the lowest row of the worse kind.
+  ecc_rep_t cfg_rep_nxt;
+  ecc_rep_t cfg_rep_r;
+
+  always_comb begin
+    cfg_rep_nxt = ecc_rep_of(cfg_evt_r);
+    if (i_grp_count) begin
+      cfg_rep_nxt = '0;
+      for (int k = ENV_RANKS - 1; k >= 0; k--) begin
+        cfg_rep_nxt.corr   = cfg_rep_nxt.corr + ECC_COUNT_W'(i_grp_corr[k]);
+        cfg_rep_nxt.uncorr = cfg_rep_nxt.uncorr + ECC_COUNT_W'(i_grp_uncorr[k]);
+        if (i_grp_corr[k] && !(|i_grp_uncorr)) begin
+          cfg_rep_nxt.last.corr  = 1'b1;
+          cfg_rep_nxt.last.index = INDEX_W'(ENV_RANKS * 32'(i_grp_group) + k);
+        end
+        if (i_grp_uncorr[k]) begin
+          cfg_rep_nxt.last.uncorr = 1'b1;
+          cfg_rep_nxt.last.index  = INDEX_W'(ENV_RANKS * 32'(i_grp_group) + k);
+        end
+      end
+      if ((i_grp_corr | i_grp_uncorr) != '0) begin
+        cfg_rep_nxt.last.tbl = TBL_METER_CFG;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_rep_r <= '0;
+    end else begin
+      cfg_rep_r <= cfg_rep_nxt;
+    end
+  end
+
+  // Every row of one op is reported in the same cycle, stage S_MUL + 1
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_evt_a(ecc_rep_of(st_evt_r)),
-      .i_evt_b(ecc_rep_of(cfg_evt_r)),
+      .i_evt_b(cfg_rep_r),
       .o_evt  (o_ecc)
   );
 
@@ -208,6 +252,13 @@ module hm_meter_ecc
   assert property (@(posedge i_clk) cfg_bad_r |-> cfg_evt_r.uncorr);
   a_fix_only_corrected :
   assert property (@(posedge i_clk) o_fix_cfg |-> !cfg_bad_r);
+  a_group_rows_counted :
+  assert property (@(posedge i_clk)
+    i_grp_count |=> ((32'(cfg_rep_r.corr) == $countones($past(i_grp_corr)))
+        && (32'(cfg_rep_r.uncorr) == $countones($past(i_grp_uncorr)))));
+  a_group_logs_worse_kind :
+  assert property (@(posedge i_clk)
+    (i_grp_count && (i_grp_uncorr != '0)) |=> (cfg_rep_r.last.uncorr && !cfg_rep_r.last.corr));
 `endif
 
 endmodule

@@ -36,10 +36,12 @@ module hm_meter_stage
     output logic [  S_WB:S_RD+1]             o_st_op,
     output logic [S_TIME:S_RD+1]             o_cfg_op,
     output logic [  S_WB:S_TIME]             o_commit,
-    output logic                             o_step,      // time stage
-    output logic                             o_scrub,     // time stage
-    output logic                             o_color_ok,  // gate stage
-    output logic                             o_clear,     // gate stage
+    output logic                             o_step,       // time stage
+    output logic                             o_scrub,      // time stage
+    output logic                             o_color_ok,   // gate stage
+    output logic                             o_clear,      // gate stage
+    output logic                             o_desc_time,  // time stage
+    output logic                             o_grp_op,     // time stage, host op on group rows
 
     // Op data
     output logic [TIME_W-1:0] o_time,     // time stage
@@ -62,6 +64,7 @@ module hm_meter_stage
 );
 
   localparam int unsigned BANK_W = $clog2(ENV_RANKS);
+  localparam int unsigned ENV_ENABLE_BIT = $bits(env_cfg_t);  // enable bit of an envelope commit
 
   // OP CLASSES AT THE READ STAGE
   logic                    desc_use;
@@ -147,6 +150,16 @@ module hm_meter_stage
   assign env_group = (i_cmd.tbl == TBL_ENV_CFG) ? GROUP_W'(i_cmd.index)
       : GROUP_W'(32'(i_cmd.index) >> 1);
 
+  // An envelope commit that sets the enable bit, an envelope reset and a
+  // commit on a member of an enabled group report every member row of the
+  // group. The envelope commit counts them also when it is refused later.
+  logic env_members;
+  logic rd_grp_op;
+
+  assign env_members = env_host && (((i_cmd.tbl == TBL_ENV_CFG) && (i_cmd.op == CMD_COMMIT)
+      && i_cmd.wdata[ENV_ENABLE_BIT]) || ((i_cmd.tbl == TBL_ENV_ST) && (i_cmd.op == CMD_RESET)));
+  assign rd_grp_op = env_members || (rd_commit && cmd_member);
+
   always_comb begin
     if (i_op.kind == OP_DESC) begin
       rd_meter = ADDR_W'(i_flt.meter_id);
@@ -177,6 +190,8 @@ module hm_meter_stage
   logic [  S_WB:S_RD+1]             commit_r;
   logic [ S_PRE:S_RD+1]             clear_r;
   logic [S_TIME:S_RD+1]             scrub_r;
+  logic [S_TIME:S_RD+1]             desc_r;
+  logic [S_TIME:S_RD+1]             grp_op_r;
   logic [  S_WB:S_RD+1][ADDR_W-1:0] meter_r;
 
   always_ff @(posedge i_clk) begin
@@ -189,6 +204,8 @@ module hm_meter_stage
         cfg_op_r[s] <= 1'b0;
         step_r[s]   <= 1'b0;
         scrub_r[s]  <= 1'b0;
+        desc_r[s]   <= 1'b0;
+        grp_op_r[s] <= 1'b0;
       end
       for (int s = S_RD + 1; s <= S_PRE; s++) begin
         color_ok_r[s] <= 1'b0;
@@ -202,6 +219,8 @@ module hm_meter_stage
       commit_r[S_RD+1] <= rd_commit;
       clear_r[S_RD+1] <= rd_clear;
       scrub_r[S_RD+1] <= scrub_use;
+      desc_r[S_RD+1] <= desc_use;
+      grp_op_r[S_RD+1] <= rd_grp_op;
       for (int s = S_RD + 2; s <= S_WB; s++) begin
         st_op_r[s]  <= st_op_r[s-1];
         commit_r[s] <= commit_r[s-1];
@@ -210,6 +229,8 @@ module hm_meter_stage
         cfg_op_r[s] <= cfg_op_r[s-1];
         step_r[s]   <= step_r[s-1];
         scrub_r[s]  <= scrub_r[s-1];
+        desc_r[s]   <= desc_r[s-1];
+        grp_op_r[s] <= grp_op_r[s-1];
       end
       for (int s = S_RD + 2; s <= S_PRE; s++) begin
         color_ok_r[s] <= color_ok_r[s-1];
@@ -231,6 +252,8 @@ module hm_meter_stage
   assign o_commit = commit_r[S_WB:S_TIME];
   assign o_step = step_r[S_TIME];
   assign o_scrub = scrub_r[S_TIME];
+  assign o_desc_time = desc_r[S_TIME];
+  assign o_grp_op = grp_op_r[S_TIME];
   assign o_color_ok = color_ok_r[S_PRE];
   assign o_clear = clear_r[S_PRE];
 
@@ -385,6 +408,8 @@ module hm_meter_stage
   a_out_of_range_no_step :
   assert property (@(posedge i_clk)
     (desc_use && !i_op.in_range) |-> !rd_step);
+  a_group_op_not_meter_op :
+  assert property (@(posedge i_clk) env_members |-> !rd_cfg_op);
   a_flags_follow_valid :
   assert property (@(posedge i_clk) (rd_cfg_op || host_mine) |-> i_op.valid);
 `endif
