@@ -11,6 +11,8 @@ module tb_hm_meter;
   localparam int unsigned TIME_DELAY = hm_meter_pkg::S_TIME - ST_FLT_OUT;
   localparam int unsigned ENV_DELAY = ST_MTR_OUT - 1 - ST_FLT_OUT;
   localparam int unsigned LANE_DELAY = hm_meter_pkg::S_BKT - ST_FLT_OUT;
+  localparam int unsigned TEST_DELAY = ST_ENV_FIRST - ST_FLT_OUT;  // latch test, member 0 or alone
+  localparam int unsigned ECC_DELAY = hm_meter_pkg::S_MUL + 1 - ST_FLT_OUT;  // both rows of an op
   localparam int unsigned OUT_DELAY = ST_MTR_OUT - ST_FLT_OUT;
   localparam int unsigned RING = 32;
   localparam int unsigned RSP_TIMEOUT = 64;
@@ -21,6 +23,13 @@ module tb_hm_meter;
   localparam longint unsigned REBASE = 64'd1 << REBASE_LOG2;
   localparam longint unsigned ELAPSED_LIMIT = 64'd1 << ELAPSED_W;
   localparam int unsigned MAX_REPORTS = 30;
+
+  // A row that an op reads with an error
+  typedef struct {
+    table_e      tbl;
+    int unsigned index;
+    bit          uncorr;
+  } ecc_row_t;
 
   // One op as driven into stage 16, with what the model expects of it
   typedef struct {
@@ -45,6 +54,8 @@ module tb_hm_meter;
     bit                                charge_check;
     logic [hm_meter_pkg::CHARGE_W-1:0] charge;
     bit                                colorable;
+    bit                                red_lane;            // the envelope sets the latch from it
+    ecc_row_t                          ecc_rows[$];         // rows it must report, exact mode
   } slot_t;
 
   // CLOCK AND DUT
@@ -77,6 +88,8 @@ module tb_hm_meter;
   logic mtr_commit;
   logic [hm_meter_pkg::CHARGE_W-1:0] charge;
   logic colored;
+  logic [METERS-1:0] latch_small;
+  logic [FULL_METERS-1:0] latch_full;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -152,7 +165,7 @@ module tb_hm_meter;
       .i_env_member     (env_member),
       .o_charge         (charge_small),
       .o_colored        (colored_small),
-      .o_latch          (),
+      .o_latch          (latch_small),
       .i_env_latch_set  (env_latch_set),
       .i_env_latch_meter(env_latch_meter),
       .i_env_mtr        (env_mtr),
@@ -186,12 +199,16 @@ module tb_hm_meter;
       .i_env_member     (env_member),
       .o_charge         (charge_full),
       .o_colored        (colored_full),
-      .o_latch          (),
+      .o_latch          (latch_full),
       .i_env_latch_set  (env_latch_set),
       .i_env_latch_meter(env_latch_meter),
       .i_env_mtr        (env_mtr),
       .i_env_mtr_valid  (env_mtr_valid)
   );
+
+  function automatic bit latch_out(int unsigned m);
+    return full_size ? latch_full[m] : latch_small[m];
+  endfunction
 
   // STATE
   hm_ref_meter model;
@@ -242,6 +259,8 @@ module tb_hm_meter;
     s.charge_check = 1'b0;
     s.charge = '0;
     s.colorable = 1'b0;
+    s.red_lane = 1'b0;
+    s.ecc_rows.delete();
     return s;
   endfunction
 
@@ -285,74 +304,88 @@ module tb_hm_meter;
     else state_poisoned[m] = double;
   endfunction
 
-  // Flipped code bits left in each row by its last write, and the ECC
-  // events expected and seen, counted by table, row and kind
+  // Flipped code bits left in each row by its last write. In exact mode
+  // every op carries the rows it reads with an error, and its report is
+  // checked in the cycle in which the unit gives it.
   bit ecc_exact;
   logic [1:0] state_flips[];
   logic [1:0] cfg_flips[];
-  int unsigned ecc_expected[string];
-  int unsigned ecc_reported[string];
+  int unsigned ecc_ops_checked;
 
-  function automatic string event_key(table_e tbl, int unsigned index, bit corr, bit uncorr);
-    string kind;
-    kind = corr && uncorr ? "both" : corr ? "correctable" : "uncorrectable";
-    return $sformatf("%s %0d %s", tbl.name(), index, kind);
+  function automatic void expect_read(ref slot_t s, input table_e tbl, int unsigned m,
+                                      logic [1:0] flips);
+    ecc_row_t row;
+    if (flips == 2'b00) return;
+    row.tbl = tbl;
+    row.index = m;
+    row.uncorr = flips == 2'b11;
+    s.ecc_rows.push_back(row);
   endfunction
 
-  function automatic void expect_read(table_e tbl, int unsigned m, logic [1:0] flips);
-    string key;
-    if (flips == 2'b00) return;
-    key = event_key(tbl, m, flips != 2'b11, flips == 2'b11);
-    if (!ecc_expected.exists(key)) ecc_expected[key] = 0;
-    ecc_expected[key]++;
+  // The four member rows of a group, each read once
+  function automatic void track_group(ref slot_t s, input int unsigned group);
+    if (!ecc_exact) return;
+    for (int unsigned k = 0; k < ENV_RANKS; k++) begin
+      expect_read(s, TBL_METER_CFG, group * ENV_RANKS + k, cfg_flips[group*ENV_RANKS+k]);
+    end
   endfunction
 
   // An op that uses a meter reads both rows and writes the state row back.
   // Only a host write carries the injected bits, and a commit also rewrites
-  // the configuration row.
-  function automatic void track_rows(int unsigned m, bit host_write, bit cfg_write,
-                                     logic [1:0] inject);
+  // the configuration row. An op on an enabled member reads the rows of the
+  // whole group instead of its own configuration row.
+  function automatic void track_rows(ref slot_t s, input int unsigned m, bit host_write,
+                                     bit cfg_write, logic [1:0] inject, bit group = 1'b0);
     if (!ecc_exact) return;
-    expect_read(TBL_METER_ST, m, state_flips[m]);
-    expect_read(TBL_METER_CFG, m, cfg_flips[m]);
+    expect_read(s, TBL_METER_ST, m, state_flips[m]);
+    if (group) track_group(s, m / ENV_RANKS);
+    else expect_read(s, TBL_METER_CFG, m, cfg_flips[m]);
     state_flips[m] = host_write ? inject : 2'b00;
     if (cfg_write) cfg_flips[m] = inject;
   endfunction
 
-  function automatic void report_key(string key);
-    if (!ecc_reported.exists(key)) ecc_reported[key] = 0;
-    ecc_reported[key]++;
-  endfunction
-
-  // Both rows of one op can report in one cycle. The log names one of them,
-  // an uncorrectable one first, and the other is the second table of the
-  // same meter.
-  function automatic void count_event();
-    table_e other_tbl;
-    bit other_uncorr;
+  // The log may name any row of the report, of its own kind
+  function automatic void check_report(slot_t s);
+    int unsigned corr;
+    int unsigned uncorr;
+    bit logged;
     if (!ecc_exact) return;
-    check(ecc_rep.corr + ecc_rep.uncorr <= 2, $sformatf(
-          "%0d/%0d ECC rows in one report, a meter op reads two", ecc_rep.corr, ecc_rep.uncorr));
-    check(!(ecc.corr && ecc_rep.uncorr != '0), "logged a corrected row ahead of an uncorrectable one");
-    report_key(event_key(ecc.tbl, ecc.index, ecc.corr, ecc.uncorr));
-    if (ecc_rep.corr + ecc_rep.uncorr == 2) begin
-      other_tbl = (ecc.tbl == TBL_METER_ST) ? TBL_METER_CFG : TBL_METER_ST;
-      other_uncorr = ecc.uncorr ? (ecc_rep.uncorr == 2) : 1'b0;
-      report_key(event_key(other_tbl, ecc.index, !other_uncorr, other_uncorr));
-    end
-  endfunction
-
-  function automatic void check_event_counts();
-    foreach (ecc_expected[key]) begin
-      int unsigned seen;
-      seen = ecc_reported.exists(key) ? ecc_reported[key] : 0;
-      check(seen == ecc_expected[key], $sformatf(
-            "%0d ECC events %s, expected %0d", seen, key, ecc_expected[key]));
-    end
-    foreach (ecc_reported[key]) begin
-      if (!ecc_expected.exists(key)) begin
-        fail($sformatf("%0d ECC events %s, expected none", ecc_reported[key], key));
+    corr   = 0;
+    uncorr = 0;
+    logged = 1'b0;
+    foreach (s.ecc_rows[i]) begin
+      if (s.ecc_rows[i].uncorr) uncorr++;
+      else corr++;
+      if (ecc.tbl == s.ecc_rows[i].tbl && ecc.index == s.ecc_rows[i].index
+          && ecc.uncorr == s.ecc_rows[i].uncorr && ecc.corr == !s.ecc_rows[i].uncorr) begin
+        logged = 1'b1;
       end
+    end
+    check(ecc_rep.corr == corr && ecc_rep.uncorr == uncorr, $sformatf(
+          "%s op on %0d: %0d corrected and %0d uncorrectable rows reported, expected %0d and %0d",
+          s.op.kind.name(),
+          s.op.kind == OP_DESC ? s.flt.meter_id : s.op.index,
+          ecc_rep.corr,
+          ecc_rep.uncorr,
+          corr,
+          uncorr
+          ));
+    if (corr + uncorr > 1) begin
+      cover_hit($sformatf(
+                "%s report of %0d rows",
+                s.op.kind == OP_HOST ? {s.cmd.op.name(), " ", s.cmd.tbl.name()} : s.op.kind.name(),
+                corr + uncorr
+                ));
+    end
+    if (corr + uncorr > 0) begin
+      check(logged, $sformatf(
+            "logged %s %0d (%0b/%0b), not a row that the op read with that error",
+            ecc.tbl.name(),
+            ecc.index,
+            ecc.corr,
+            ecc.uncorr
+            ));
+      ecc_ops_checked++;
     end
   endfunction
 
@@ -406,6 +439,7 @@ module tb_hm_meter;
   struct {
     logic [ENV_RANKS-1:0] set;
     logic [ENV_RANKS-1:0][METER_W-1:0] meter;
+    longint unsigned source[ENV_RANKS];  // cycle in which the frame entered stage 16
   } lane_plan[RING];
 
   function automatic bit is_member(int unsigned m);
@@ -428,32 +462,133 @@ module tb_hm_meter;
   endfunction
 
   // A lane set in cycle cyc + LANE_DELAY stands for a member frame of rank
-  // k that entered stage 16 at cyc - 4 - k, and one frame sets one lane at
-  // most. Ops from cyc + 1 on test the latch after the set. A clear of the
-  // meter that entered at or after the frame makes the set void.
+  // 4 - k that entered stage 16 at cyc - 4 - k, in its excess stage. One
+  // frame sets one lane at most. The frames with red_lane set always set
+  // their lane, and others at random. In dispatch order a clear of the meter
+  // after the frame removes the set, whether the set comes before the clear
+  // acts or is dropped.
   function automatic void plan_lane();
-    int unsigned k;
-    int unsigned m;
-    int unsigned slot;
-    slot_t source;
-    if (lane_pct == 0 || $urandom_range(99) >= lane_pct) return;
-    k = $urandom_range(ENV_RANKS - 1);
-    source = ring[(cyc-4-k)%RING];
-    if (!source.valid || !source.member || source.op.kind != OP_DESC) return;
-    m = source.flt.meter_id;
-    if (m % ENV_RANKS != k) return;
-    slot = (cyc + LANE_DELAY) % RING;
-    lane_plan[slot].set[k] = 1'b1;
-    lane_plan[slot].meter[k] = m;
-    if (last_clear[m] >= longint'(cyc) - 3 - longint'(k)) begin
-      cover_hit("lane set dropped after a clear");
-      return;
+    int unsigned pick;
+    pick = ENV_RANKS;
+    if (lane_pct != 0 && $urandom_range(99) < lane_pct) pick = $urandom_range(ENV_RANKS - 1);
+    for (int unsigned k = 0; k < ENV_RANKS; k++) begin
+      longint unsigned disp;
+      int unsigned m;
+      int unsigned slot;
+      slot_t source;
+      disp   = cyc - 4 - k;
+      source = ring[disp%RING];
+      if (k != pick && !source.red_lane) continue;
+      if (!source.valid || !source.member || source.op.kind != OP_DESC) continue;
+      m = source.flt.meter_id;
+      if (m % ENV_RANKS != k) continue;
+      slot = (cyc + LANE_DELAY) % RING;
+      lane_plan[slot].set[k] = 1'b1;
+      lane_plan[slot].meter[k] = m;
+      lane_plan[slot].source[k] = disp;
+      if (last_clear[m] > longint'(disp)) continue;
+      model.op_cycle = disp;
+      void'(model.set_latch(m, hm_meter_pkg::S_LANE + k));
     end
-    if (!model.latch_q[m]) begin
-      mark_red_expected++;
-      cover_hit("lane set takes a latch");
+    model.op_cycle = cyc;
+  endfunction
+
+  // LATCH TIMELINE OF MEMBERS
+  // What the latches hold at the end of each cycle, rebuilt from the lane
+  // sets and the clears by the rule of the specification. Cycles count from
+  // stage 16 of an op. A clear C acts in cycle disp(C) + 8 + k on member k
+  // of a group enabled when C reaches the meter, and in disp(C) + 8 on every
+  // other meter. The set of a frame dispatched before C is dropped when C
+  // acts in or before the cycle of the set. A set that is not dropped and
+  // finds the latch clear raises the mark-all-red event.
+  typedef struct {
+    longint unsigned disp;
+    longint unsigned act;
+  } clear_rec_t;
+
+  clear_rec_t clear_log[int unsigned][$];
+  bit ref_latch[];
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned meter;
+    bit value;
+    string what;
+  } probe_t;
+
+  probe_t probes[$];
+
+  function automatic void note_clear(int unsigned m);
+    clear_rec_t rec;
+    rec.disp = cyc;
+    rec.act  = cyc + TEST_DELAY + (is_member(m) ? m % ENV_RANKS : 0);
+    clear_log[m].push_back(rec);
+    if (clear_log[m].size() > 4) void'(clear_log[m].pop_front());
+  endfunction
+
+  // The lanes and clears of the cycle in which the driver sets the lanes
+  function automatic void latch_events();
+    for (int unsigned k = 0; k < ENV_RANKS; k++) begin
+      int unsigned m;
+      bit dropped;
+      bit waiting;
+      if (!env_latch_set[k]) continue;
+      m = env_latch_meter[k];
+      dropped = 1'b0;
+      waiting = 1'b0;
+      if (clear_log.exists(m)) begin
+        foreach (clear_log[m][i]) begin
+          if (clear_log[m][i].disp > lane_plan[cyc%RING].source[k]) begin
+            if (clear_log[m][i].act <= cyc) dropped = 1'b1;
+            else if (clear_log[m][i].disp + TEST_DELAY <= cyc) waiting = 1'b1;
+          end
+        end
+      end
+      if (dropped) begin
+        cover_hit("lane set dropped by a clear");
+        continue;
+      end
+      if (waiting) cover_hit($sformatf("lane set while a clear of member %0d waits", k));
+      if (!ref_latch[m]) begin
+        mark_red_expected++;
+        cover_hit("lane set takes a latch");
+      end
+      ref_latch[m] = 1'b1;
     end
-    model.latch_q[m] = 1'b1;
+    foreach (clear_log[m]) begin
+      foreach (clear_log[m][i]) begin
+        if (clear_log[m][i].act == cyc) ref_latch[m] = 1'b0;
+      end
+    end
+  endfunction
+
+  // o_latch in this cycle holds the events of every earlier cycle
+  function automatic void check_latches();
+    for (int unsigned m = 0; m < meters; m++) begin
+      if (is_member(m)) begin
+        check(latch_out(m) == ref_latch[m], $sformatf(
+              "o_latch of member %0d is %0b, expected %0b", m, latch_out(m), ref_latch[m]));
+      end
+    end
+    for (int i = probes.size() - 1; i >= 0; i--) begin
+      if (probes[i].cycle != cyc) continue;
+      check(
+          latch_out(probes[i].meter) == probes[i].value, $sformatf(
+          "meter %0d: %s, o_latch %0b", probes[i].meter, probes[i].what, latch_out(probes[i].meter)
+          ));
+      check(ref_latch[probes[i].meter] == probes[i].value, $sformatf(
+            "meter %0d: %s, the timeline disagrees", probes[i].meter, probes[i].what));
+      probes.delete(i);
+    end
+  endfunction
+
+  function automatic void probe(longint unsigned cycle, int unsigned m, bit value, string what);
+    probe_t p;
+    p.cycle = cycle;
+    p.meter = m;
+    p.value = value;
+    p.what  = what;
+    probes.push_back(p);
   endfunction
 
   // MODEL STEP AT STAGE 16
@@ -461,6 +596,7 @@ module tb_hm_meter;
     bit latch_set;
     bit colorable;
     hm_ref_meter::wide_t charge_nb;
+    model.op_cycle = cyc;
     s.colored = 1'b0;
     s.color = COLOR_GREEN;
     s.drop = 1'b0;
@@ -489,9 +625,11 @@ module tb_hm_meter;
     end else if (s.op.kind == OP_HOST && cmd.tbl == TBL_ENV_CFG && cmd.index < meters / ENV_RANKS)
         begin
       snap_group(s, cmd.index);
+      if (cmd.op == CMD_COMMIT && cmd.wdata[$bits(env_cfg_t)]) track_group(s, cmd.index);
     end else if (s.op.kind == OP_HOST && cmd.tbl == TBL_ENV_ST
         && cmd.index < 2 * meters / ENV_RANKS) begin
       snap_group(s, cmd.index / 2);
+      if (cmd.op == CMD_RESET) track_group(s, cmd.index / 2);
     end
 
     case (s.op.kind)
@@ -503,9 +641,9 @@ module tb_hm_meter;
           s.ecc_err = 1'b1;
           reinit_if_lost(s.flt.meter_id, restart_time(s));
           cover_hit("ecc frame dropped");
-          track_rows(s.flt.meter_id, 1'b0, 1'b0, 2'b00);
+          track_rows(s, s.flt.meter_id, 1'b0, 1'b0, 2'b00, s.member);
         end else if (s.flt.filter_valid && s.flt.meter_valid) begin
-          track_rows(s.flt.meter_id, 1'b0, 1'b0, 2'b00);
+          track_rows(s, s.flt.meter_id, 1'b0, 1'b0, 2'b00, s.member);
           colorable = !s.flt.sdu_fail && !s.flt.blocked && s.gate.pass && !s.member;
           model.frame(s.flt.meter_id, s.op.time_ns, s.op.in_range, colorable, s.op.length, s.op.dei,
                       s.color, s.colored, s.drop, latch_set);
@@ -525,7 +663,7 @@ module tb_hm_meter;
         end
       end
       OP_SWEEP: begin
-        track_rows(s.op.index, 1'b0, 1'b0, 2'b00);
+        track_rows(s, s.op.index, 1'b0, 1'b0, 2'b00);
         if (state_poisoned[s.op.index]) begin
           reinit_if_lost(s.op.index, restart_time(s));
         end else if (cfg_poisoned[s.op.index]) begin
@@ -570,6 +708,7 @@ module tb_hm_meter;
         // a lost row is returned as stored, and injection flips code bits only
         rsp_check_data = 1'b1;
         rsp_data[$bits(meter_cfg_t)-1:0] = model.cfg(m);
+        if (ecc_exact) expect_read(s, TBL_METER_CFG, m, cfg_flips[m]);
       end
       {
         TBL_METER_CFG, CMD_COMMIT
@@ -582,7 +721,7 @@ module tb_hm_meter;
         end
         if (rsp_err == CERR_NONE) begin
           s.commit_ok = 1'b1;
-          track_rows(m, 1'b1, 1'b1, cmd.inject);
+          track_rows(s, m, 1'b1, 1'b1, cmd.inject, is_member(m));
           reinit_if_lost(m, restart_time(s));
           if (cfg_poisoned[m]) cover_hit("commit over a lost configuration row");
           model.commit(m, cfg, cmd.wdata[COMMIT_REFILL_BIT], s.op.time_ns, cfg_poisoned[m]);
@@ -593,19 +732,21 @@ module tb_hm_meter;
       {
         TBL_METER_ST, CMD_READ
       } : begin
+        track_rows(s, m, 1'b0, 1'b0, 2'b00);
         reinit_if_lost(m, restart_time(s));
         st = model.state(m);
         rsp_check_data = 1'b1;
         rsp_data[$bits(meter_state_t)-1:0] = st;
-        rsp_data[$bits(meter_state_t)] = model.latch(m);
+        rsp_data[$bits(meter_state_t)] = model.latched(m, hm_ref_meter::LATCH_STAGE);
       end
       {
         TBL_METER_ST, CMD_CLEAR
       } : begin
-        track_rows(m, 1'b1, 1'b0, cmd.inject);
+        track_rows(s, m, 1'b1, 1'b0, cmd.inject);
         reinit_if_lost(m, restart_time(s));
         model.clear_latch(m);
         last_clear[m] = longint'(cyc);
+        note_clear(m);
         note_inject(TBL_METER_ST, m);
       end
       default: rsp_err = CERR_OP;
@@ -644,7 +785,7 @@ module tb_hm_meter;
 
   // TIME STAGE AND GATE STAGE OUTPUTS
   function automatic void check_time_stage(slot_t s);
-    env_member = s.valid && s.member;
+    env_member = s.valid && s.member && s.op.kind == OP_DESC;
     check(mtr_commit == (s.valid && s.commit_ok), $sformatf(
           "o_mtr_commit %0b, expected %0b", mtr_commit, s.valid && s.commit_ok));
     if (!s.valid || !s.grp_check) return;
@@ -751,10 +892,9 @@ module tb_hm_meter;
         end
       end
       ring[out_slot].valid = 1'b0;
-      if (ecc_rep.corr != '0 || ecc_rep.uncorr != '0) begin
-        ecc_event();
-        count_event();
-      end
+      if (ecc_rep.corr != '0 || ecc_rep.uncorr != '0) ecc_event();
+      check_report(ring[(cyc+RING-ECC_DELAY)%RING]);
+      check_latches();
       if (evt_mark_red) mark_red_seen++;
 
       // The host interface changes the bus at the edge that ends the
@@ -816,6 +956,7 @@ module tb_hm_meter;
       env_mtr = env_mtr_valid ? ring[env_slot].env_mtr : '0;
       env_latch_set = lane_plan[cyc%RING].set;
       env_latch_meter = lane_plan[cyc%RING].meter;
+      latch_events();
       lane_plan[cyc%RING].set = '0;
 
       // new op into stage 16
@@ -1375,6 +1516,9 @@ module tb_hm_meter;
     foreach (cfg_poisoned[m]) cfg_poisoned[m] = 1'b0;
     foreach (state_poisoned[m]) state_poisoned[m] = 1'b0;
     mark_red_expected = mark_red_seen;
+    foreach (ref_latch[m]) ref_latch[m] = 1'b0;
+    clear_log.delete();
+    probes.delete();
     pend = first;
     wait (rst_n && !init_busy);
     next();
@@ -1490,7 +1634,7 @@ module tb_hm_meter;
       end
       idle(OUT_DELAY + 4);
     end
-    check_event_counts();
+    check(ecc_ops_checked > 0, "no op reported an injected row");
     ecc_exact = 1'b0;
   endtask
 
@@ -1874,14 +2018,18 @@ module tb_hm_meter;
     return cfg;
   endfunction
 
-  task automatic env_table_read(table_e tbl, int unsigned index);
+  // A command on an envelope table. The envelope answers it, so no response
+  // is awaited here.
+  task automatic env_table_cmd(cmd_op_e op, table_e tbl, int unsigned index,
+                               logic [DATA_W-1:0] wdata = '0);
     slot_t s;
     wait_cmd();
     s = empty_slot();
     s.set_cmd = 1'b1;
-    s.cmd.op = CMD_READ;
+    s.cmd.op = op;
     s.cmd.tbl = tbl;
     s.cmd.index = index;
+    s.cmd.wdata = wdata;
     issue(s);
     s.set_cmd = 1'b0;
     s.valid = 1'b1;
@@ -1894,11 +2042,109 @@ module tb_hm_meter;
     issue(s);
   endtask
 
+  task automatic env_table_read(table_e tbl, int unsigned index);
+    env_table_cmd(CMD_READ, tbl, index);
+  endtask
+
+  // Ops driven in consecutive cycles, returning the cycle of the first
+  task automatic issue_run(slot_t run[$], output longint unsigned first);
+    first = 0;
+    foreach (run[i]) begin
+      issue(run[i]);
+      if (i == 0) first = cyc - 1;
+    end
+  endtask
+
+  // A clear of meter m whose command is set in run[at - 1] and whose op is
+  // run[at]
+  function automatic void place_clear(ref slot_t run[$], input int unsigned at, int unsigned m);
+    while (run.size() <= at) run.push_back(empty_slot());
+    run[at-1].set_cmd = 1'b1;
+    run[at-1].cmd = '0;
+    run[at-1].cmd.op = CMD_CLEAR;
+    run[at-1].cmd.tbl = TBL_METER_ST;
+    run[at-1].cmd.index = m;
+    run[at-1].cmd.inject = inject_bits;
+    run[at] = other_slot(OP_HOST, m);
+  endfunction
+
+  function automatic slot_t red_frame(int unsigned m);
+    slot_t s;
+    s = frame_slot(m, now_ns - 100, 100, 1'b0, 1'b1);
+    s.red_lane = 1'b1;
+    return s;
+  endfunction
+
+  // Clears of member k against frames of the same member close to them.
+  // Cycles count from stage 16, and a member k op tests the latch in cycle
+  // disp + 8 + k. The expected values follow from the rule that a clear acts
+  // in cycle disp(C) + 8 + k.
+  task automatic clear_order_cases();
+    for (int unsigned k = 0; k < ENV_RANKS; k++) begin
+      int unsigned m;
+      m = ENV_RANKS + k;
+
+      // A frame dispatched 1 to 3 cycles before the clear finds the latch
+      // that an old red frame set, and the latch is clear after the clear.
+      for (int unsigned delta = 1; delta <= 3; delta++) begin
+        slot_t run[$];
+        longint unsigned first;
+        longint unsigned act;
+        issue(red_frame(m));
+        idle(24);
+        wait_cmd();
+        run.delete();
+        run.push_back(frame_slot(m, now_ns - 50, 64, 1'b0, 1'b1));
+        place_clear(run, delta, m);
+        cmd_busy = 1'b1;
+        issue_run(run, first);
+        act = first + delta + TEST_DELAY + k;
+        probe(first + TEST_DELAY + k, m, 1'b1, $sformatf(
+              "a frame %0d cycles before the clear tests the latch before it acts", delta));
+        probe(act, m, 1'b1, "the latch holds until the clear acts");
+        probe(act + 1, m, 1'b0, "the clear has acted");
+        cover_hit($sformatf("frame %0d cycles before a clear of member %0d", delta, k));
+        wait_cmd();
+        idle(24);
+      end
+
+      // A red frame 4 + k cycles before the clear sets the latch in the
+      // cycle in which the clear reaches the bucket stage. The set comes
+      // before the clear acts for k > 0, so it raises the event, and a frame
+      // dispatched 5 cycles after the red one finds it.
+      begin
+        slot_t run[$];
+        longint unsigned first;
+        int unsigned events;
+        events = mark_red_seen;
+        run.delete();
+        run.push_back(red_frame(m));
+        if (k >= 2) begin
+          while (run.size() <= 5) run.push_back(empty_slot());
+          run[5] = frame_slot(m, now_ns - 50, 64, 1'b0, 1'b1);
+        end
+        place_clear(run, 4 + k, m);
+        cmd_busy = 1'b1;
+        issue_run(run, first);
+        if (k >= 2) begin
+          probe(first + 5 + TEST_DELAY + k, m, 1'b1,
+                "a frame between the red frame and the clear finds the set");
+        end
+        probe(first + 4 + k + TEST_DELAY + k + 1, m, 1'b0, "the clear has acted");
+        wait_cmd();
+        idle(OUT_DELAY + 8);
+        check(mark_red_seen - events == (k > 0 ? 1 : 0), $sformatf(
+              "member %0d: %0d mark-all-red events for a set in the bucket stage of the clear",
+              k,
+              mark_red_seen - events
+              ));
+      end
+    end
+  endtask
+
   task automatic test_envelope();
     commit_all(1'b1);
     env_enable[1] = 1'b1;
-    env_verdict_pct = 75;
-    lane_pct = 60;
     for (int unsigned m = ENV_RANKS; m < 2 * ENV_RANKS; m++) begin
       meter_cfg_t cfg;
       cfg = member_cfg();
@@ -1907,6 +2153,9 @@ module tb_hm_meter;
       cfg.eir = 0;
       commit(m, cfg, 1'b1);
     end
+    clear_order_cases();
+    env_verdict_pct = 75;
+    lane_pct = 60;
     for (int n = 0; n < 6000; n++) begin
       int unsigned m;
       int unsigned pick;
@@ -1932,6 +2181,97 @@ module tb_hm_meter;
     lane_pct = 0;
   endtask
 
+  // Injected code bits in member rows with group 1 enabled and groups 0 and
+  // 2 standalone. Every op must report exactly the rows it reads with an
+  // error: a descriptor or a commit on an enabled member, an envelope commit
+  // with its enable bit and an envelope reset all four member rows of the
+  // group, and every other op its own rows. The ops follow the injecting
+  // commit after 0 to 9 cycles, so the rows come by commit forwarding or
+  // from the RAM, and a bad row counts again on every read until a clean
+  // commit rewrites it.
+  function automatic meter_cfg_t env_ok_cfg();
+    meter_cfg_t cfg;
+    cfg = rand_cfg();
+    cfg.mode = MODE_MEF;
+    return cfg;
+  endfunction
+
+  task automatic test_envelope_ecc();
+    logic [DATA_W-1:0] data;
+    for (int unsigned m = 0; m < meters; m++) commit(m, env_ok_cfg(), 1'b1);
+    wait_cmd();
+    env_enable[1] = 1'b1;
+    idle(OUT_DELAY + 4);
+    foreach (state_flips[m]) begin
+      state_flips[m] = 2'b00;
+      cfg_flips[m]   = 2'b00;
+    end
+    ecc_exact = 1'b1;
+    for (int round = 0; round < 150; round++) begin
+      int unsigned group;
+      int unsigned target;
+      int unsigned gap;
+      group = round % 3;
+      target = group * ENV_RANKS + (round / 3) % ENV_RANKS;
+      gap = (round / 12) % 10;
+      if (round % 2 == 1) inject_bits = 2'b11;
+      else inject_bits = gap % 2 == 0 ? 2'b01 : 2'b10;
+      now_ns += 5_000;
+      commit(target, env_ok_cfg(), 1'b1);
+      inject_bits = 2'b00;
+      idle(gap);
+
+      // frames and refreshes on the group and on a standalone meter
+      for (int n = 0; n < 6; n++) begin
+        int unsigned m;
+        m = group * ENV_RANKS + $urandom_range(ENV_RANKS - 1);
+        now_ns += $urandom_range(40);
+        case ($urandom_range(
+            5
+        ))
+          0: sweep(m);
+          1: frame($urandom_range(ENV_RANKS - 1), now_ns - $urandom_range(300), rand_length());
+          default: frame(m, now_ns - $urandom_range(300), rand_length(), $urandom_range(1));
+        endcase
+      end
+      wait_cmd();
+
+      // host ops that read the group rows or only their own
+      data = '0;
+      data[$bits(env_cfg_t)] = $urandom_range(1);
+      case ($urandom_range(
+          7
+      ))
+        0: env_table_cmd(CMD_COMMIT, TBL_ENV_CFG, group, data);
+        1: env_table_cmd(CMD_RESET, TBL_ENV_ST, 2 * group + $urandom_range(1));
+        2: env_table_read(TBL_ENV_CFG, group);
+        3: env_table_read(TBL_ENV_ST, 2 * group + $urandom_range(1));
+        4: start_cmd(CMD_READ, TBL_METER_CFG, group * ENV_RANKS + $urandom_range(ENV_RANKS - 1));
+        5: read_state(group * ENV_RANKS + $urandom_range(ENV_RANKS - 1));
+        6: start_cmd(CMD_CLEAR, TBL_METER_ST, group * ENV_RANKS + $urandom_range(ENV_RANKS - 1));
+        default: commit(group * ENV_RANKS + $urandom_range(ENV_RANKS - 1), env_ok_cfg(), 1'b0);
+      endcase
+      now_ns += 1_000;
+      frame(group * ENV_RANKS + $urandom_range(ENV_RANKS - 1), now_ns - 100, rand_length());
+      wait_cmd();
+
+      // a clean commit rewrites the row now and then
+      if (round % 4 == 3) begin
+        now_ns += 1_000;
+        commit(target, env_ok_cfg(), 1'b1);
+        wait_cmd();
+      end
+      idle(OUT_DELAY + 4);
+      cover_hit($sformatf(
+                "group rows after an injected commit, %s group, gap %0d",
+                group == 1 ? "enabled" : "standalone",
+                gap
+                ));
+    end
+    check(ecc_ops_checked > 0, "no op reported an injected row");
+    ecc_exact = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random_modes";
@@ -1944,6 +2284,8 @@ module tb_hm_meter;
     state_flips = new[meters];
     cfg_flips = new[meters];
     last_clear = new[meters];
+    ref_latch = new[meters];
+    ecc_ops_checked = 0;
     foreach (last_clear[m]) last_clear[m] = -64'sd1000;
     env_enable = '0;
     env_verdict_pct = 0;
@@ -2005,6 +2347,7 @@ module tb_hm_meter;
       "ecc_restart_bound": test_ecc_restart_bound();
       "ecc_cfg_uncorr": test_ecc_cfg_uncorr();
       "envelope": test_envelope();
+      "envelope_ecc": test_envelope_ecc();
       default: fail({"unknown test ", test_name});
     endcase
 
