@@ -1834,9 +1834,15 @@ registers of that stage hold it.
      - ``o_op``, ``o_sid``, ``o_flt``, ``o_gate``, ``o_mtr``, ``o_rsp`` and
        ``o_evt_mark_red`` registered.
 
-``o_ecc`` is not aligned with the op. A state row error is reported from
-stage 20 and a configuration row error from stage 19, merged by
-``hm_ecc_join`` with one more register.
+``o_ecc`` carries every row error of an op in one cycle, when the op is at
+stage 21. The state row event and the configuration report are both
+registered at stage 20, and ``hm_ecc_join`` adds one more register. The
+configuration report is formed at stage 19, where ``i_env_member`` arrives.
+A descriptor or a commit on a member of an enabled group, a commit of
+``TBL_ENV_CFG`` with its enable bit set and a ``CMD_RESET`` on
+``TBL_ENV_ST`` report the four member rows of the banked read instead of the
+own row, each once and logged as ``TBL_METER_CFG`` with the meter as index.
+Every other op reports its own rows.
 
 Op classes
 ~~~~~~~~~~
@@ -1943,6 +1949,15 @@ Mark-all-red latch: the latch array is written at stage 25. X reads it at
 stage 23 with a bypass from stage 25 (``k`` = 2) and at stage 24 takes the
 result of stage 25 (``k`` = 1).
 
+A clear acts on the latch array at stage 24, except on member ``k`` of a group
+that is enabled at the clear's stage 16. There it acts at stage ``24 + k``,
+the committed stage of the member, because the envelope tests the latch of
+member ``k`` at that stage and the ops dispatched before the clear must still
+find the sets that reached it earlier. ``hm_meter_latch`` holds such a clear
+in one register, since one host command is in flight at most. A lane set of
+an op older than the clear is dropped when it arrives in the cycle of the
+action or later, and one that arrives earlier is kept until the clear acts.
+
 ECC through forwarding: a row that a host op wrote with injected code bits
 must look the same to X whether X reads the RAM or forwards. The stage
 registers carry a flag for such ops, and a forwarded row from one of them is
@@ -1997,7 +2012,8 @@ Errors
   the elapsed time forced to zero, then installs and clamps as usual.
 - Correctable errors are corrected and reported. The configuration row keeps
   its error until the next commit, so it is reported by every op that reads
-  it.
+  it. A bank row taken from the commit in flight counts with the commit's
+  injected bits, as the own row does.
 
 Choices where the specification is silent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

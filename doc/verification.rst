@@ -981,6 +981,25 @@ Tests
      - Scrub ops between frames, refreshes and commits of the same meters at
        one op per cycle, two meters with a corrected error in both rows
      - A scrub changes no result and no state read
+   * - ``envelope``
+     - Group 1 enabled, group 0 standalone. The testbench stands in for the
+       envelope, with verdicts at stage 32 and latch sets on the four lanes.
+       Directed cases put a frame of each member 1 to 3 cycles before a
+       clear, and a red frame 4 + ``k`` cycles before a clear of member
+       ``k``. Random frames, refreshes, clears, reads, member commits (some
+       refused) and envelope table reads follow
+     - ``o_latch`` of every member in every cycle against a timeline built
+       from the lane sets and the cycles in which the clears act, the latch
+       that each directed frame tests, one ``o_evt_mark_red`` per set that
+       finds the latch clear, the group rows at stage 19, the envelope
+       verdict in place of the meter's own
+   * - ``envelope_ecc``
+     - One or two code bits injected by commits on members of groups 0, 1
+       (enabled) and 2, then frames, refreshes, member commits, clears, reads
+       and commits and resets of the envelope tables 0 to 9 cycles later
+     - The report of every op as in ``ecc_forward``, with the four member
+       rows for a descriptor or commit on an enabled member, an envelope
+       commit with its enable bit and an envelope reset
 
 .. list-table:: ``tb_hm_gate``
    :header-rows: 1
@@ -1189,11 +1208,12 @@ of them change behaviour at the ports and now have a test of their own.
        frames of the same meter in consecutive cycles after a gap of 0 to 9
        cycles, so that each frame gets the row by forwarding or from the
        RAM. A commit with injected bits is followed by a clean commit.
-     - Every frame result as in the other tests, and the number of ECC
-       events per table, row and kind. A row written with flipped bits is
-       reported once by the next op that reads it (every op, for a
-       configuration row, until the next commit), and a row rewritten by a
-       frame is reported no more.
+     - Every frame result as in the other tests, and the report of every op
+       in the cycle it leaves the unit (stage 21): the number of rows of each
+       kind, and a logged row that the op read with that error. A row written
+       with flipped bits is reported once by the next op that reads it (every
+       op, for a configuration row, until the next commit), and a row
+       rewritten by a frame is reported no more.
    * - ``excess_boundary``
      - Coupled CIR/EIR meters drained by a green and a yellow frame, then
        refilled over a span coprime with 8 x 10^9 so that the committed
