@@ -15,19 +15,10 @@ Failing tests
   row pairs. With one in four IPv6 all 4,096 are placed. The guaranteed
   capacity of the specification therefore holds up to one in four IPv6
   identities.
-- ``tb_top.env_mark_red_clear`` fails (``make test``, listed in
-  ``dv/known_failing.list``). A clear of the mark-all-red latch of member
-  ``k`` acts in cycle ``disp(C) + 24`` instead of ``disp(C) + 24 + k``, so a
-  frame on member 2 dispatched one cycle before the clear, and frames on
-  member 3 dispatched one and two cycles before it, are colored on their
-  buckets (green) where the latch makes them red. The fix is in ``hm_meter``.
 - ``tb_top.env_ecc`` fails (``make test``, listed in
-  ``dv/known_failing.list``). An op on a member of an enabled group counts
-  the errors of its own member row only, not those of the other three member
-  rows (descriptors, meter commits, ``CMD_RESET`` on ``TBL_ENV_ST`` and the
-  commit of ``TBL_ENV_CFG`` that enables a group). ``CMD_READ`` on
-  ``TBL_ENV_ST`` also counts an error of the envelope row, which that read
-  does not use.
+  ``dv/known_failing.list``). ``CMD_READ`` on ``TBL_ENV_ST`` also counts a
+  correctable error of the envelope row of its group and logs it in
+  ``ECC_LAST``, although that read uses the state row only.
 
 Layout and sign-off
 -------------------
