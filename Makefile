@@ -118,7 +118,8 @@ formal-sim:
 # top-level build stays out to save its builds and runs, and tb_hm_ram_tiles
 # in the unit list covers the RAM tiling.
 COVER_LISTS := dv/tests_unit.list dv/tests_top.list
-COVER_UNITS := recovery=rtl/hm_seqrec*.sv,rtl/hm_cfg_read.sv ats=rtl/hm_ats*.sv,rtl/hm_cfg_read.sv
+COVER_UNITS := recovery=rtl/hm_seqrec*.sv,rtl/hm_cfg_read.sv ats=rtl/hm_ats*.sv,rtl/hm_cfg_read.sv \
+  envelope=rtl/hm_envelope*.sv
 coverage:
 	python3 scripts/coverage.py --rtl $(RTL_F) --lists $(COVER_LISTS) --out $(BUILD)/coverage \
 	  --waivers dv/coverage_waivers.txt --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \
