@@ -82,7 +82,16 @@ module hm_envelope_mul
   // pass.
   localparam int unsigned P_FULL_W = RATE_W + ENV_ELAPSED_W;
 
+  logic       assert_off;
   logic [1:0] filled;
+
+  hm_assert_off u_assert_off (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_off  (assert_off)
+  );
+
+  default disable iff ($sampled(assert_off));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
