@@ -15,10 +15,6 @@ Failing tests
   row pairs. With one in four IPv6 all 4,096 are placed. The guaranteed
   capacity of the specification therefore holds up to one in four IPv6
   identities.
-- ``tb_top.env_ecc`` fails (``make test``, listed in
-  ``dv/known_failing.list``). ``CMD_READ`` on ``TBL_ENV_ST`` also counts a
-  correctable error of the envelope row of its group and logs it in
-  ``ECC_LAST``, although that read uses the state row only.
 
 Layout and sign-off
 -------------------
