@@ -6,7 +6,7 @@ identifies the stream of every frame descriptor, selects its stream filter,
 checks the stream gate at the frame's own timestamp, meters the frame
 exactly, gives it an IEEE 802.1Qcr ATS eligibility time and runs IEEE 802.1CB
 sequence recovery on the frames that pass, returning one decision per
-descriptor a fixed 32 cycles after dispatch. It is
+descriptor a fixed 39 cycles after dispatch. It is
 written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
 
 ```
@@ -24,7 +24,7 @@ written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
 
 - Twelve descriptor ports with valid/ready, a 32-slot dispatch calendar with
   guaranteed slots for every port, the host, the sweep and the scrubber, and
-  one op per cycle at a constant latency of 32 cycles from dispatch.
+  one op per cycle at a constant latency of 39 cycles from dispatch.
 - Timestamp linearization to 64-bit nanoseconds, a range check against the
   local PTP time, and malformed descriptor detection.
 - Stream identification (null, source MAC and VLAN, IP with a per-port field
@@ -116,7 +116,7 @@ versions, are listed in `tools/README.rst`.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,896 descriptors with 3,311 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,896 descriptors with 2,504 host commands, 0 lost; with every frame on an ATS scheduler, 71.42 Mpps over 75,896 descriptors with 2,495 host commands, 0 lost | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`, `tb_top.line_rate_ats`) |
-| Latency from dispatch | at most 40 cycles, no variation | 32 cycles in every test, min = max, also asserted in the RTL | `make test` (every `tb_top` test) |
+| Latency from dispatch | at most 40 cycles, no variation | 39 cycles in every test, min = max, also asserted in the RTL | `make test` (every `tb_top` test) |
 | Sequence recovery results and counters against the model | 0 mismatches | 0 mismatches over two and three paths with loss, reordering within the history, rogue numbers, the wrap from 65535 to 0, history length changes, match recovery, TakeNoSequence, timeouts one tick before and at their tick, latent error points with the sweep shifted, commands under traffic and errors in every recovery table | `make test` (`tb_top.seq_*`, `tb_hm_seqrec.*`) |
 | ATS results, eligibility times, counters and state against the model | 0 mismatches | 0 mismatches with frames back to back on one scheduler and on the schedulers of one group from two ports, frames at BucketFullTime and 1 unit before it, E at a + MaxResidenceTime and 1 unit past it, rates of 1 kb/s and 40 Gb/s, bursts up to 2^24 octets, frames longer than the burst, rewrites and resets in flight, the ATS time across its wrap, PTP steps of +7 us, -5 us and ±2 s, single and double bit errors in every ATS table, and ATS with recovery; the model's own checks (octets of every window within max(CBS, longest frame) plus rate times window, order within a group, the residence bound, the rounding) found no violation over 49,288 eligibility times in `line_rate_ats` | `make test` (`tb_top.ats_*`, `tb_top.line_rate_ats`, `tb_hm_ats.*`) |
 | Bucket and color mismatches against the model | 0 | 0, also across six PTP steps of 1 to 5 s with the sweep running and with host commands applied at their dispatch | `make test` (`tb_hm_meter.*`, `tb_top.*`, `tb_top.sweep_ptp_steps`) |
@@ -128,7 +128,7 @@ versions, are listed in `tools/README.rst`.
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,186 descriptors, 0 lost, 0 mismatches, latency 32, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 46 caught (10 of them in the ATS unit and its wiring, 2 in the AXI register slice), 2 proved equivalent, 2 waived | `make mutants` (`dv/mutants.tsv`) |
-| Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 32, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (depths in `formal/README.rst`, the ATS depth covering every older op in flight on both rows) | `make formal` |
+| Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 39, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (depths in `formal/README.rst`, the ATS depth covering every older op in flight on both rows) | `make formal` |
 | Line and branch coverage of the RTL | 90% each, also for the recovery and ATS units alone, every cover point | 99.3% of lines (4,158 of 4,189) and 98.5% of branches (1,611 of 1,636); recovery unit and ATS unit 100% of both, each with the shared configuration read module; 351 of 351 cover group bins hit (26 waived) and 42 of 42 RTL cover properties, from the coverage step of the two-core CI run below | `make coverage` |
 | CI time on a 2-core machine | within 60 minutes | 42.1 minutes and 5,040 s of CPU for a full run of `.ci/run` (exit 0, `327 passed, 0 failed`), on a clean clone with an empty `HOME`, pinned to two cores of the otherwise idle 8-core machine with `taskset -c 0,1`; see doc/verification.rst, Run time | `make ci` |
 
