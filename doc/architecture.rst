@@ -59,12 +59,12 @@ stage, counted from dispatch (stage 0, ``o_disp_valid`` high).
      - State and banked configuration read, time step, refill products,
        bucket step with the gate result of stage 23, write-back at 25, own
        verdict delayed to 32 and merged with the envelope's, out at 33
-   * - 16 to 32
+   * - 16 to 33
      - ``hm_envelope``
      - Envelope configuration and state read, envelope time step at 19,
        sixteen products at 20 to 22, the wavefront of eight bucket stages at
-       24 to 31, write-back and verdict at 32 (``J`` and the step window are
-       taken at stage 2)
+       24 to 31, write-back and verdict at 32, command response at 33 (``J``
+       and the step window are taken at stage 2)
    * - 16 to 36
      - ``hm_ats``
      - Scheduler and group configuration read, state read, the ATS step on
@@ -1983,8 +1983,8 @@ old configuration, then clamps to the new limits (from the same register).
 
 Mark-all-red latch: the latch array is written at stage 25. X reads it at
 stage 23 with a bypass from stage 25 (``k`` = 2) and at stage 24 takes the
-result of stage 25 (``k`` = 1). The envelope's set lanes and the ordering of
-a clear against them are under Envelopes.
+result of stage 25 (``k`` = 1). The envelope's set lanes are described under
+Envelopes.
 
 A clear acts on the latch array at stage 24, except on member ``k`` of a group
 that is enabled at the clear's stage 16. There it acts at stage ``24 + k``,
@@ -2083,29 +2083,37 @@ elaboration when this bound is not below 98,304 cycles (1,024 ticks of 96
 cycles), the shortest recovery timeout or period. The sweep never visits an
 envelope, and its refresh of a member changes only the member's own row.
 
-Envelopes (hm_envelope)
------------------------
+Envelopes
+---------
 
-``hm_envelope`` runs the envelope update of the specification beside the
-meter's bucket step. It takes every op at stage 16 with the meter, and the
-jump sum ``J`` and the step window of the op's dispatch cycle from
-``hm_ingress`` at stage 2. It never reads the meter configuration itself:
-``hm_meter`` hands it the group's four member rows at the meter's time stage.
-The update is a wavefront of eight stages of one bucket each, and the
-envelope's verdict goes back to ``hm_meter`` at stage 32, where it replaces
-the meter's own verdict for a member of an enabled group. One op enters per
-cycle and nothing stalls. Frames of one envelope in consecutive cycles are
-the normal case (four ports feeding the ranks of one customer), and they see
-each other exactly through forwarding.
+``hm_envelope`` meters the four meters of an enabled group as one envelope,
+with the token sharing by rank of MEF 10.3 (section 12.2). It works beside
+the meter's bucket step and takes every op at stage 16 with the meter. It
+never reads the meter configuration itself: ``hm_meter`` hands it the
+group's four member rows at the meter's time stage and the frame's charge at
+the gate stage, and takes back at stage 32 a verdict that replaces its own
+for a member of an enabled group. The jump sum ``J`` and the step window of
+the op's dispatch cycle come from ``hm_ingress`` at stage 2. One op enters
+per cycle and nothing stalls. Frames of one envelope in consecutive cycles
+are the normal case (four ports feeding the ranks of one customer), and
+they see each other exactly, because every older op that has not yet
+written a bucket back is forwarded to the stage of that bucket.
 
-The unit is split into four modules, with the widths shared through
-``hm_envelope_pkg`` (``ENV_OFFER_W`` = 66 for offers and overflows, signed,
-and ``ENV_PROD_W`` = 62 for a saturated product).
+The unit has four modules of its own and three leaf modules. Stage numbers,
+row widths, op kinds and bucket modes are shared through
+``hm_envelope_pkg``, which also sets the work widths (``ENV_OFFER_W`` = 66
+for offers and overflows, exact below 2^65, and ``ENV_PROD_W`` = 62 for a
+product saturated at 2^61).
 
-- ``hm_envelope``: op classes and command checks, the enable flops, the
-  envelope configuration and state RAMs with their codes, the forwarding of
-  ``t_last`` and of every bucket, the terms of every stage, the coloring
-  controls, the write-back, the response and the ECC reports.
+- ``hm_envelope``: op kinds and command checks, the envelope time, the enable
+  flops, the classes and bucket modes at the time stage, the products, the
+  ECC reports and the command response.
+- ``hm_envelope_cfg``: the envelope configuration table, its forwarding of
+  the commit in flight and its scrub write-back.
+- ``hm_envelope_state``: the state table, the forwarding of ``t_last`` to the
+  time step and of each bucket to its stage, and the write-back.
+- ``hm_envelope_wave``: the eight bucket stages with their offers, limits,
+  charges and the color of the op's member.
 - ``hm_envelope_time``: the time step on ``t_last``, a one-cycle recurrence
   with direct feedback like ``hm_meter_time``.
 - ``hm_envelope_mul``: the sixteen products of ``D`` with the ``CIR``,
@@ -2128,35 +2136,38 @@ Stages
    * - 3 to 16
      - ``J`` and the window carried to the read stage.
    * - 16
-     - ``i_op``, ``i_sid``, ``i_flt`` and ``i_cmd`` arrive. Op class, group,
-       command checks and the enable bit. Configuration and state reads
-       issued at the group.
+     - ``i_op``, ``i_sid``, ``i_flt`` and ``i_cmd`` arrive. Op kind, group
+       and command checks. Envelope time ``tE`` and the restart time of a
+       lost row. Configuration and state reads issued at the envelope.
    * - 17
-     - RAM reads in flight. A write-back to the same envelope is captured in
-       the override register.
+     - RAM reads in flight. A write-back to the same envelope is captured
+       for ``t_last`` and for every bucket.
    * - 18
-     - RAM data, SECDED decode, merge with the older ops in flight.
+     - RAM data and SECDED decode. ``t_last`` merged with the older ops in
+       flight. The op's enable formed from the flops and from a commit one
+       or two stages ahead, and registered with ``o_member``.
    * - 19
-     - Group rows from ``hm_meter`` after decode and commit forwarding, with
-       their uncorrectable flags and the acceptance of a meter commit. Checks
-       of a commit that enables a group or keeps it enabled. Time step.
-       ``o_member`` to the meter.
+     - ``i_grp_cfg``, ``i_grp_cfg_bad`` and ``i_mtr_commit`` from
+       ``hm_meter``. Envelope row forwarded from the commit in flight.
+       Checks of a commit that enables a group or keeps it enabled, op
+       class, lost rows and the mode of each bucket. Time step.
    * - 20
      - ``t_last`` and ``D`` registered. Rates and caps of the four members
-       registered, the products start.
+       into the products. An accepted commit writes the envelope row and
+       its enable flop.
    * - 21 to 22
      - Products.
    * - 23
-     - Products out. ``i_charge`` and ``i_colored`` from the meter. Limits,
-       the first offer and take (C4) and the terms of every later stage
-       registered.
+     - Products out, ``i_charge`` and ``i_colored`` in. Limits, the offer
+       and take of C4 and the terms of every later stage registered.
    * - 24 to 31
-     - The wavefront C4, C3, C2, C1, E4, E3, E2, E1. Member ``k`` is decided
-       green or not at ``24 + k`` and yellow or red at ``28 + k``, where its
-       latch set lane is driven.
+     - The wavefront C4, C3, C2, C1, E4, E3, E2, E1, one bucket per stage.
+       Member ``k`` is decided green or not at ``24 + k`` and yellow or red
+       at ``28 + k``, where its latch set lane is driven.
    * - 32
-     - ``o_mtr``, ``o_mtr_valid`` and ``o_rsp`` registered. State written
-       back, enable bit written by an accepted commit.
+     - State row written back. ``o_mtr`` and ``o_mtr_valid`` registered.
+   * - 33
+     - ``o_rsp`` registered.
 
 ``hm_ingress`` keeps ``J`` and the window because it already marks the step
 strobe with the op. The 65 bits are carried through fourteen stages rather
@@ -2167,16 +2178,17 @@ with the op.
 The wavefront
 ~~~~~~~~~~~~~
 
-Stage ``j`` of an op (0 to 7 for C4 to E1) is one ``hm_envelope_bucket``. All
-its inputs are registered at the start of the stage except the bucket ``B``
-itself, which comes from the RAM, an older op or the stage's own output of the
-cycle before. The top forms, before the stage:
+Stage ``j`` of an op (0 to 7 for C4 to E1) is one ``hm_envelope_bucket``.
+Every input except the bucket ``B`` itself is formed in the stage before and
+registered. ``B`` comes from the RAM, an older op or the stage's own output
+of the cycle before. The registered inputs are:
 
 - the offer ``o``, a rate product plus the overflow passed in, and the take
   ``a = min(o, cap x D)``,
 - the limit ``L`` (``CBS`` or ``EBS`` of the member in nano-bits),
 - for the next stage the base ``Pn`` it adds to the overflow, its cap product
-  ``Cn`` and whether this stage's overflow is passed on (``g``).
+  ``Cn`` and whether this stage's overflow is passed on (``g``),
+- the charge or new limit, and the decision and mode flags.
 
 In the stage, ``s = B + a`` and ``full = s >= L`` give the new bucket
 ``full ? L : s``. The overflow is ``max(0, B + o - L)``, the next offer
@@ -2204,10 +2216,11 @@ chain and a few multiplexers, like the meter's bucket step.
      - ``EIR(i-1) x D + CF(i-1) x O_C(i-1)``
      - always
 
-E1 passes nothing on. The top carries each ``O_C(i)`` from its committed
-stage to the excess chain, outside every loop. The excess chain cannot start
-before C1, because ``CF0`` feeds rank 4's excess bucket with what rank 1's
-committed bucket overflows in the same update.
+E1 passes nothing on. The overflow ``O_C(i)`` travels with its op from the
+committed stage and is added to the base of ``E(i)`` in the stage before
+``E(i)``, outside every loop. The excess chain cannot start before C1,
+because ``CF0`` feeds rank 4's excess bucket with what rank 1's committed
+bucket overflows in the same update.
 
 A stage colors when ``i_decide`` is set, that is in the committed stage of
 the op's member, or in its excess stage for a frame not already green, and
@@ -2222,45 +2235,47 @@ Commits and restarts use four more controls. ``i_clamp`` writes
 limit to fill to), ``i_hold`` writes ``B`` and passes no overflow, and
 ``i_fresh`` takes ``B`` as zero for a restarted state row.
 
-Forwarding
-~~~~~~~~~~
+The mark-all-red latch of the member is tested in its committed stage
+itself, with ``i_latch`` as ``hm_meter`` holds it, so a red frame that
+decided in the cycle before is seen. ``o_latch_set`` is therefore driven by
+the logic of the excess stage, and the constraints treat it as an output
+with logic behind its register.
 
-The state row is read at stage 16 and written back at stage 32. Let op X
-enter at stage 16 and Y be an older op on the same envelope that entered
-``k`` cycles earlier. Y writes back when X is at ``32 - k``, so X's read
-misses Y for ``k`` from 1 to 15, and at ``k`` = 16 ``hm_ram_2p`` returns the
-row written in the cycle of the read. Only the youngest such Y matters.
+State table and forwarding
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``t_last`` (X at stage 19):
+The state is one row per envelope, read at stage 16 and written back once at
+stage 32. One row keeps one code, one error report and one restart decision
+at the time stage, which the rules for lost rows and injected bits are
+written for. It costs the bucket copies that each op carries to its
+bucket's stage (about 4,800 flops) and the results carried on to the
+write-back (about 1,600). One RAM per bucket, read just before its stage and
+written just after it, would save most of them for two more macros. Every
+op that writes the row writes all eight buckets, holding those it does not
+change.
 
-- ``k`` = 1: Y is at stage 20, its ``t_last`` feeds back directly
-  (``hm_envelope_time``). This is the recurrence.
-- ``k`` = 2 to 14: Y is at stages 20 to 32 when X is at 18, and the youngest
-  match is taken at stage 18 and registered.
-- ``k`` = 15: Y writes back while X is at 17 (override register).
-- ``k`` >= 16: the RAM.
+Let op X and the youngest older op Y on the same envelope be ``k`` cycles
+apart. Y writes back when X is at ``32 - k``, so X's read misses Y for ``k``
+from 1 to 15, and at ``k`` = 16 ``hm_ram_2p`` returns the row written in the
+cycle of the read.
 
-Bucket ``j`` (X at stage ``24 + j``):
-
-- ``k`` = 1: Y has just left stage ``24 + j``, and the stage's registered
-  output feeds back directly. This is the recurrence.
-- ``k`` = 2 to ``8 - j``: Y is past its own stage ``24 + j`` but has not
-  written back when X is at ``23 + j``. The youngest match among the
-  registered buckets of stages ``25 + j`` to 31 is taken there.
-- ``k`` = ``9 - j`` to 15: Y writes back while X is at stages 17 to
-  ``23 + j``, and every stage replaces X's copy of the bucket from the
-  write-back bus when the envelopes match. Write-backs come in order, so the
-  last replacement is the youngest Y.
-- ``k`` >= 16: the RAM.
+- ``t_last`` at the time stage: ``k`` = 1 feeds back in the time step
+  (the recurrence), ``k`` = 2 to 14 is the youngest match among stages 20 to
+  32 taken at stage 18, ``k`` = 15 the write-back captured at 17, and
+  ``k`` >= 16 the RAM.
+- Bucket ``j`` at its stage ``24 + j``: ``k`` = 1 feeds back from the
+  stage's result register (the recurrence). X's copy is replaced at every
+  stage from 17 on by the result of bucket ``j`` leaving its stage (``k`` =
+  2 to ``8 + j``) or by the write-back (``k`` = ``9 - j`` to 15). Every op
+  the result bus can still show is younger than any op the write-back
+  brings later, so once the result bus has hit, the write-back is ignored
+  for that bucket.
 
 A restarted state row (``i_fresh``) ignores every older op's buckets and
-``t_last``. A row that an older op wrote with injected code bits is taken
-as corrected or lost exactly as the decoder would take the RAM row. The
-envelope configuration is written only by commits, and at most one host
-command is in flight, so one register holds the commit's row and enable bit
-and supersedes the RAM row and the flop for the ops behind it. Under the
-assertions, reference copies of the last ``t_last`` and buckets written for
-every envelope check that each stage starts from them.
+``t_last``. A row that an older op wrote with injected code bits is reported
+to X as the decoder would report the RAM row. Reference copies of ``t_last``
+and of each bucket, kept beside the pipeline under the assertions, check
+that every stage sees exactly what the last older op on the envelope wrote.
 
 Tables and macros
 ~~~~~~~~~~~~~~~~~
@@ -2281,11 +2296,12 @@ Tables and macros
      - code [530:520], ``env_state_t`` [519:0]
      - 17 x RM_IHPSG13_2P_256x32
 
-Both are ``hm_ram_2p`` with the write port at stage 32 (or the init engine)
-and the read port at stage 16. The ``ENVELOPES`` enable bits are flops,
-cleared by reset and written only by an accepted commit, so that a lost
-configuration row never changes how a group that is not enabled meters.
-Init writes every row with zero data and its valid code.
+Both are ``hm_ram_2p`` with the read port at stage 16 and the write port at
+stage 20 for the configuration and at stage 32 for the state (or the init
+engine). Init writes every row with zero data and its valid code. The
+``ENVELOPES`` enable bits are flops, cleared by reset and written only by an
+accepted commit, so that a lost configuration row never changes how a group
+that is not enabled meters.
 
 Banked meter configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2322,158 +2338,10 @@ Meter and envelope together
   ``o_mtr_commit`` (stage 19) tells the envelope that the commit was
   accepted.
 - The mark-all-red latches stay flops in ``hm_meter`` (``o_latch``).
-  ``hm_envelope`` tests the latch of the op's member at its committed stage
-  and drives one set lane per member from its excess stage
-  (``i_env_latch_set``, ``i_env_latch_meter``). A clear acts at its stage
-  24. The meter drops a set from an op dispatched before a clear that has
-  already acted, and a clear and a set that land in one cycle leave the latch
-  clear. A member op dispatched before a clear can test the latch up to two
-  cycles after the clear acts, and still sees the sets of the ops before it,
-  as the specification requires.
-
-Errors
-~~~~~~
-
-- Lost state row: the op that finds it rewrites it with empty buckets and
-  ``t_last`` at its local time less ``J`` plus 2^10, ignores every older
-  op's buckets and writes the clean row back. A descriptor is dropped with
-  ``ecc_err`` and not colored.
-- Lost configuration (any of the five rows of an enabled group): a
-  descriptor is dropped with ``ecc_err`` and holds every bucket with no time
-  step. A commit makes the time step with ``D`` forced to zero
-  (``hm_envelope_time`` ``i_zero``), holds every bucket, then clamps or fills
-  its member's buckets, or for the envelope row fills every bucket with the
-  refill flag.
-- A commit that enables a group or keeps it enabled while a member row is
-  lost, in RFC 2698 mode or with a nonzero rate below 1,000 bit/s is refused
-  at stage 19 and writes nothing.
-- ``cmd.inject`` is XORed into code bits [1:0] of the configuration row of a
-  commit and of the state row of a reset. Every other state write has a good
-  code.
-- A scrub op with index ``e`` below ``ENVELOPES`` reads both rows, holds
-  every bucket and writes the state back through the usual write-back,
-  corrected and with a fresh code. A corrected configuration row is written
-  back by the scrub op itself, and a commit that reaches the row after the
-  scrub read cancels that write-back.
-- Events carry ``TBL_ENV_CFG`` or ``TBL_ENV_ST`` and the envelope as index,
-  and are joined with the meter's by ``hm_ecc_join``. Only the rows that the
-  specification names for the op are reported.
-
-Choices where the specification is silent
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-- Responses for ``TBL_ENV_CFG`` and ``TBL_ENV_ST`` come from ``hm_envelope``
-  on ``rsp[5]`` of ``hm_psfp``.
-- A descriptor whose ``meter_id`` is not below ``METERS`` has no group.
-
-Envelopes
----------
-
-``hm_envelope`` meters the four meters of an enabled group as one envelope,
-with the token sharing by rank of MEF 10.3 (section 12.2). It works beside
-the meter's bucket step. The meter hands it the group's four configuration
-rows at its time stage and the frame's charge at the gate stage, and takes
-back a verdict at stage 32 that replaces its own. One op enters per cycle and
-nothing stalls. Ops on one envelope in consecutive cycles see each other
-exactly, because every older op that has not yet written a bucket back is
-forwarded to the stage of that bucket.
-
-The unit is split into four modules of its own and three leaf modules.
-Stage numbers, row widths, the op kinds and the bucket modes are shared
-through ``hm_envelope_pkg``.
-
-- ``hm_envelope``: op kinds and command checks, the envelope time, the enable
-  flops, the classes and bucket modes at the time stage, the products, the
-  ECC reports and the command response.
-- ``hm_envelope_cfg``: the envelope configuration table, its forwarding of
-  the commit in flight and its scrub hold.
-- ``hm_envelope_state``: the state table, the forwarding of ``t_last`` to the
-  time step and of each bucket to its stage, and the write-back.
-- ``hm_envelope_wave``: the eight bucket stages with their offers, limits,
-  charges and the color of the op's member.
-- ``hm_envelope_time``, ``hm_envelope_mul`` and ``hm_envelope_bucket``: the
-  time step, the sixteen products and one bucket stage.
-
-Stages
-~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - 2 to 16
-     - The sum of the jumps and the step window of the op's dispatch cycle
-       carried to stage 16.
-   * - 16
-     - ``i_op``, ``i_flt`` and the command checks. Envelope time ``tE`` and
-       the restart time of a lost row. Both RAM reads issued at the envelope.
-   * - 17
-     - A write-back to the same envelope is captured for ``t_last``, and for
-       every bucket.
-   * - 18
-     - RAM data and SECDED decode. ``t_last`` merged with the older ops. The
-       op's enable formed from the flops and the commit one or two stages
-       ahead, and registered with ``o_member``.
-   * - 19
-     - ``i_grp_cfg``, ``i_grp_cfg_bad`` and ``i_mtr_commit`` arrive. Envelope
-       row forwarded from the commit in flight. Checks of an enabling
-       commit, op class, lost rows and the mode of each bucket. Time step.
-   * - 20
-     - Rates and elapsed time into the products. An accepted commit writes
-       the envelope row and its enable.
-   * - 23
-     - Products out, ``i_charge`` and ``i_colored`` in. Offer of C4.
-   * - 24 to 31
-     - C4, C3, C2, C1, E4, E3, E2 and E1, one bucket per stage. The
-       committed stage of the member decides green, its excess stage yellow
-       or red and sets the mark-all-red latch lane.
-   * - 32
-     - State row written back. ``o_mtr`` and ``o_mtr_valid`` registered.
-   * - 33
-     - ``o_rsp`` registered.
-
-Every input of a bucket stage besides the bucket itself (offer, take, limit,
-next base and cap, pass flag, charge or new limit, decision flags) is formed
-in the stage before and registered. The loop of a stage is one bucket step.
-The overflow of C(i) is carried one stage and added to the base of E(i) in
-the stage before E(i). The mark-all-red latch is tested in the committed
-stage itself with ``i_latch``, so a red frame deciding in the cycle before
-is seen. ``o_latch_set`` is therefore driven by the logic of the excess
-stage, and the constraints treat it as an output with logic behind its
-register.
-
-State table and forwarding
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The state is one row per envelope (520 bits and an 11-bit code), read at
-stage 16 and written back once at stage 32, in 17 macros of 256 x 32. One row
-keeps one code, one error report and one restart decision at the time
-stage, which the rules for lost rows and injected bits are written for. It
-costs the bucket copies that each op carries to its bucket's stage (about
-4,800 flops) and the results carried on to the write-back (about 1,600).
-One RAM per bucket, read just before its stage and written just after it,
-would save most of them for two more macros.
-
-Let op X and an older op Y on the same envelope be ``k`` cycles apart.
-Every op that writes the row also writes all eight buckets, holding those it
-does not change.
-
-- ``t_last`` at the time stage: ``k`` = 1 feeds back in the time step,
-  ``k`` = 2 to 13 is the youngest match of stages 20 to 31 at stage 18,
-  ``k`` = 14 the write-back seen at 18, ``k`` = 15 the write-back captured at
-  17, and ``k`` >= 16 the RAM.
-- Bucket ``j`` at its stage ``24 + j``: ``k`` = 1 feeds back from the result
-  register. The copy of X is replaced at every stage from 17 on by the
-  result of bucket ``j`` leaving its stage (``k`` = 2 to ``8 + j``) or by the
-  write-back (``k`` = ``9 - j`` to 15). Every op the result bus can still
-  show is younger than any op the write-back brings later, so once the
-  result bus has hit, the write-back is ignored for that bucket.
-
-A row that an older op wrote with injected code bits is reported to X as
-the decoder would report it. Reference copies of ``t_last`` and of each
-bucket, kept beside the pipeline in simulation, check that every stage sees
-exactly what the last older op on the envelope wrote.
+  ``hm_envelope`` drives one set lane per member from its excess stage
+  (``i_env_latch_set``, ``i_env_latch_meter``). A clear of member ``k``
+  acts at stage ``24 + k``, and the meter drops the sets of ops dispatched
+  before it, as described under Flow meters.
 
 Enables and commits
 ~~~~~~~~~~~~~~~~~~~
@@ -2481,15 +2349,15 @@ Enables and commits
 The enables are flops written at stage 20 by an accepted commit of the
 envelope row. The commit's checks on the member rows finish at stage 19, so
 an op takes its enable at stage 18 from the flops, or from the command when
-the commit is one stage ahead (and accepted) or two stages ahead. The
-envelope row itself is written at stage 20, and ops one to three stages
-behind the commit take the row from the command bus, which is held until
-the response.
+the commit is one stage ahead (and accepted) or two stages ahead. Ops one to
+three stages behind the commit take the envelope row from the command bus,
+which is held until the response. The table gives what each op does at
+stage 19.
 
 .. list-table::
    :header-rows: 1
 
-   * - Op at stage 19
+   * - Op
      - Time step
      - Buckets
    * - Descriptor on an enabled member
@@ -2512,39 +2380,68 @@ the response.
      - none
      - held
 
-While a row of the group is lost every limit is taken as the largest, so no
-bucket is clamped by an unknown limit. A lost state row restarts the
-envelope (empty buckets, ``t_last`` 2^10 ns after the op's dispatch on the
-envelope timeline), and a descriptor on it is dropped with ``ecc_err``.
+A commit that disables a group installs the row and clears the enable, and
+leaves the state as it is.
+
+Errors
+~~~~~~
+
+- Lost state row: the op that finds it rewrites it with empty buckets and
+  ``t_last`` at its local time less ``J`` plus 2^10, ignores every older
+  op's buckets and writes the clean row back. A descriptor is dropped with
+  ``ecc_err`` and not colored.
+- Lost configuration (any of the five rows of an enabled group): a
+  descriptor is dropped with ``ecc_err`` and holds every bucket with no time
+  step. A commit makes the time step with ``D`` forced to zero
+  (``hm_envelope_time`` ``i_zero``), holds every bucket, then clamps or fills
+  its member's buckets, or for the envelope row fills every bucket with the
+  refill flag. Every limit is taken as the largest meanwhile, so no bucket
+  is clamped by an unknown limit.
+- A commit that enables a group or keeps it enabled while a member row is
+  lost, in RFC 2698 mode or with a nonzero rate below 1,000 bit/s is refused
+  at stage 19 and writes nothing.
+- ``cmd.inject`` is XORed into code bits [1:0] of the configuration row of a
+  commit and of the state row of a reset. Every other state write has a good
+  code.
+- A scrub op with index ``e`` below ``ENVELOPES`` reads both rows, holds
+  every bucket and writes the state back through the usual write-back,
+  corrected and with a fresh code. A corrected configuration row is written
+  back by the scrub op itself, and a commit that reaches the row after the
+  scrub read cancels that write-back.
+- Events carry ``TBL_ENV_CFG`` or ``TBL_ENV_ST`` and the envelope as index,
+  and are joined with the meter's by ``hm_ecc_join``. The state row is
+  reported by every op that writes it. The envelope row is reported by the
+  ops that use it: descriptors and meter commits on members, reads and
+  commits of the envelope row, and scrubs. A state read and a reset do not
+  report it.
 
 Synthesis
 ~~~~~~~~~
 
-We ran the block synthesis step by hand at the default size and the slow
-corner (1.08 V, 125 C), with the unit port budgets and a file list that adds
-the envelope files. The unit came to 246,183 cells, 27,814 of them
-registers, and 27 macros, 6.06 mm2 in all with 2.60 mm2 of macros. It met
-10.42 ns by the estimate of the layout with 0.17 ns to spare. The latest
-paths are the latch lanes and the partial products of the first product
-stage (36 x 17 bits). No layout has been made.
+The synthesis step of ``make pnr-block-hm_envelope`` was run by hand at the
+default size and the slow corner (1.08 V, 125 C), with the unit port
+budgets. The unit came to 246,183 cells, 27,814 of them registers, and 27
+macros, 6.06 mm2 in all with 2.60 mm2 of macros. It met 10.42 ns by the
+estimate of the layout with 0.17 ns to spare. The latest paths are the latch
+lanes and the partial products of the first product stage (36 x 17 bits).
+No layout of the unit has been made.
 
 Choices where the specification is silent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- Responses for ``TBL_ENV_CFG`` and ``TBL_ENV_ST`` come from ``hm_envelope``
+  on ``rsp[5]`` of ``hm_psfp``, registered at stage 33.
+- A descriptor whose ``meter_id`` is not below ``METERS`` has no group.
 - An enabling commit or a reset that finds a lost state row rewrites the
   whole row by its own rule (``t_last = tE``, buckets full) and does not
   restart it. The error is reported.
 - ``o_member`` is set for descriptors only. A meter commit on a member is
   told by ``i_mtr_commit`` and the enable flops.
-- The meter must hand ``i_grp_cfg`` for the group of the op: the group of the
+- The meter hands ``i_grp_cfg`` for the group of the op: the group of the
   meter for a descriptor or a meter commit, ``cmd.index`` for a commit of
   ``TBL_ENV_CFG`` and ``cmd.index / 2`` for ``TBL_ENV_ST``. For a meter
   commit the rows are the old ones, and the new limits come from the
   command.
-- The envelope row errors are reported by every op that writes the state
-  row, by a read and by a commit of the envelope row.
-- The response of every command on the envelope tables is registered at
-  stage 33.
 
 Asynchronous traffic shaping
 ----------------------------
@@ -2797,14 +2694,13 @@ was dispatched with the window open, so such an op arrives at ``tau``.
 Late copy of the ATS time
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The op at stage 25 needs the ``A`` of its dispatch cycle for the arrival,
-and the op at stage 27 for the floors and the lost-row values. Carrying
-72 bits with every op from stage 3 to 27 took 1,800 flip-flops. Instead, a
-second counter runs ``TIME_LAG = S_MUL - 1`` cycles (25) behind ``A`` and
-two registers behind it give the time at stage 27. Both lags come from the
-stage constants, so they follow a change of the pipeline depth. The unit
-tests and the proof of the ATS time (``hm_ats.time``) also pass with the
-stage constants of a 39-cycle latency, where the copy runs 32 cycles behind.
+The op at stage 32 (``S_RD``) needs the ``A`` of its dispatch cycle for the
+arrival, and the op at stage 34 (``S_DEC``) for the floors and the lost-row
+values. Carrying 72 bits with every op from stage 3 to 34 would take 2,304
+flip-flops. Instead, a second counter runs ``TIME_LAG = S_MUL - 1`` cycles
+(32 at ``S_MUL`` = 33) behind ``A``, and two registers behind it give the
+time at stage 34. Both lags come from the stage constants, so they follow a
+change of the pipeline depth.
 
 The copy adds the increment that ``A`` added ``TIME_LAG`` cycles before,
 or takes the value that ``A`` was loaded with then:
