@@ -4,18 +4,21 @@ Homam-PSFP is an IEEE 802.1Qci per-stream filtering and policing subsystem
 for the ingress of a 12-port TSN bridge (four 10GbE and eight 1GbE ports). It
 identifies the stream of every frame descriptor, selects its stream filter,
 checks the stream gate at the frame's own timestamp, meters the frame
-exactly, gives it an IEEE 802.1Qcr ATS eligibility time and runs IEEE 802.1CB
-sequence recovery on the frames that pass, returning one decision per
-descriptor a fixed 39 cycles after dispatch. It is
-written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
+exactly, alone or in an envelope whose meters share unused tokens by rank
+(after MEF 10.3), gives it an IEEE 802.1Qcr ATS eligibility time and runs
+IEEE 802.1CB sequence recovery on the frames that pass, returning one
+decision per descriptor a fixed 39 cycles after dispatch. It is written in
+SystemVerilog for one clock at 96 MHz on IHP SG13G2.
 
 ```
- ports 0..11 ──► hm_ingress ──► hm_sid ──┬──► hm_filter ──┬──► hm_meter ──► hm_action ──► result
- (valid/ready)   FIFOs,         hashed    │    filter      │       ▲          ▲  │
-                 calendar,      ways, CAM │    index, SDU, └─► hm_gate ─┘     │  └──► hm_stats
-                 linearize                │    block latch                    │
-                                          ├──► hm_ats (schedulers and groups, the step after the meter)
-                                          └──► hm_seqrec (map, then the step after ATS)
+ ports 0..11 ──► hm_ingress ──► hm_sid ──┬──► hm_filter ──┬──► hm_meter ◄──► hm_envelope
+ (valid/ready)   FIFOs,         hashed    │    filter      │     ▲     │       (ranks C4 to E1)
+                 calendar,      ways, CAM │    index, SDU, └─► hm_gate │
+                 linearize,               │    block latch             ▼
+                 jump sum                 │                        hm_action ──► result
+                                          │                         ▲  ▲  │
+                                          ├──► hm_ats ──────────────┘  │  └──► hm_stats
+                                          └──► hm_seqrec ──────────────┘
  host AXI4-Lite ──► hm_csr ──► table commands (pipeline ops or direct to hm_gate)
  hm_sweep ──► meter refreshes, recovery and ATS visits   scrubber ──► scrub ops   SECDED on every table
 ```
@@ -42,6 +45,14 @@ written in SystemVerilog for one clock at 96 MHz on IHP SG13G2.
   CIR/EIR with coupling, color-blind and color-aware, drop-on-yellow,
   mark-all-red), with forwarding so that back-to-back frames on one meter are
   exact, and a shadow commit that applies a rate change at a defined instant.
+- Envelopes with token sharing after MEF 10.3 on 256 groups of four meters.
+  The meters of an enabled group are ranked 4 to 1 and hand unused committed
+  and excess tokens down the ranks, limited by a CIRmax and an EIRmax per
+  member, with CF0 passing what rank 1 overflows to the excess chain. An
+  envelope is updated only by its own ops, on a timeline that a PTP step
+  does not move. The arithmetic is exact, and the saturation of the elapsed
+  time and of the products changes no bucket and no color. A group that is
+  not enabled meters as four ordinary meters.
 - IEEE 802.1CB sequence recovery on 1,024 functions, chosen per stream
   handle: vector and match recovery with a history of 2 to 32, rogue and
   duplicate discard, TakeNoSequence, the recovery reset timer on a
@@ -79,7 +90,8 @@ microarchitecture (`doc/architecture.rst`), the verification plan
 (`doc/design_review.rst`).
 
 Release 1.0 plus IEEE 802.1CB sequence recovery, the registered chip
-boundary and IEEE 802.1Qcr ATS eligibility times. Every feature of the
+boundary, IEEE 802.1Qcr ATS eligibility times and envelopes with token
+sharing. Every feature of the
 specification is built and tested. A few error cases are tested only in the
 unit testbenches, as listed in the known issues. `doc/known_issues.rst` lists
 what is not met, with the best figure reached, and every other open point.
@@ -129,6 +141,7 @@ versions, are listed in `tools/README.rst`.
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,186 descriptors, 0 lost, 0 mismatches, latency 32, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 50 caught (10 of them in the ATS unit and its wiring, 2 in the AXI register slice, 4 written by hand in the reset synchronizer and its unit copies), 2 proved equivalent, 2 waived; the four reset rows by `make mutants-try`, the others in the last full run | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 39, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (depths in `formal/README.rst`, the ATS depth covering every older op in flight on both rows) | `make formal` |
+| Envelope properties | proved at small sizes | the bucket stage against a reference stage, complete; the saturation argument as stage lemmas at full width, complete; the forwarding of `t_last` and of every bucket stage with two envelopes, bounded at depths 22 and 27 to 34, every task passing; see `formal/README.rst` | `make formal` (`hm_envelope.*`) |
 | Line and branch coverage of the RTL | 90% each, also for the recovery and ATS units alone, every cover point | 99.3% of lines (4,158 of 4,189) and 98.5% of branches (1,611 of 1,636); recovery unit and ATS unit 100% of both, each with the shared configuration read module; 351 of 351 cover group bins hit (26 waived) and 42 of 42 RTL cover properties, from the coverage step of the two-core CI run below | `make coverage` |
 | CI time on a 2-core machine | within 60 minutes | 42.1 minutes and 5,040 s of CPU for a full run of `.ci/run` (exit 0, `327 passed, 0 failed`), on a clean clone with an empty `HOME`, pinned to two cores of the otherwise idle 8-core machine with `taskset -c 0,1`; see doc/verification.rst, Run time | `make ci` |
 
