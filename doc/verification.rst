@@ -6,16 +6,20 @@ SystemVerilog (``dv/model``), written from the interface specification by
 engineers who did not read the RTL. It keeps exact wide integers for time and
 buckets. The top-level testbench drives ``hm_psfp`` at its ports, and the meter
 and the gate, the two hardest units, have testbenches of their own that use
-the same model classes. Expected values always come from the model.
+the same model classes. Sequence recovery, ATS and the envelopes have unit
+testbenches with references of their own, written from the specification.
+Expected values always come from a model or a reference, never from the
+design.
 
 Every test runs in the simulator from a random two-state start of the design
 under test with assertions on (``make test``), and the same testbenches build
 and run in Verilator, which also measures line and branch coverage
 (``make vlt``, ``make coverage``). SymbiYosys proves at small sizes the
 ordering, exactly-once and progress properties of the ingress, the order and
-fixed latency of every op at the top and the counter forwarding of the
-statistics, and checks the forwarding of the meter and of the gate's octet
-counts to a bounded depth (``make formal``). Planted one-line faults check that
+fixed latency of every op at the top, the counter forwarding of the
+statistics, the envelope bucket stage and the saturation argument, and checks
+the forwarding of the meter, the envelope state and the gate's octet counts
+to a bounded depth (``make formal``). Planted one-line faults check that
 the tests can fail (``make mutants``, table ``dv/mutants.tsv``).
 
 Assertions and reset: each RTL module with concurrent assertions declares
@@ -738,6 +742,127 @@ of the testbench glue, and each failed:
 The first three rows were run before the test read its idle rows without a
 reset, and the last one after.
 
+Envelopes
+~~~~~~~~~
+
+The model's envelope class (``dv/model/hm_ref_env.svh``) implements the
+update of the specification in exact wide integers (192 bits), with no
+saturation of the elapsed time or of the products. It keeps the envelope
+rows, the enable bits, the state of every envelope and the envelope
+timeline (the sum of the jumps and the step window), and it applies every op
+in dispatch order: descriptors on members, meter and envelope commits,
+resets, reads and scrubs, and the restart of a lost state row. The
+mark-all-red reach is decided by dispatch cycle, so a frame 1 to 8 cycles
+behind a red frame is latched exactly when the specification says so, and a
+clear of a member latch acts in that member's test stage and drops the sets
+that land from then on.
+
+The model checks its own results at every update, and a violation fails the
+test:
+
+- Token balance. Each bucket receives its rate and what the routing hands
+  it, keeps some, passes its overflow on and discards the rest. The routing
+  is rebuilt from the coupling flags alone. Every bucket must discard a
+  nonnegative amount and keep no more than its cap allows, and the tokens
+  the rates offer must equal what the buckets kept, what frames took and
+  what the caps and rank 1 discarded.
+- Green bound of each member: the green charge at the updates in every
+  window ``(a, b]`` stays within ``CBS + CIRmax x (b - a)``. The same holds
+  for green and yellow together with ``CBS + EBS`` and ``CIRmax + EIRmax``.
+- Green bound of each envelope, with the sum of the ``CBS`` and the sum of
+  the ``CIR``, and green and yellow together with both bursts and both
+  rates.
+
+A window ends at every change of rows, fill, clamp, restart or rebase. The
+checks print their counts in a ``MEASURE ... envelope_checks`` line, and each
+test also prints the outcomes the model saw (``MEASURE ... envelope``) and
+fails unless it reached the outcomes it is written for.
+
+Every test reads back the counters, the own meter rows and the envelope
+state and configuration of each group it used, against the model
+(``env_group_check``). The state of an envelope is compared lane by lane,
+the eight buckets and ``t_last``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``line_rate_env``
+     - Minimum frames at line rate on the members of six envelopes while the
+       host commits member and envelope rows, reads envelope states and
+       counters and rewrites filter-index rows. Requires 71.4 Mpps, no
+       descriptor lost, ready never low, ``L`` = 39 in every result, frames
+       of one envelope in consecutive cycles, green and red frames.
+   * - ``env_ranks_back_to_back``
+     - Eight ports feed the four ranks of envelope 2, two on each member, and
+       ports 8 and 9 share one member of envelope 3 with lags far apart, so
+       their timestamps interleave out of order. Requires a frame older than
+       the envelope's last update, and green, yellow and red frames.
+   * - ``env_caps_coupling``
+     - Four envelopes with CF0 set and clear and the coupling flags in both
+       patterns, caps below the rates, and traffic that moves between the
+       members in phases. Directed bursts follow on one coupled member at a
+       time (envelopes 8 to 15). Requires rank 1 overflow passed by CF0,
+       lost with CF0 clear, and lost from E1.
+   * - ``env_exact_bucket``
+     - Rates that are multiples of 8 Gb/s, so every bucket holds whole
+       octets. For each rank a frame equal to the refreshed committed bucket,
+       a color-aware yellow frame equal to the refreshed excess bucket, and a
+       frame one octet longer after each pair.
+   * - ``env_commit_traffic``
+     - Every port on envelope 20 while the host raises and cuts member
+       rates, commits the envelope row with and without refill, disables and
+       enables the group and tries commits that must be refused. The own
+       member rows are read while the group is disabled. Requires at least
+       six refused commits, three enables and three disables.
+   * - ``env_mark_red``
+     - 48 rounds, each with a long frame that turns red among minimum frames
+       on one member, half of them with a disable aimed a few cycles after
+       the red frame. Requires frames at every distance from 1 to 8 cycles
+       behind a red frame, latched from 5 cycles on, and frames across a
+       disable both latched and not.
+   * - ``env_mark_red_clear``
+     - Clears of each member latch, met by a flood of minimum frames, and
+       red frames aimed 1 to 4 cycles before a clear. Requires frames
+       latched just before the clear and colored on their buckets after it,
+       dropped sets, and ``IRQ_MARK_RED`` as the model has it.
+   * - ``env_ptp_step``
+     - Steps of 5 s and of 3 us each way under traffic, with envelope 28
+       busy, 29 drained and then idle across each step and 30 lightly
+       loaded. Requires in-range frames timed at dispatch in the step window
+       and out-of-range frames on an envelope.
+   * - ``env_zero_octet``
+     - A member with a maximum SDU of 200 octets and a member on a closed
+       gate. Requires updates without a charge from a frame that failed the
+       SDU check and from one that failed the gate.
+   * - ``env_sweep``
+     - A full sweep pass with envelopes 40 and 41 idle. Requires a refresh of
+       every meter, the members' own ``t_last`` moved on and the envelopes'
+       ``t_last`` unchanged.
+   * - ``env_ecc``
+     - Single and double errors in the envelope row, the envelope state and
+       each configuration bank, found by frames on the members, commits
+       while a row is lost, errors in another member row under descriptors,
+       commits, a reset and an enabling commit, and a lost envelope row of
+       the disabled group 49, whose meters go on metering. Both error
+       counters and ``ECC_LAST`` are compared with the model after every
+       step.
+   * - ``env_random``
+     - Rates, caps and bursts over their full ranges on five envelopes,
+       random traffic and random commits while it runs (seeds 1 to 3).
+       Requires green, yellow and red frames and a committed overflow.
+
+``make test ONLY=env SIM_LISTS=dv/tests_top.list`` runs the 14 envelope runs
+of the list in the simulator, and all of them passed in the run made for
+these notes. ``line_rate_env`` sustained 71.42 Mpps over 75,996 descriptors
+with 1,858 host commands, none lost, with a latency of 39 cycles in every
+result and 25,072 frames that followed a frame of another member of the same
+envelope in the cycle before. The model's own checks found no violation in any of the 14 runs
+(75,511 token balances and 755,110 bound checks in ``line_rate_env``
+alone). The Verilator build of these tests and their coverage were not run
+for these notes.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -811,6 +936,19 @@ Targets
        particular ``random_traffic`` on three seeds
    * - Gate transitions 1 ns before and at, with config changes
      - ``gate_timing``
+   * - Every frame on envelope members at 71.4 Mpps with the host writing at
+       full rate, none lost
+     - ``line_rate_env``: ``rate_mpps``, ``lost`` and ready low as for
+       ``line_rate``
+   * - ``L`` constant and at most 39 with envelopes
+     - every test: ``latency_min`` and ``latency_max`` equal to 39
+   * - No mismatch of any color, bucket or counter of the envelopes
+     - ``mismatches`` and ``bucket_mismatches`` of every ``env_*`` test, the
+       group read-back of ``env_group_check``, and ``env_random`` on three
+       seeds
+   * - No envelope gains a token, and the green and yellow bounds hold
+     - the model's ``envelope_checks`` (``flows``, ``bounds``,
+       ``violations``) in every envelope test
 
 Unit verification of the meter and the gate
 -------------------------------------------
@@ -1854,7 +1992,9 @@ Unit verification of the envelopes
 ----------------------------------
 
 ``hm_envelope`` has a testbench of its own, ``tb_hm_envelope``, written from
-the specification with a reference of its own. The update, the coloring and
+the specification with a reference of its own, independent of the top-level
+model's envelope class (see Top-level verification, Envelopes). The proofs of
+the unit are under Formal verification. The update, the coloring and
 the time step are functions in ``dv/unit/env_ref_pkg.sv``. They compute in
 128-bit signed integers and saturate nothing, neither the elapsed time nor
 a product, so every result of the unit is compared with the exact
@@ -1971,6 +2111,17 @@ The testbench also has cover properties on the ports (each lane of
 ``o_latch_set``, each color, an ECC drop and a refused command), and each
 test counts its outcomes by name and prints them as ``COVER`` lines.
 
+The RTL of the unit carries cover properties of its own: an enable, a
+disable, an enable forwarded to a descriptor, a refused commit, a lost state
+row, a commit on a member while a row is lost, every wavefront stage busy,
+each color, a latch set and a latched frame, the envelope row forwarded from
+a commit and a drained scrub write-back, the time fed back and found by the
+search of the older ops, the write-back captured in the override register,
+and a bucket taken from the result bus before the write-back. ``make
+coverage`` reads them with the other RTL cover properties. It has not run
+on this tree, so whether every one is hit is not known (see the known
+issues).
+
 Rules where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1991,16 +2142,14 @@ The tests take these readings until the specification settles them:
 Results
 ~~~~~~~
 
-Run in the simulator against the envelope RTL as merged so far,
-``cmd_errors``, ``mark_red``, ``ecc_inject``, ``reset_traffic`` and
-``two_envelopes`` pass their checks. The other tests find excess buckets
-that differ from the reference when committed overflows pass through the
-excess chain (``coupling``, ``back_to_back``, ``host_cmds``, ``commits``,
-``scrub``, ``steps``, ``saturation``, ``random_rates``). Every run also
-ends with an error, because assertions of ``hm_envelope_bucket`` and
-``hm_envelope_mul`` fail in the reset cycles from a random start, and the
-Verilator build stops on the second. The tests need ``hm_envelope`` and its
-modules in ``rtl/hm_psfp.f``.
+``make test ONLY=tb_hm_envelope SIM_LISTS=dv/tests_unit.list`` passes all
+14 runs of the list in the simulator (seeds 1 and 2 of ``random_rates``,
+seed 1 of the others), in about 21 s of CPU. The Verilator build of the
+testbench was not run for these notes.
+
+The mutant table has no rows in ``hm_envelope`` and its modules, or in the
+banked meter configuration, so no planted fault has yet shown that these
+tests can fail.
 
 Unit verification of the RAM wrappers
 -------------------------------------
@@ -2386,10 +2535,12 @@ times slower in a large build than in a small one (``basic`` 14.6 s against
 tests), and all tests together needed more than 12 GB to verilate, so the
 tests were built in groups of at most 15. The task now waits with
 ``while (host_served <= ticket) @(host_served)``, one trigger for every copy.
-The verilation of the coverage build of ``tb_top`` with all 80 tests takes
-52 s of CPU and 1.0 GB (``make coverage`` in the CI run of Run time below),
-against 30 s and 0.4 GB for ``basic`` alone. Every build compiles the C++ of the three instances of the
-design again, so one build of all tests replaced five.
+The verilation of the coverage build of ``tb_top`` with the 80 tests of the
+CI run under Run time took 52 s of CPU and 1.0 GB (``make coverage``),
+against 30 s and 0.4 GB for ``basic`` alone. The list now holds 92 tests, and
+that build has not been timed with them. Every build compiles the C++ of the
+three instances of the design again, so one build of all tests replaced
+five.
 
 .. list-table::
    :header-rows: 1
@@ -2587,8 +2738,8 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 42.8 min
      - 5,134 s
      - the same
-   * - the current tree (``64b26bd``, later commits change documents only),
-       the rest of the machine idle
+   * - the tree before the envelopes (``64b26bd``), the rest of the machine
+       idle
      - 42.1 min
      - 5,040 s
      - the same
@@ -2736,6 +2887,10 @@ The ATS registers and command checks moved two older lines whose text is not
 unique in their files, so m12 (``hm_csr``) and m16 (``hm_cmd_ctrl``) were
 set to the new line numbers of the same statements, and both are still
 caught by their tests.
+
+The table has no rows in the envelope unit or in the banked meter
+configuration. The envelope tests and the meter's envelope tests are
+therefore not yet shown to catch a planted fault.
 
 Rows m67 to m70 are on the reset synchronizer and its unit copies. The draw
 script cannot change those lines, so we wrote the faults by hand, committed
