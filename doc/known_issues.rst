@@ -19,11 +19,23 @@ Failing tests
 Layout and sign-off
 -------------------
 
-- The full-size layout (``make pnr-top``) was not run again with the ATS
-  unit. Layout sign-off is per unit, and ``hm_ats`` meets every target at
-  full size (``make pnr-block-hm_ats``).
+- The full-size layout (``make pnr-top``) was not pursued after the runs
+  below. It was not run with the ATS unit or with the envelopes, and layout
+  sign-off is per unit.
 
-- The full-size layout on the current RTL (``make pnr-top``) is not routed.
+- No unit layout was made after the envelopes were added. ``hm_envelope``
+  has no layout and no equivalence verdict, and only the synthesis step of
+  its unit flow was run, by hand (figures in the microarchitecture,
+  Envelopes, Synthesis). ``hm_meter``, ``hm_ingress`` and ``hm_csr``
+  changed after the unit layouts given in the README and ``syn/README.rst``,
+  and ``hm_ats`` was laid out with the stage constants of a 32-cycle
+  latency. None of them was laid out or proved equal again. ``make
+  synth`` and ``make netlist-sim`` were not run on the design with the
+  envelopes either, so their figures in the README are those of the design
+  before them.
+
+- The full-size layout on the RTL with the registered chip boundary (``make
+  pnr-top``) is not routed.
   Three runs stopped at global route with congestion between the SRAM
   macros, where above a macro only Metal5 is open to signals, and a fourth
   was stopped in detailed route:
@@ -112,9 +124,10 @@ Verification
   ``commit_r``) and m24 (reset value of the ``hold_r`` chain). Their bounded
   miters find no difference in 11 cycles, and the two-copy meter miter does
   not close (``make formal-eq``, outside CI).
-- The top-level model does not model the loss of a meter state row, and it
-  does not compare host reads of an uncorrectable meter configuration row.
-  Both rules are checked only by ``tb_hm_meter``.
+- The top-level model rewrites a lost meter state row only when the bits
+  were injected by a meter commit, and it does not compare host reads of an
+  uncorrectable meter configuration row. The other ways to a lost meter
+  state row and those reads are checked only by ``tb_hm_meter``.
 - Errors in the gate window, octet count and engine state RAMs are injected
   through hierarchical paths into the RAM models, so those tests run only on
   the flop RAM build. Only the engine state case of the gate recovery has a
@@ -173,16 +186,45 @@ Verification
   They are checked by ``tb_hm_ats`` at its reduced sizes only.
 - ``tb_top.scrub_seq_ecc`` accepts one error count per sweep visit or scrub
   that reads a lost recovery row in the window between the rewrites of the
-  map and the configuration row, which the longer pipeline of L = 32 moved a
-  visit into. It demanded zero before.
+  map and the configuration row, which the pipeline moved a visit into when
+  it grew to L = 32. It demanded zero before.
 - The rows m67, m69 and m70 of ``hm_reset`` are caught first by the
   assertion that all unit copies of the reset are equal. Whether the port
   checks of the reset tests alone catch a copy one register shorter was not
   tried.
-- ``make coverage`` has not run since the late copy of the ATS time, so its
-  new cover points (``c_busy``, ``c_incs_queued`` in ``hm_ats_time``) and
-  the ATS figures of the coverage row in the README are not yet counted on
-  the current RTL.
+- ``make coverage`` has not run since the late copy of the ATS time or on
+  the envelopes. The new cover points of ``hm_ats_time`` (``c_busy``,
+  ``c_incs_queued``), the cover properties of the envelope unit and the
+  coverage of its lines and branches are not yet counted, and the coverage
+  row of the README gives the design before them.
+- The mutant table has no rows in ``hm_envelope`` and its modules or in the
+  banked meter configuration, and the mutant row of the README counts the
+  design before them. A full ``make ci`` has not been run on the design with
+  the envelopes, so the CI time in the README is that of the design before
+  them.
+- The envelope forwarding proofs (``hm_envelope.fwd_time``, ``fwd_c4`` to
+  ``fwd_e1``, ``make formal``) are bounded, at depths 22 and 27 to 34, with
+  the bucket results and time steps cut free, two envelopes, and no code bits
+  flipped. The saturation of the whole update (``fv_env_saturation``) is
+  checked in simulation only, and the proof rests on the stage lemmas and on
+  arithmetic facts about the products that the solver does not check.
+- Envelope ECC rules as far as they are tested. ``tb_top.env_ecc`` and
+  ``tb_hm_envelope.ecc_inject`` inject single and double errors in the
+  envelope row, the envelope state and each member row, with descriptors,
+  commits on that member and on another member, a reset and an enabling
+  commit, and a lost envelope row of a group that is not enabled.
+  ``tb_hm_meter.envelope_ecc`` checks the four member rows that an op on an
+  enabled member reports. Not tested: a lost state row found by a disable
+  or by a descriptor on a group that is not enabled, the data of a commit or
+  reset response in the unit testbench, and a scrub that corrects a row of
+  the groups in ``env_ecc`` while the test runs, which the test avoids
+  because the model counts such a row once (above).
+- The clear of a member latch is tested at its test stage by
+  ``tb_top.env_mark_red_clear`` and ``tb_hm_meter.envelope``, with frames 1
+  to 3 cycles before the clear and red frames whose sets land in or after
+  the cycle in which it acts. Both tests run only with the group enabled
+  throughout, which the one-command rule of the specification makes the
+  only case.
 - ``tb_top.reset_short_pulses`` (resets of 1 to 4 cycles under full
   traffic) also passes with the reset condition of the assertions as it was
   before. The difference between the two conditions shows only on single
@@ -193,7 +235,9 @@ Design
 
 - The full-size synthesis estimate meets 96 MHz with little margin, on the
   meter bucket step (``make synth``, figure in the README under Measured
-  results). Synthesis gives up spare time for area up to the period, so
+  results, on the design before the envelopes). The envelope unit alone met
+  10.42 ns with 0.17 ns to spare in its hand-run synthesis, on the latch
+  lanes and the first product stage. Synthesis gives up spare time for area up to the period, so
   shorter logic alone widens this margin little.
 - A corrected row of the recovery configuration table is written back in the
   first cycle in which no op reads or writes that table. Every frame of a
