@@ -1790,14 +1790,15 @@ every older op that has not yet written back is forwarded. The verdict is
 delayed to stage 33, where the verdict of ``hm_envelope`` replaces it for a
 member of an enabled group (see Envelopes).
 
-The unit is split into nine modules. Stage numbers and row widths are shared
-through ``hm_meter_pkg``, and each module keeps the stage flags that only it
-uses.
+The unit is split into eleven modules. Stage numbers and row widths are
+shared through ``hm_meter_pkg``, and each module keeps the stage flags that
+only it uses.
 
-- ``hm_meter``: the state RAM and the four configuration banks with their
-  decoders, the
-  merged ``t_last`` and configuration registered for the time step, and the
-  connections between the modules below.
+- ``hm_meter``: the state RAM and its decoder, the merged ``t_last`` and
+  configuration registered for the time step, and the connections between
+  the modules below.
+- ``hm_meter_cfg``: the four configuration banks with their decoders and the
+  commit forwarding of each bank.
 - ``hm_meter_stage``: op classes and host command checks at the read stage,
   the shared stage flags and meter index, the command in flight (commit
   configuration, refill flag and new limits), the op time, length and DEI,
@@ -1817,8 +1818,10 @@ uses.
 - ``hm_meter_bucket``: threshold precompute and the bucket step, the second
   one-cycle recurrence.
 - ``hm_meter_wb``: the write-back of both rows with their codes and injected
-  bits, the init writes, the mark-all-red latches, the host and result flags,
-  the command response and the frame result.
+  bits, the init writes, the host and result flags, the command response and
+  the frame result.
+- ``hm_meter_latch``: the mark-all-red latches, set by the bucket step and by
+  the envelope's excess stages, and the clears with their ordering.
 
 Stages
 ~~~~~~
