@@ -2421,13 +2421,15 @@ Errors
 Synthesis
 ~~~~~~~~~
 
-The synthesis step of ``make pnr-block-hm_envelope`` was run by hand at the
-default size and the slow corner (1.08 V, 125 C), with the unit port
-budgets. The unit came to 246,183 cells, 27,814 of them registers, and 27
-macros, 6.06 mm2 in all with 2.60 mm2 of macros. It met 10.42 ns by the
-estimate of the layout with 0.17 ns to spare. The latest paths are the latch
-lanes and the partial products of the first product stage (36 x 17 bits).
-No layout of the unit has been made.
+Synthesis was run once by hand on an earlier version of the unit, before the
+last change of its wavefront, at the default size and the slow corner
+(1.08 V, 125 C) with the unit port budgets. The unit came to 246,183 cells,
+27,814 of them registers, and 27 macros, 6.06 mm2 in all with 2.60 mm2 of
+macros. It met 10.42 ns by the estimate of the layout with 0.17 ns to spare.
+The latest paths are the latch lanes and the partial products of the first
+product stage (36 x 17 bits). ``make pnr-block-hm_envelope`` has not been
+run, so the unit has no layout and these figures are not those of the
+current RTL.
 
 Choices where the specification is silent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -24,9 +24,9 @@ Layout and sign-off
   sign-off is per unit.
 
 - No unit layout was made after the envelopes were added. ``hm_envelope``
-  has no layout and no equivalence verdict, and only the synthesis step of
-  its unit flow was run, by hand (figures in the microarchitecture,
-  Envelopes, Synthesis). ``hm_meter``, ``hm_ingress`` and ``hm_csr``
+  has no layout and no equivalence verdict, and only an earlier version of
+  it was synthesized, by hand (figures in the microarchitecture, Envelopes,
+  Synthesis). ``hm_meter``, ``hm_ingress`` and ``hm_csr``
   changed after the unit layouts given in the README and ``syn/README.rst``,
   and ``hm_ats`` was laid out with the stage constants of a 32-cycle
   latency. None of them was laid out or proved equal again. ``make
@@ -235,9 +235,9 @@ Design
 
 - The full-size synthesis estimate meets 96 MHz with little margin, on the
   meter bucket step (``make synth``, figure in the README under Measured
-  results, on the design before the envelopes). The envelope unit alone met
-  10.42 ns with 0.17 ns to spare in its hand-run synthesis, on the latch
-  lanes and the first product stage. Synthesis gives up spare time for area up to the period, so
+  results, on the design before the envelopes). An earlier version of the
+  envelope unit met 10.42 ns with 0.17 ns to spare in a synthesis run by
+  hand, on the latch lanes and the first product stage. Synthesis gives up spare time for area up to the period, so
   shorter logic alone widens this margin little.
 - A corrected row of the recovery configuration table is written back in the
   first cycle in which no op reads or writes that table. Every frame of a
