@@ -2630,8 +2630,8 @@ The run fails when any of the following holds:
 - a waiver has no reason, or matches no point or bin,
 - a bin of a test plan cover group is neither hit nor waived,
 - an RTL cover property is not hit,
-- a unit named in ``COVER_UNITS`` of the ``Makefile`` (the recovery unit and
-  the ATS unit) is below 90% of its lines or branches by itself.
+- a unit named in ``COVER_UNITS`` of the ``Makefile`` (the recovery, ATS
+  and envelope units) is below 90% of its lines or branches by itself.
 
 Outputs
 ~~~~~~~
