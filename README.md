@@ -141,7 +141,7 @@ versions, are listed in `tools/README.rst`.
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,186 descriptors, 0 lost, 0 mismatches, latency 32, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 50 caught (10 of them in the ATS unit and its wiring, 2 in the AXI register slice, 4 written by hand in the reset synchronizer and its unit copies), 2 proved equivalent, 2 waived; the four reset rows by `make mutants-try`, the others in the last full run | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 39, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (depths in `formal/README.rst`, the ATS depth covering every older op in flight on both rows) | `make formal` |
-| Envelope properties | proved at small sizes | the bucket stage against a reference stage, complete; the saturation argument as stage lemmas at full width, complete; the forwarding of `t_last` and of every bucket stage with two envelopes, bounded at depths 22 and 27 to 34, every task passing; see `formal/README.rst` | `make formal` (`hm_envelope.*`) |
+| Envelope properties | proved at small sizes | the bucket stage against a reference stage and the saturation argument as stage lemmas at full width, both complete, and the forwarding of `t_last` and of every bucket stage with two envelopes, bounded at depths 22 and 27 to 34. Every task passed (`formal/README.rst`) | `make formal` (`hm_envelope.*`) |
 | Line and branch coverage of the RTL | 90% each, also for the recovery, ATS and envelope units alone, every cover point | 99.3% of lines (4,158 of 4,189) and 98.5% of branches (1,611 of 1,636); recovery unit and ATS unit 100% of both, each with the shared configuration read module; 351 of 351 cover group bins hit (26 waived) and 42 of 42 RTL cover properties, from the coverage step of the two-core CI run below | `make coverage` |
 | CI time on a 2-core machine | within 60 minutes | 42.1 minutes and 5,040 s of CPU for a full run of `.ci/run` (exit 0, `327 passed, 0 failed`), on a clean clone with an empty `HOME`, pinned to two cores of the otherwise idle 8-core machine with `taskset -c 0,1`; see doc/verification.rst, Run time | `make ci` |
 
