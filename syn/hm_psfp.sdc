@@ -32,13 +32,18 @@ set chip_ports(hm_action) {o_result*}
 # The pass bit after ATS is the action unit's registered verdict gated by the
 # ATS drop of the same cycle, and recovery registers it within one mux. The
 # envelope sets a mark-all-red latch in the excess stage of the red frame, so
-# that the meter holds it from the next cycle.
+# that the meter holds it from the next cycle. The meter passes the gate
+# verdict of the same cycle on to the envelope as the colored flag, which
+# the envelope registers behind a few gates.
 set grant_outputs(hm_ingress) {o_host_gnt o_sweep_gnt o_scrub_gnt}
 set grant_outputs(hm_action) {o_ats_pass}
 set grant_outputs(hm_envelope) {o_latch_set*}
+set grant_outputs(hm_meter) {o_colored}
 set grant_inputs(hm_csr) {i_host_gnt}
 set grant_inputs(hm_sweep) {i_gnt}
 set grant_inputs(hm_seqrec) {i_ats_pass}
+set grant_inputs(hm_meter) {i_env_latch_set*}
+set grant_inputs(hm_envelope) {i_colored}
 
 # Unit inputs behind logic of the top level (the interrupt cause OR)
 set glue_inputs(hm_csr) {i_irq_evt*}
