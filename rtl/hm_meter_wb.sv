@@ -176,9 +176,12 @@ module hm_meter_wb
 
   // OUTPUT DELAY
   // One host command is in flight, so its response waits in one register
-  // while only the valid bit travels to the output stage.
+  // while only the valid bit travels to the output stage. The gated response
+  // is registered before the port, because the valid bit fans out to every
+  // bit and the gates behind it missed the unit output budget.
   cmd_rsp_t rsp_hold_r;
-  logic     rsp_vld_r  [    S_RES:S_OUT];
+  cmd_rsp_t rsp_out_r;
+  logic     rsp_vld_r  [  S_RES:S_OUT-1];
   mtr_res_t mtr_r      [S_RES:S_ENV_RES];
   mtr_res_t mtr_out_r;
   logic     mark_red_r [    S_RES:S_OUT];
@@ -191,10 +194,13 @@ module hm_meter_wb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      for (int s = S_RES; s <= S_OUT - 1; s++) begin
+        rsp_vld_r[s] <= 1'b0;
+      end
       for (int s = S_RES; s <= S_OUT; s++) begin
-        rsp_vld_r[s]  <= 1'b0;
         mark_red_r[s] <= 1'b0;
       end
+      rsp_out_r <= '0;
       for (int s = S_RES; s <= S_ENV_RES; s++) begin
         mtr_r[s] <= '0;
       end
@@ -206,8 +212,11 @@ module hm_meter_wb
       mtr_r[S_RES].drop <= i_drop;
       mtr_r[S_RES].ecc_err <= desc_r[S_WB] && (i_reinit || i_hold);
       mark_red_r[S_RES] <= i_latch_set;
+      for (int s = S_RES + 1; s <= S_OUT - 1; s++) begin
+        rsp_vld_r[s] <= rsp_vld_r[s-1];
+      end
+      rsp_out_r <= rsp_vld_r[S_OUT-1] ? rsp_hold_r : '0;
       for (int s = S_RES + 1; s <= S_OUT; s++) begin
-        rsp_vld_r[s]  <= rsp_vld_r[s-1];
         mark_red_r[s] <= mark_red_r[s-1];
         if ((s > S_LANE) && (s <= S_LANE + ENV_RANKS)) begin
           mark_red_r[s] <= mark_red_r[s-1] || i_lane_event[s-S_LANE-1];
@@ -220,7 +229,7 @@ module hm_meter_wb
     end
   end
 
-  assign o_rsp = rsp_vld_r[S_OUT] ? rsp_hold_r : '0;
+  assign o_rsp = rsp_out_r;
   assign o_mtr = mtr_out_r;
   assign o_evt_mark_red = mark_red_r[S_OUT];
 
