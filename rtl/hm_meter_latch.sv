@@ -112,9 +112,17 @@ module hm_meter_latch
   end
 
   // EVENTS
+  // Lane k only ever names member k of a group, so the latch is looked up
+  // among the members k alone. The lookup over every meter, selected by the
+  // late lane input, missed the clock in layout.
+  localparam int unsigned RANK_W = $clog2(ENV_RANKS);
+
+  logic [ENV_RANKS-1:0][ADDR_W-1:0] lane_member;
+
   always_comb begin
     for (int k = 0; k < ENV_RANKS; k++) begin
-      o_lane_event[k] = lane_ok[k] && !latch_q[ADDR_W'(i_lane_meter[k])]
+      lane_member[k] = ADDR_W'({32'(i_lane_meter[k]) >> RANK_W, RANK_W'(k)});
+      o_lane_event[k] = lane_ok[k] && !latch_q[lane_member[k]]
           && !(i_wb_set && (32'(i_wb_meter) == 32'(i_lane_meter[k])));
     end
   end
@@ -178,6 +186,8 @@ module hm_meter_latch
     assert property (@(posedge i_clk) (i_lane_set[k] && !older_clear) |-> lane_ok[k]);
     a_lane_meter_in_range :
     assert property (@(posedge i_clk) i_lane_set[k] |-> (32'(i_lane_meter[k]) < METERS));
+    a_lane_names_member :
+    assert property (@(posedge i_clk) i_lane_set[k] |-> (32'(i_lane_meter[k]) % ENV_RANKS == k));
     a_lane_stored :
     assert property (@(posedge i_clk) lane_ok[k] |=> latch_q[$past(ADDR_W'(i_lane_meter[k]))]);
   end
