@@ -2189,7 +2189,9 @@ the envelope files. The unit came to 246,183 cells, 27,814 of them
 registers, and 27 macros, 6.06 mm2 in all with 2.60 mm2 of macros. It met
 10.42 ns by the estimate of the layout with 0.17 ns to spare. The latest
 paths are the latch lanes and the partial products of the first product
-stage (36 x 17 bits). No layout has been made.
+stage (36 x 17 bits). ``make pnr-block-hm_envelope`` lays the unit out and
+meets both corners, and ``syn/README.rst`` (Layout results) gives the
+figures.
 
 Choices where the specification is silent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
