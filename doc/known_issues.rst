@@ -23,22 +23,19 @@ Layout and sign-off
   below. It was not run with the ATS unit or with the envelopes, and layout
   sign-off is per unit.
 
-- No unit layout was made after the envelopes were added. ``hm_envelope``
-  has no layout and no equivalence verdict, and only an earlier version of
-  it was synthesized, by hand (figures in the microarchitecture, Envelopes,
-  Synthesis). ``hm_meter``, ``hm_ingress`` and ``hm_csr``
-  changed after the unit layouts given in the README and ``syn/README.rst``,
-  and ``hm_ats`` was laid out with the stage constants of a 32-cycle
-  latency. None of them was laid out or proved equal again. ``make
-  synth`` and ``make netlist-sim`` were not run on the design with the
-  envelopes either, so their figures in the README are those of the design
-  before them.
+- Only ``hm_meter`` and ``hm_envelope`` were laid out on the RTL with the
+  envelopes (``make pnr-block-hm_meter``, ``make pnr-block-hm_envelope``).
+  The envelopes changed the RTL of ``hm_ingress`` and ``hm_csr`` and the
+  stage numbers that ``hm_action``, ``hm_seqrec`` and ``hm_ats`` use, and
+  these five units keep layouts and equivalence verdicts of the RTL before
+  them. ``make synth`` and ``make netlist-sim`` were not run on the design
+  with the envelopes, so their figures in the README are those of the
+  design before them.
 
 - The full-size layout on the RTL with the registered chip boundary (``make
-  pnr-top``) is not routed.
-  Three runs stopped at global route with congestion between the SRAM
-  macros, where above a macro only Metal5 is open to signals, and a fourth
-  was stopped in detailed route:
+  pnr-top``) is not routed. Three runs stopped at global route with
+  congestion between the SRAM macros, where above a macro only Metal5 is
+  open to signals, and a fourth was stopped in detailed route:
 
   - signals up to Metal5, cell density 0.60, the ways of ``u_sid`` built
     from 1,024-word macros (186 macros): 2.2% of the die over capacity, up
@@ -235,9 +232,9 @@ Design
 
 - The full-size synthesis estimate meets 96 MHz with little margin, on the
   meter bucket step (``make synth``, figure in the README under Measured
-  results, on the design before the envelopes). An earlier version of the
-  envelope unit met 10.42 ns with 0.17 ns to spare in a synthesis run by
-  hand, on the latch lanes and the first product stage. Synthesis gives up spare time for area up to the period, so
+  results, on the design before the envelopes). The layout estimates of the
+  unit synthesis of ``hm_meter`` and ``hm_envelope`` met with +0.006 ns and
+  +0.001 ns (``make pnr-block-hm_meter``, ``make pnr-block-hm_envelope``). Synthesis gives up spare time for area up to the period, so
   shorter logic alone widens this margin little.
 - A corrected row of the recovery configuration table is written back in the
   first cycle in which no op reads or writes that table. Every frame of a
