@@ -1997,6 +1997,10 @@ find the sets that reached it earlier. ``hm_meter_latch`` holds such a clear
 in one register, since one host command is in flight at most. A lane set of
 an op older than the clear is dropped when it arrives in the cycle of the
 action or later, and one that arrives earlier is kept until the clear acts.
+The event of lane ``k`` (a set that finds the latch clear) looks up only the
+latches of member rank ``k``, 256 at full size, because a lookup over every
+meter missed setup in layout and lane ``k`` only ever names member ``k`` of
+a group. An assertion checks the lane's meter.
 
 ECC through forwarding: a row that a host op wrote with injected code bits
 must look the same to X whether X reads the RAM or forwards. The stage
