@@ -853,9 +853,10 @@ the eight buckets and ``t_last``.
        random traffic and random commits while it runs (seeds 1 to 3).
        Requires green, yellow and red frames and a committed overflow.
 
-``make test ONLY=env SIM_LISTS=dv/tests_top.list`` runs the 14 envelope runs
-of the list in the simulator, and all of them passed in the run made for
-these notes. ``line_rate_env`` sustained 71.42 Mpps over 75,996 descriptors
+``make test ONLY=env SIM_LISTS="dv/tests_top.list dv/tests_unit.list"`` runs
+the 14 envelope runs of the top-level list, the 14 of ``tb_hm_envelope`` and
+the three envelope runs of ``tb_hm_meter`` in the simulator, and all 31
+passed in the run made for these notes. ``line_rate_env`` sustained 71.42 Mpps over 75,996 descriptors
 with 1,858 host commands, none lost, with a latency of 39 cycles in every
 result and 25,072 frames that followed a frame of another member of the same
 envelope in the cycle before. The model's own checks found no violation in any of the 14 runs
@@ -2144,7 +2145,8 @@ Results
 
 ``make test ONLY=tb_hm_envelope SIM_LISTS=dv/tests_unit.list`` passes all
 14 runs of the list in the simulator (seeds 1 and 2 of ``random_rates``,
-seed 1 of the others), in about 21 s of CPU. The Verilator build of the
+seed 1 of the others), in about 21 s of CPU, also within the run under
+Top-level verification, Envelopes. The Verilator build of the
 testbench was not run for these notes.
 
 The mutant table has no rows in ``hm_envelope`` and its modules, or in the
