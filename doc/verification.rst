@@ -764,8 +764,8 @@ test:
   it, keeps some, passes its overflow on and discards the rest. The routing
   is rebuilt from the coupling flags alone. Every bucket must discard a
   nonnegative amount and keep no more than its cap allows, and the tokens
-  the rates offer must equal what the buckets kept, what frames took and
-  what the caps and rank 1 discarded.
+  the rates offer in a refill must equal what the buckets kept plus what
+  the caps and the ends of the chains discarded.
 - Green bound of each member: the green charge at the updates in every
   window ``(a, b]`` stays within ``CBS + CIRmax x (b - a)``. The same holds
   for green and yellow together with ``CBS + EBS`` and ``CIRmax + EIRmax``.
@@ -856,10 +856,11 @@ the eight buckets and ``t_last``.
 ``make test ONLY=env SIM_LISTS="dv/tests_top.list dv/tests_unit.list"`` runs
 the 14 envelope runs of the top-level list, the 14 of ``tb_hm_envelope`` and
 the three envelope runs of ``tb_hm_meter`` in the simulator, and all 31
-passed in the run made for these notes. ``line_rate_env`` sustained 71.42 Mpps over 75,996 descriptors
-with 1,858 host commands, none lost, with a latency of 39 cycles in every
-result and 25,072 frames that followed a frame of another member of the same
-envelope in the cycle before. The model's own checks found no violation in any of the 14 runs
+passed in the run made for these notes. ``line_rate_env`` sustained
+71.42 Mpps over 75,996 descriptors with 1,858 host commands, none lost, with
+a latency of 39 cycles in every result and 25,072 frames that followed a
+frame of another member of the same envelope in the cycle before. The
+model's own checks found no violation in any of the 14 top-level runs
 (75,511 token balances and 755,110 bound checks in ``line_rate_env``
 alone). The Verilator build of these tests and their coverage were not run
 for these notes.
