@@ -196,8 +196,8 @@ Verification
   row of the README gives the design before them.
 - The mutant table has no rows in ``hm_envelope`` and its modules or in the
   banked meter configuration, and the mutant row of the README counts the
-  design before them. A full ``make ci`` has not been run on the design with
-  the envelopes, so the CI time in the README is that of the design before
+  design before them. No full ``make ci`` on the design with the envelopes
+  is recorded, so the CI time in the README is that of the design before
   them.
 - The envelope forwarding proofs (``hm_envelope.fwd_time``, ``fwd_c4`` to
   ``fwd_e1``, ``make formal``) are bounded, at depths 22 and 27 to 34, with
