@@ -196,11 +196,8 @@ def listed_tests(lists):
     return tests
 
 
-def run_row(slots, row, template, rtl_f, out, timeout, tests):
-    # A test that is not in the lists may not exist, and its failure kills nothing
-    if row["test"] not in tests:
-        return row, "unlisted test", "", 0.0, 0.0
-    work = out / row["id"]
+def apply_row(row, work):
+    """Copy rtl/ to work/rtl with the row's fault in it; False when its line is gone."""
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree("rtl", work / "rtl")
@@ -211,10 +208,39 @@ def run_row(slots, row, template, rtl_f, out, timeout, tests):
         # The line may have moved since the draw; take it only where it is unique
         found = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
         if len(found) != 1:
-            return row, "line gone", "", 0.0, 0.0
+            return False
         index = found[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
+    return True
+
+
+def apply(args):
+    """Faulty and clean copies of rtl/ side by side, for an equivalence proof."""
+    rows = [r for r in read_table(args.table) if r["id"] == args.id]
+    if not rows:
+        sys.exit(f"unknown mutant id {args.id}")
+    out = pathlib.Path(args.out)
+    if not apply_row(rows[0], out / "gate"):
+        sys.exit(f"{args.id}: line gone")
+    if (out / "gold").exists():
+        shutil.rmtree(out / "gold")
+    shutil.copytree("rtl", out / "gold" / "rtl")
+    # File lists relative to the output folder, where the proof runs
+    for side in ("gold", "gate"):
+        (out / side / "files.f").write_text(
+            "".join(f"{side}/{l}" if l.strip().endswith(".sv") else l
+                    for l in pathlib.Path(args.rtl).read_text().splitlines(True)))
+    return 0
+
+
+def run_row(slots, row, template, rtl_f, out, timeout, tests):
+    # A test that is not in the lists may not exist, and its failure kills nothing
+    if row["test"] not in tests:
+        return row, "unlisted test", "", 0.0, 0.0
+    work = out / row["id"]
+    if not apply_row(row, work):
+        return row, "line gone", "", 0.0, 0.0
     mutated_f = work / "hm_psfp.f"
     mutated_f.write_text("".join(f"{work}/{l}" if l.strip().endswith(".sv") else l
                                  for l in pathlib.Path(rtl_f).read_text().splitlines(True)))
@@ -322,8 +348,14 @@ def main():
     run_p.add_argument("--ids", nargs="+", default=[], help="run only these rows")
     run_p.add_argument("--test", nargs="+", default=[], metavar="TB:TEST:SEED",
                        help="with --ids, run each row against these tests instead of its own")
+    apply_p = sub.add_parser("apply")
+    apply_p.add_argument("--table", required=True)
+    apply_p.add_argument("--id", required=True)
+    apply_p.add_argument("--rtl", default="rtl/hm_psfp.f")
+    apply_p.add_argument("--out", required=True, help="gets gold/rtl and gate/rtl")
     args = parser.parse_args()
-    return draw(args) if args.verb == "draw" else run(args)
+    verbs = {"draw": draw, "run": run, "apply": apply}
+    return verbs[args.verb](args)
 
 
 if __name__ == "__main__":
