@@ -81,10 +81,12 @@ FORMAL_TASKS += hm_seqrec.prove hm_seqrec.step hm_seqrec.fwd hm_seqrec.bmc hm_se
 FORMAL_TASKS += hm_ats.fwd hm_ats.time hm_ats.step hm_ats.lemmas_max hm_ats.lemmas_bound hm_ats.lemmas_floor \
   hm_ats.lemmas_res hm_ats.lemmas_ceil hm_ats.cover
 
+EQY_TASKS := eqy_m64 eqy_m65
+
 # The slowest tasks start first, so that none of them is left to run alone
 # at the end of make ci
 FORMAL_FIRST := hm_stats.rows2_bmc hm_ats.fwd hm_gate_octets.bmc hm_gate_octets.prove
-formal: $(addprefix formal-,$(FORMAL_FIRST) $(FORMAL_TASKS)) formal-sim
+formal: $(addprefix formal-,$(FORMAL_FIRST) $(FORMAL_TASKS) $(EQY_TASKS)) formal-sim
 
 # ABC hangs with a long TMPDIR. A task past the time limit fails like one
 # that ends in FAIL or UNKNOWN.
@@ -93,6 +95,15 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	mkdir -p $(BUILD)/formal
 	cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
 	  sby -f -d ../$(BUILD)/formal/$* $(basename $*).sby $(subst .,,$(suffix $*))
+
+# Planted faults shown equivalent by eqy: the mutant script writes the clean
+# and the faulty copy of rtl/ side by side, and eqy compares the module that
+# holds the line, with its submodules as black boxes where the fault stays
+# outside them. The sat strategy passed a fault that the tests catch (m66),
+# so every partition is proved with sby.
+$(addprefix formal-,$(EQY_TASKS)): formal-eqy_%:
+	python3 scripts/mutants.py apply --table dv/mutants.tsv --id $* --out $(BUILD)/formal/eqy_$*
+	cd $(BUILD)/formal/eqy_$* && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) eqy -f -d run $(CURDIR)/formal/eqy_$*.eqy
 
 # Bounded miters of planted meter faults against the meter (outside CI)
 EQ_TASKS := m19_zero m20_zero m24_zero
