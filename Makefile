@@ -96,11 +96,12 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
 	  sby -f -d ../$(BUILD)/formal/$* $(basename $*).sby $(subst .,,$(suffix $*))
 
-# Planted faults shown equivalent by eqy: the mutant script writes the clean
+# Planted faults shown equivalent by eqy. The mutant script writes the clean
 # and the faulty copy of rtl/ side by side, and eqy compares the module that
 # holds the line, with its submodules as black boxes where the fault stays
-# outside them. The sat strategy passed a fault that the tests catch (m66),
-# so every partition is proved with sby.
+# outside them. Each config collects the module into one partition for sby,
+# because the sat strategy on the default partitions passed m66, which the
+# tests catch.
 $(addprefix formal-,$(EQY_TASKS)): formal-eqy_%:
 	python3 scripts/mutants.py apply --table dv/mutants.tsv --id $* --out $(BUILD)/formal/eqy_$*
 	cd $(BUILD)/formal/eqy_$* && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) eqy -f -d run $(CURDIR)/formal/eqy_$*.eqy

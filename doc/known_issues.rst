@@ -112,6 +112,14 @@ Verification
   ``commit_r``) and m24 (reset value of the ``hold_r`` chain). Their bounded
   miters find no difference in 11 cycles, and the two-copy meter miter does
   not close (``make formal-eq``, outside CI).
+- Four planted faults of the envelope unit survive every test and are
+  listed in the mutant table, because no further row may be waived. m53
+  reads a cap past the end of the envelope row, which the simulator cannot
+  show and which is not equivalent in gates. m59 (reset value of the
+  colorable flags) needs a two-copy miter from reset. m55 and m60 change
+  only logic without a load or no net at all, but their eqy proofs on
+  ``hm_envelope_wave`` and ``hm_envelope_state`` did not finish in 20 and
+  12 minutes.
 - The top-level model does not model the loss of a meter state row, and it
   does not compare host reads of an uncorrectable meter configuration row.
   Both rules are checked only by ``tb_hm_meter``.

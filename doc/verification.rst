@@ -2547,6 +2547,149 @@ unique in their files, so m12 (``hm_csr``) and m16 (``hm_cmd_ctrl``) were
 set to the new line numbers of the same statements, and both are still
 caught by their tests.
 
-The table holds 46 rows that must be caught, 2 proved and 2 waived. The
-result of the last ``make mutants`` is in the README (Measured results).
+Rows m52 to m66 are on the envelope unit and the banked meter
+configuration. The script drew twelve of them from the seven
+``rtl/hm_envelope*.sv`` files with RTL logic (``--count 12``, six control and
+six data lines) and three from ``hm_meter_cfg`` and the group read lines of
+``hm_meter`` and ``hm_meter_stage`` (``--count 2``, then ``--count 1 --kind
+control``). All fifteen were committed with the default test before any run.
+We ran each row against ``tb_top.env_random`` (seed 1), then every survivor
+against the other twelve top-level envelope runs. ``tb_hm_meter.envelope``
+was tried as well, but that testbench does not build on this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Caught by
+   * - m52
+     - Op kind and host flags of the envelope pipeline cleared outside reset
+     - ``tb_top.env_random``, through an assertion of ``hm_envelope``
+   * - m54
+     - Every op in a member's excess stage sets that member's latch
+     - ``tb_top.env_random``, through ``a_latch_set_red``
+   * - m56
+     - Write-back forwarding flag of the envelope state cleared outside reset
+     - ``tb_top.env_random``, through ``a_time_sees_older``
+   * - m57
+     - A read or reset of ``TBL_ENV_ST`` refused with ``CERR_OP``
+     - ``tb_top.env_random``
+   * - m58
+     - An enable refused when every member runs the CIR/EIR mode
+     - ``tb_top.env_random``
+   * - m61
+     - Every member frame enters the wavefront green
+     - ``tb_top.env_random``
+   * - m62
+     - Envelope time of ops outside the step window adds the PTP jumps
+       instead of subtracting them
+     - ``tb_top.env_ptp_step``
+   * - m63
+     - Op kind and host flag never reach the write-back stage
+     - ``tb_top.env_random``, through an assertion of ``hm_envelope``
+   * - m66
+     - A commit at the write-back stage forwarded to the wrong banks
+     - ``tb_top.env_random``, through ``a_one_bank_forwarded``
+   * - m53
+     - The cap check reads a fifth member, out of range
+     - not caught, listed
+   * - m55
+     - Rank 1 excess stage passes its overflow on
+     - not caught, listed
+   * - m59
+     - Reset value 1 of the colorable flags of the wavefront
+     - not caught, listed
+   * - m60
+     - Forwarding loop of a state bucket runs one stage past its arrays
+     - not caught, listed
+   * - m64
+     - Write-back forwarding loop of the banks runs one bank past its vector
+     - ``formal:eqy_m64``, proved
+   * - m65
+     - Loop of older times in ``hm_meter`` runs one stage past its array
+     - ``formal:eqy_m65``, proved
+
+Five rows are caught only by an assertion, which is enough because the
+tests run with assertions on. Six rows survived every envelope test. Four of
+them write past the end of an array inside a loop (m60, m64 and m65) or read
+past it (m53), and one feeds logic whose result is unused (m55, whose rank 1
+overflow goes to no stage). An out-of-range write is dropped by the language
+rules, so m60, m64 and m65 change no net.
+
+We prove m64 and m65 with eqy (``make formal-eqy_m64`` and
+``make formal-eqy_m65``) and tried m55 and m60 the same way. The
+mutant script writes the clean and the faulty copy of ``rtl/`` side by side
+(``scripts/mutants.py apply``), and eqy compares the module that holds the
+line at a small size, with its submodules as black boxes where the fault
+stays outside them. Every signal is collected into one partition, which sby
+proves by induction. Note the following points:
+
+- The same set-up applied to m66 ends in FAIL, and so does a copy of
+  ``hm_meter`` whose ``o_mtr_commit`` is taken one stage late, so it can
+  fail.
+- With the default partitions, one per signal bit, the ``sat`` strategy
+  passed m66, and the ``sby`` strategy took several minutes per row. Neither
+  is used.
+- For m55 the register ``pass_r`` and the signals of stage 7 were left
+  unmatched, because the fault changes them and only what they drive must
+  agree.
+
+.. list-table:: Equivalence runs
+   :header-rows: 1
+
+   * - Row
+     - Module, size
+     - Result
+     - Time
+   * - m64
+     - ``hm_meter_cfg``, 8 meters
+     - PASS
+     - 58 s
+   * - m65
+     - ``hm_meter``, 8 meters, submodules as black boxes
+     - PASS
+     - 13 s
+   * - m55
+     - ``hm_envelope_wave``, 8 meters, with its buckets
+     - not finished
+     - stopped after 20 min
+   * - m60
+     - ``hm_envelope_state``, 2 envelopes
+     - not finished
+     - stopped after 12 min
+   * - m66 (control)
+     - ``hm_meter_cfg``, 8 meters
+     - FAIL
+     - 56 s
+
+m53, m55, m59 and m60 stay in the table as listed survivors, because no
+further row may be waived:
+
+- m53 makes the cap check of ``hm_envelope`` read member 4 of a four-member
+  row. The value is X by the language rules. The simulator takes a condition
+  that is X as false, so no commit is refused, and the command controller
+  refuses bad caps before they reach the unit anyway. Synthesis may give the
+  X any value, so the row is not equivalent and cannot be proved. The row
+  builds, so it is kept.
+- m55 makes the rank 1 excess stage pass its overflow on. Its next offer and
+  take are unused, so only logic without a load changes, but the proof on
+  ``hm_envelope_wave`` with its eight buckets in one partition did not finish.
+- m59 sets the colorable flags of the wavefront to 1 in reset. They shift
+  out within the pipeline depth, and while they do, no op is in those stages
+  and the meter reports no colored frame, so the ports cannot show the
+  fault. A proof needs a two-copy miter of the unit from reset, as for m20
+  and m24, which has not been written.
+- m60 changes no net, as m64 does, but its proof on ``hm_envelope_state``
+  did not finish either. Both need smaller partitions than one for the whole
+  module, and no eqy configuration is kept for them.
+
+The rows whose text is not unique in their file are m52, m53 and m63 in
+``hm_envelope``, m60 in ``hm_envelope_state`` and m64 in ``hm_meter_cfg``.
+A change above their lines that moves them makes them "line gone", and they
+must then be set to the new line numbers by hand.
+
+The table holds 55 rows that must be caught, 4 proved, 2 waived and
+4 listed. The result of the last full ``make mutants`` is in the
+README (Measured results), from before rows m52 to m66 joined.
 
