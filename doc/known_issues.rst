@@ -118,8 +118,8 @@ Verification
   show and which is not equivalent in gates. m59 (reset value of the
   colorable flags) needs a two-copy miter from reset. m55 and m60 change
   only logic without a load or no net at all, but their eqy proofs on
-  ``hm_envelope_wave`` and ``hm_envelope_state`` did not finish in 20 and
-  12 minutes.
+  ``hm_envelope_wave`` and ``hm_envelope_state`` did not finish within
+  20 minutes.
 - The top-level model does not model the loss of a meter state row, and it
   does not compare host reads of an uncorrectable meter configuration row.
   Both rules are checked only by ``tb_hm_meter``.

@@ -2652,12 +2652,12 @@ proves by induction. Note the following points:
      - 13 s
    * - m55
      - ``hm_envelope_wave``, 8 meters, with its buckets
-     - not finished
-     - stopped after 20 min
+     - not finished at depth 5 or 1
+     - stopped after 20 and 18 min
    * - m60
      - ``hm_envelope_state``, 2 envelopes
-     - not finished
-     - stopped after 12 min
+     - not finished at depth 2 or 1
+     - stopped after 12 and 18 min
    * - m66 (control)
      - ``hm_meter_cfg``, 8 meters
      - FAIL
