@@ -84,10 +84,12 @@ FORMAL_TASKS += hm_envelope.bucket hm_envelope.sat_stage hm_envelope.sat_stage_p
   hm_envelope.saturation_cover hm_envelope.fwd_time hm_envelope.fwd_c4 hm_envelope.fwd_c3 hm_envelope.fwd_c2 \
   hm_envelope.fwd_c1 hm_envelope.fwd_e4 hm_envelope.fwd_e3 hm_envelope.fwd_e2 hm_envelope.fwd_e1
 
+EQY_TASKS := eqy_m64 eqy_m65
+
 # The slowest tasks start first, so that none of them is left to run alone
 # at the end of make ci
 FORMAL_FIRST := hm_stats.rows2_bmc hm_ats.fwd hm_gate_octets.bmc hm_gate_octets.prove
-formal: $(addprefix formal-,$(FORMAL_FIRST) $(FORMAL_TASKS)) formal-sim
+formal: $(addprefix formal-,$(FORMAL_FIRST) $(FORMAL_TASKS) $(EQY_TASKS)) formal-sim
 
 # ABC hangs with a long TMPDIR. A task past the time limit fails like one
 # that ends in FAIL or UNKNOWN.
@@ -96,6 +98,16 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	mkdir -p $(BUILD)/formal
 	cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
 	  sby -f -d ../$(BUILD)/formal/$* $(basename $*).sby $(subst .,,$(suffix $*))
+
+# Planted faults shown equivalent by eqy. The mutant script writes the clean
+# and the faulty copy of rtl/ side by side, and eqy compares the module that
+# holds the line, with its submodules as black boxes where the fault stays
+# outside them. Each config collects the module into one partition for sby,
+# because the sat strategy on the default partitions passed m66, which the
+# tests catch.
+$(addprefix formal-,$(EQY_TASKS)): formal-eqy_%:
+	python3 scripts/mutants.py apply --table dv/mutants.tsv --id $* --out $(BUILD)/formal/eqy_$*
+	cd $(BUILD)/formal/eqy_$* && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) eqy -f -d run $(CURDIR)/formal/eqy_$*.eqy
 
 # Bounded miters of planted meter faults against the meter (outside CI)
 EQ_TASKS := m19_zero m20_zero m24_zero
