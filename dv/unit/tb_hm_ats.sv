@@ -58,6 +58,7 @@ module tb_hm_ats;
   cmd_t                      cmd;
   logic                      ptp_step;
   logic     [ ATS_INC_W-1:0] ats_inc;
+  logic                      ats_busy;
   logic                      ats_load;
   logic     [ATS_TIME_W-1:0] ats_load_value;
   logic     [ATS_TIME_W-1:0] ats_time;
@@ -90,6 +91,7 @@ module tb_hm_ats;
       .i_ats_load_value(ats_load_value),
       .o_ats_time      (ats_time),
       .o_ats_ns        (ats_ns),
+      .o_ats_busy      (ats_busy),
       .o_ats           (ats_out),
       .o_rsp           (rsp),
       .o_ecc           (ecc_rep),
@@ -1142,7 +1144,10 @@ module tb_hm_ats;
         if (cmd_busy) next();
         else random_cmd();
       end else if (pick < 91 && $urandom_range(9) == 0) ptp_step_now();
-      else if (pick < 92) inc_next = ATS_INC_MIN + $urandom_range(ATS_INC_MAX - ATS_INC_MIN);
+      // A change waits while the unit is busy, as the host interface holds it
+      else if (pick < 92 && !ats_busy) begin
+        inc_next = ATS_INC_MIN + $urandom_range(ATS_INC_MAX - ATS_INC_MIN);
+      end
       else next();
     end
     required = '{
