@@ -80,6 +80,9 @@ FORMAL_TASKS += hm_ecc.prove
 FORMAL_TASKS += hm_seqrec.prove hm_seqrec.step hm_seqrec.fwd hm_seqrec.bmc hm_seqrec.cover
 FORMAL_TASKS += hm_ats.fwd hm_ats.time hm_ats.step hm_ats.lemmas_max hm_ats.lemmas_bound hm_ats.lemmas_floor \
   hm_ats.lemmas_res hm_ats.lemmas_ceil hm_ats.cover
+FORMAL_TASKS += hm_envelope.bucket hm_envelope.sat_stage hm_envelope.sat_stage_products \
+  hm_envelope.saturation_cover hm_envelope.fwd_time hm_envelope.fwd_c4 hm_envelope.fwd_c3 hm_envelope.fwd_c2 \
+  hm_envelope.fwd_c1 hm_envelope.fwd_e4 hm_envelope.fwd_e3 hm_envelope.fwd_e2 hm_envelope.fwd_e1
 
 # The slowest tasks start first, so that none of them is left to run alone
 # at the end of make ci
@@ -107,6 +110,7 @@ formal-sim:
 	$(FORMAL_SIM_CMD)
 	$(FORMAL_SIM_SEQREC_CMD)
 	$(FORMAL_SIM_ATS_CMD)
+	$(FORMAL_SIM_ENV_CMD)
 
 # Line and branch coverage of the RTL over the unit and top-level tests. A
 # unit named here must meet the targets by itself as well. hm_cfg_read counts
@@ -114,7 +118,8 @@ formal-sim:
 # top-level build stays out to save its builds and runs, and tb_hm_ram_tiles
 # in the unit list covers the RAM tiling.
 COVER_LISTS := dv/tests_unit.list dv/tests_top.list
-COVER_UNITS := recovery=rtl/hm_seqrec*.sv,rtl/hm_cfg_read.sv ats=rtl/hm_ats*.sv,rtl/hm_cfg_read.sv
+COVER_UNITS := recovery=rtl/hm_seqrec*.sv,rtl/hm_cfg_read.sv ats=rtl/hm_ats*.sv,rtl/hm_cfg_read.sv \
+  envelope=rtl/hm_envelope*.sv
 coverage:
 	python3 scripts/coverage.py --rtl $(RTL_F) --lists $(COVER_LISTS) --out $(BUILD)/coverage \
 	  --waivers dv/coverage_waivers.txt --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \

@@ -17,6 +17,9 @@ task automatic env_test(string name);
     `ifdef TB_TEST_env_mark_red
     "env_mark_red":           fork test_env_mark_red(); join
     `endif
+    `ifdef TB_TEST_env_mark_red_clear
+    "env_mark_red_clear":     fork test_env_mark_red_clear(); join
+    `endif
     `ifdef TB_TEST_env_ptp_step
     "env_ptp_step":           fork test_env_ptp_step(); join
     `endif
@@ -424,6 +427,153 @@ task automatic test_env_mark_red();
   end
 endtask
 
+// CLEARS OF A MEMBER LATCH
+// A clear of member k acts in its test stage, k cycles later than on a
+// standalone meter. Envelope 25 gives each member a committed bucket of
+// 1,000 octets and no excess bucket, so a 1,500-octet frame is red and
+// minimum frames are green. In the first rounds of each member the latch is
+// set and a flood of minimum frames on the member meets the clear, so frames
+// dispatched 1 to 3 cycles before it are latched and those after it are
+// colored on their buckets. In the later rounds the latch is clear and a
+// lone red frame is aimed at 1 to 4 cycles before a clear, so its set lands
+// in or after the cycle in which the clear acts and is dropped. A minimum
+// frame after the clear must then be green, and the red frame raises no
+// IRQ_MARK_RED.
+localparam int unsigned CLEAR_ENV = 25;
+localparam int unsigned CLEAR_FLOOD_ROUNDS = 6;
+localparam int unsigned CLEAR_AIM_ROUNDS = 40;
+localparam int unsigned CLEAR_DROP_REACH = 4;
+
+task automatic env_mark_red_irq_check(string what);
+  logic [31:0] status;
+  reg_read(REG_INT_STATUS, status);
+  checks++;
+  check(status[IRQ_MARK_RED] == model.int_status[IRQ_MARK_RED], $sformatf(
+        "%s: IRQ_MARK_RED %0d, expected %0d",
+        what,
+        status[IRQ_MARK_RED],
+        model.int_status[IRQ_MARK_RED]
+        ));
+  reg_write(REG_INT_STATUS, 32'(1) << IRQ_MARK_RED);
+endtask
+
+// Clear of the latch of meter m, flooded by minimum frames on that meter
+task automatic env_clear_in_flood(int unsigned m);
+  foreach (flood_stream[p]) flood_stream[p] = p < 10 ? int'(m) : -1;
+  flood_start(MIN_FRAME);
+  run_cycles(60 + $urandom_range(20));
+  simple_cmd(CMD_CLEAR, TBL_METER_ST, m, '0, 0, CERR_NONE);
+  run_cycles(40);
+  flood_stop();
+endtask
+
+// A red frame on meter m whose dispatch leads the clear's by target cycles
+// when the clear's latency exceeds the frame's by lead cycles. Returns the
+// distance seen and the lead measured.
+task automatic env_clear_aimed(int unsigned m, int target, inout int lead, output int distance);
+  desc_t           d;
+  int              offset;
+  longint unsigned send_cycle;
+  longint unsigned issue_cycle;
+  d = stream_desc(m, 1);
+  d.length = 1_500;
+  offset = lead - target + $urandom_range(2) - 1;
+  if (offset >= 0) begin
+    issue_cycle = cycle;
+    send_cycle  = cycle + offset;
+    fork
+      begin
+        run_cycles(offset);
+        send(0, d, ptp_now(), 0);
+      end
+    join_none
+    simple_cmd(CMD_CLEAR, TBL_METER_ST, m, '0, 0, CERR_NONE);
+  end else begin
+    send_cycle = cycle;
+    send(0, d, ptp_now(), 0);
+    run_cycles(-offset);
+    issue_cycle = cycle;
+    simple_cmd(CMD_CLEAR, TBL_METER_ST, m, '0, 0, CERR_NONE);
+  end
+  drain();
+  distance = int'(longint'(model.last_clear_cycle) - longint'(model.red_cycle[m]));
+  lead = int'((longint'(model.last_clear_cycle) - longint'(issue_cycle)) -
+              (longint'(model.red_cycle[m]) - longint'(send_cycle)));
+endtask
+
+task automatic test_env_mark_red_clear();
+  meter_cfg_t      row;
+  env_cfg_t        caps;
+  desc_t           d;
+  int              lead;
+  int              distance;
+  int              target;
+  int              rounds;
+  bit              covered;
+  int unsigned     m;
+  longint unsigned seen     [CLEAR_DROP_REACH+1];
+  start_block();
+  row = mef_row(1 * MBPS, 1_000, 0, 0);
+  row.mark_red_en = 1;
+  caps = env_row(0, 1 * MBPS, 0);
+  for (int k = 0; k < ENV_RANKS; k++) env_member_setup(CLEAR_ENV, k, row);
+  env_commit(CLEAR_ENV, caps, 1, 0);
+  lead = 10;
+
+  for (int k = 0; k < ENV_RANKS; k++) begin
+    m = 4 * CLEAR_ENV + k;
+
+    // Latched frames just before the clear
+    for (int round = 0; round < CLEAR_FLOOD_ROUNDS; round++) begin
+      meter_commit(m, row, 1);
+      d = stream_desc(m, 1);
+      d.length = 1_500;
+      send(0, d, ptp_now(), 0);
+      drain();
+      check(model.meter.latch(m), $sformatf("latch of meter %0d not set before the flood", m));
+      env_clear_in_flood(m);
+      meter_state_check(m);
+      env_mark_red_irq_check($sformatf("flood on member %0d", k));
+    end
+
+    // Red frames whose set the clear drops
+    foreach (seen[i]) seen[i] = 0;
+    rounds = 0;
+    do begin
+      target = 1 + rounds % CLEAR_DROP_REACH;
+      simple_cmd(CMD_CLEAR, TBL_METER_ST, m, '0, 0, CERR_NONE);
+      meter_commit(m, row, 1);
+      env_mark_red_irq_check($sformatf("before the aimed clear on member %0d", k));
+      env_clear_aimed(m, target, lead, distance);
+      if (distance >= 1 && distance <= CLEAR_DROP_REACH) seen[distance]++;
+      meter_state_check(m);
+      send(0, stream_desc(m, 1), ptp_now(), 0);
+      drain();
+      env_mark_red_irq_check($sformatf(
+                             "red frame %0d cycles before a clear on member %0d", distance, k));
+      rounds++;
+      covered = 1;
+      for (int i = 1; i <= CLEAR_DROP_REACH; i++) covered &= seen[i] > 0;
+    end while (!covered && rounds < CLEAR_AIM_ROUNDS);
+    $display("MEASURE %s member %0d aimed_rounds=%0d lead=%0d", test_name, k, rounds, lead);
+  end
+  env_group_check(CLEAR_ENV);
+
+  for (int k = 0; k < ENV_RANKS; k++) begin
+    for (int i = 1; i <= hm_ref_psfp::CLEAR_REACH; i++) begin
+      check(model.clear_behind[k][i][1] > 0, $sformatf(
+            "no latched frame of member %0d dispatched %0d cycles before a clear", k, i));
+    end
+    for (int i = 1; i <= CLEAR_DROP_REACH; i++) begin
+      check(model.meter.sets_dropped[k][i] > 0, $sformatf(
+            "no set of member %0d dropped by a clear %0d cycles after its red frame", k, i));
+      $display("MEASURE %s member %0d distance %0d latched_before=%0d dropped=%0d", test_name, k,
+               i, i <= hm_ref_psfp::CLEAR_REACH ? model.clear_behind[k][i][1] : 0,
+               model.meter.sets_dropped[k][i]);
+    end
+  end
+endtask
+
 // PTP STEPS
 // Envelope 28 is busy, 29 is drained from port 0 and then idle across each
 // step, and 30 has light traffic. Steps of 5 s and of 3 us each way go by under traffic.
@@ -546,9 +696,18 @@ endtask
 // Single and double errors in the envelope row, the envelope state and each
 // bank of the meter configuration, found by frames on the members. Commits
 // go to the group while a row is lost. The envelope row of the disabled
-// group 49 is lost, and its meters go on metering.
+// group 49 is lost, and its meters go on metering. Both error counters are
+// compared with the model after every step.
 task automatic env_ecc_burst(int unsigned e, int unsigned frames);
   for (int i = 0; i < frames; i++) send(i % NUM_PORTS, env_desc(e, i % ENV_RANKS), ptp_now(), 200);
+  drain();
+endtask
+
+// Frames on every member of group e but member k
+task automatic env_ecc_burst_others(int unsigned e, int unsigned k, int unsigned frames);
+  for (int i = 0; i < frames; i++) begin
+    send(i % NUM_PORTS, env_desc(e, (k + 1 + i % (ENV_RANKS - 1)) % ENV_RANKS), ptp_now(), 200);
+  end
   drain();
 endtask
 
@@ -571,11 +730,106 @@ task automatic env_ecc_last(bit uncorr, table_e tbl, int unsigned index, string 
       ));
 endtask
 
+// ERROR COUNTS
+// The model counts the errors of the meter and envelope rows that each op
+// reads. No other table has an error in these tests.
+int unsigned env_corr_model;
+int unsigned env_uncorr_model;
+
+task automatic env_ecc_count_start();
+  ecc_counts(corr_seen, uncorr_seen);
+  env_corr_model   = model.ecc_corr;
+  env_uncorr_model = model.ecc_uncorr;
+endtask
+
+task automatic env_ecc_count(string what, int unsigned corr_min = 0, int unsigned uncorr_min = 0);
+  int unsigned corr;
+  int unsigned uncorr;
+  corr   = model.ecc_corr - env_corr_model;
+  uncorr = model.ecc_uncorr - env_uncorr_model;
+  check(corr >= corr_min && uncorr >= uncorr_min, $sformatf(
+        "%s: the model counts %0d and %0d errors, the case needs at least %0d and %0d",
+        what,
+        corr,
+        uncorr,
+        corr_min,
+        uncorr_min
+        ));
+  ecc_expect(corr, uncorr, what);
+  env_corr_model   = model.ecc_corr;
+  env_uncorr_model = model.ecc_uncorr;
+endtask
+
+// ERRORS IN ANOTHER MEMBER ROW
+// Member 1 of group 2 holds a bad row while descriptors and commits on the
+// other members, a reset and an enabling commit read it with the group's
+// other rows.
+localparam int unsigned ECC_OTHER_ENV = 2;
+localparam int unsigned ECC_OTHER_MEMBER = 1;
+localparam int unsigned ECC_OTHER_FRAMES = 18;
+
+task automatic env_ecc_other_member(meter_cfg_t rows[ENV_RANKS], env_cfg_t row);
+  int unsigned e;
+  int unsigned bad;
+  int unsigned other;
+  bit          uncorr;
+  string       kind;
+  e = ECC_OTHER_ENV;
+  bad = 4 * e + ECC_OTHER_MEMBER;
+  other = 4 * e + (ECC_OTHER_MEMBER + 2) % ENV_RANKS;
+  env_group_setup(e, rows, row);
+  env_ecc_count("clean group 2");
+  for (int pass = 0; pass < 2; pass++) begin
+    uncorr = pass == 1;
+    kind   = uncorr ? "double-bit" : "single-bit";
+    inject(uncorr ? INJECT_DOUBLE : INJECT_SINGLE);
+    meter_commit(bad, rows[ECC_OTHER_MEMBER], 0);
+    inject(0);
+    env_ecc_count({kind, " member row written"});
+
+    env_ecc_burst_others(e, ECC_OTHER_MEMBER, ECC_OTHER_FRAMES);
+    env_ecc_last(uncorr, TBL_METER_CFG, bad, {kind, " row of another member, descriptors"});
+    env_ecc_count({kind, " row of another member, descriptors"}, uncorr ? 0 : ECC_OTHER_FRAMES,
+                  uncorr ? ECC_OTHER_FRAMES : 0);
+
+    meter_commit(other, rows[(ECC_OTHER_MEMBER+2)%ENV_RANKS], 0);
+    env_ecc_count({kind, " row of another member, meter commit"}, !uncorr, uncorr);
+
+    env_reset(e);
+    env_ecc_count({kind, " row of another member, reset"}, !uncorr, uncorr);
+    env_state_check(e);
+    env_ecc_count({kind, " row of another member, state read"});
+
+    env_commit(e, row, 0, 0);
+    env_ecc_count({kind, " row of another member, disable"});
+    env_commit(e, row, 1, 0, uncorr ? CERR_RANGE : CERR_NONE);
+    env_ecc_count({kind, " row of another member, enabling commit"}, !uncorr, uncorr);
+    env_ecc_last(uncorr, TBL_METER_CFG, bad, {kind, " row of another member, enabling commit"});
+
+    // Rewritten with a good code, by a commit while the group is disabled
+    // when the row is lost
+    meter_commit(bad, rows[ECC_OTHER_MEMBER], 1);
+    if (uncorr) env_commit(e, row, 1, 0);
+    env_ecc_count({kind, " member row rewritten"});
+    env_ecc_burst(e, ECC_OTHER_FRAMES);
+    env_ecc_count({kind, " member row rewritten, descriptors"});
+    env_group_check(e);
+    env_ecc_count({kind, " member row rewritten, group read"});
+  end
+endtask
+
 task automatic test_env_ecc();
   meter_cfg_t rows[ENV_RANKS];
   env_cfg_t row;
   longint unsigned drops;
   start_block();
+
+  // The scrubber passes the rows of groups 2, 48 and 49 before any of them
+  // goes bad, and comes back only after the test. A scrub's corrected
+  // write-back lands some cycles after its dispatch, and an op that reads a
+  // bad row in between counts it once more than the model does.
+  while (!scrub_seen || scrub_last <= 4 * 49 + ENV_RANKS) run_cycles(256);
+  env_ecc_count_start();
   for (int k = 0; k < ENV_RANKS; k++)
     rows[k] = mef_row(400 * MBPS, 6_000, 400 * MBPS, 6_000, k % 2);
   row = env_row(1, 1 * GBPS, 1 * GBPS);
@@ -585,6 +839,7 @@ task automatic test_env_ecc();
   env_commit(49, row, 0, 0);
   inject(0);
   env_ecc_burst(48, 24);
+  env_ecc_count("set up");
 
   // Envelope row
   inject(INJECT_SINGLE);
@@ -592,21 +847,28 @@ task automatic test_env_ecc();
   inject(0);
   env_ecc_burst(48, 24);
   env_ecc_last(0, TBL_ENV_CFG, 48, "single-bit envelope row");
+  env_ecc_count("single-bit envelope row", 24);
   env_group_check(48);
+  env_ecc_count("single-bit envelope row, group read", 1);
 
   drops = env_outcome(hm_ref_env::OUT_ECC_CFG);
   inject(INJECT_DOUBLE);
   env_commit(48, row, 1, 0);
   inject(0);
+  env_ecc_count("double-bit envelope row written", 1);
   env_ecc_burst(48, 24);
   env_ecc_last(1, TBL_ENV_CFG, 48, "double-bit envelope row");
+  env_ecc_count("double-bit envelope row", 0, 24);
   meter_commit(193, mef_row(800 * MBPS, 3_000, 400 * MBPS, 6_000, 1), 0);
+  env_ecc_count("member commit on a double-bit envelope row", 0, 1);
   env_ecc_burst(48, 12);
   check(env_outcome(hm_ref_env::OUT_ECC_CFG) > drops + 24,
         "frames on a lost envelope row not dropped");
   env_commit(48, row, 1, 1);
+  env_ecc_count("double-bit envelope row, commits", 0, 13);
   env_ecc_burst(48, 24);
   env_group_check(48);
+  env_ecc_count("envelope row rewritten");
 
   // Envelope state
   inject(INJECT_SINGLE);
@@ -614,20 +876,24 @@ task automatic test_env_ecc();
   inject(0);
   env_ecc_burst(48, 12);
   env_ecc_last(0, TBL_ENV_ST, 48, "single-bit envelope state");
+  env_ecc_count("single-bit envelope state", 1);
   env_group_check(48);
   inject(INJECT_DOUBLE);
   env_reset(48);
   inject(0);
   env_ecc_burst(48, 12);
   env_ecc_last(1, TBL_ENV_ST, 48, "double-bit envelope state");
+  env_ecc_count("double-bit envelope state", 0, 1);
   env_group_check(48);
   inject(INJECT_DOUBLE);
   env_reset(48);
   inject(0);
   env_state_check(48, 1);
   env_ecc_last(1, TBL_ENV_ST, 48, "read of a double-bit envelope state");
+  env_ecc_count("read of a double-bit envelope state", 0, 1);
   env_ecc_burst(48, 12);
   env_group_check(48);
+  env_ecc_count("envelope state rewritten");
 
   // Each bank of the meter configuration
   for (int k = 0; k < ENV_RANKS; k++) begin
@@ -636,6 +902,7 @@ task automatic test_env_ecc();
     inject(0);
     env_ecc_burst(48, 12);
     env_ecc_last(0, TBL_METER_CFG, 192 + k, $sformatf("single-bit bank %0d", k));
+    env_ecc_count($sformatf("single-bit bank %0d", k), 12);
 
     drops = env_outcome(hm_ref_env::OUT_ECC_CFG);
     inject(INJECT_DOUBLE);
@@ -643,14 +910,20 @@ task automatic test_env_ecc();
     inject(0);
     env_ecc_burst(48, 12);
     env_ecc_last(1, TBL_METER_CFG, 192 + k, $sformatf("double-bit bank %0d", k));
+    env_ecc_count($sformatf("double-bit bank %0d", k), 1, 12);
     meter_commit(192 + (k + 1) % ENV_RANKS, rows[(k+1)%ENV_RANKS], k % 2);
     env_ecc_burst(48, 12);
     check(env_outcome(hm_ref_env::OUT_ECC_CFG) > drops,
           "frames on a group with a lost member row not dropped");
+    env_ecc_count($sformatf("double-bit bank %0d, commit on member %0d", k, (k + 1) % ENV_RANKS), 0,
+                  13);
     meter_commit(192 + k, rows[k], 1);
     env_ecc_burst(48, 12);
     env_group_check(48);
+    env_ecc_count($sformatf("bank %0d rewritten", k), 0, 1);
   end
+
+  env_ecc_other_member(rows, row);
 
   // Disabled group with a lost envelope row
   for (int p = 0; p < NUM_PORTS; p++) env_traffic_all(p, 49, 1, MIN_FRAME, 1_518, 1_000);
@@ -660,6 +933,7 @@ task automatic test_env_ecc();
     for (int c = 0; c < NUM_METER_CNT; c++) counter_check(TBL_METER_CNT, (196 + k) * 4 + c);
     meter_state_check(196 + k);
   end
+  env_ecc_count("traffic on the disabled group");
   check(model.stats.meter_cnt[196][COLOR_GREEN] > 0, "meter 196 colored no frame green");
   env_require(hm_ref_env::OUT_ECC_STATE, -1, "restart of a lost envelope state row");
   env_require(hm_ref_env::OUT_ECC_CFG, -1, "frame dropped on a lost group row");
