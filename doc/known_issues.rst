@@ -23,14 +23,15 @@ Layout and sign-off
   below. It was not run with the ATS unit or with the envelopes, and layout
   sign-off is per unit.
 
-- Only ``hm_meter`` and ``hm_envelope`` were laid out on the RTL with the
-  envelopes (``make pnr-block-hm_meter``, ``make pnr-block-hm_envelope``).
-  The envelopes changed the RTL of ``hm_ingress`` and ``hm_csr`` and the
-  stage numbers that ``hm_action``, ``hm_seqrec`` and ``hm_ats`` use, and
-  these five units keep layouts and equivalence verdicts of the RTL before
-  them. ``make synth`` and ``make netlist-sim`` were not run on the design
-  with the envelopes, so their figures in the README are those of the
-  design before them.
+- ``hm_meter`` keeps its layout and equivalence verdict of the banked
+  meter (``make pnr-block-hm_meter``). Its RTL has changed since in two
+  places (the clear of an enabled envelope member, the ECC reports of the
+  member rows), and it has not been laid out again on them. The layout of
+  ``hm_envelope`` is on the RTL before its ECC reports changed to count the
+  envelope row only for the ops that use it, and a layout on the current
+  RTL had not finished its detailed route. ``make synth`` and ``make
+  netlist-sim`` were not run on the design with the envelopes, so their
+  figures in the README are those of the design before them.
 
 - The full-size layout on the RTL with the registered chip boundary (``make
   pnr-top``) is not routed. Three runs stopped at global route with
@@ -68,7 +69,7 @@ Layout and sign-off
   1,024-word macros removed it in synthesis but added 16 macros and left
   the first full-size run congested, so the ways are back on 2,048-word
   macros and the path is as before.
-- ``hm_ingress`` meets setup at the slow corner by only +0.049 ns (``make
+- ``hm_ingress`` meets setup at the slow corner by only +0.161 ns (``make
   pnr-block-hm_ingress``), from the unit input ``i_host_req`` through the
   arbiter into the stage 0 descriptor register. The input counts as valid
   2.5 ns after the clock, as every unit input does.
