@@ -28,10 +28,11 @@ Layout and sign-off
   places (the clear of an enabled envelope member, the ECC reports of the
   member rows), and it has not been laid out again on them. The layout of
   ``hm_envelope`` is on the RTL before its ECC reports changed to count the
-  envelope row only for the ops that use it, and a layout on the current
-  RTL had not finished its detailed route. ``make synth`` and ``make
-  netlist-sim`` were not run on the design with the envelopes, so their
-  figures in the README are those of the design before them.
+  envelope row only for the ops that use it. A layout on the current RTL
+  was stopped in detailed route with 3,159 violations left after
+  29 minutes. ``make synth`` and ``make netlist-sim`` were not run on the
+  design with the envelopes, so their figures in the README are those of
+  the design before them.
 
 - The full-size layout on the RTL with the registered chip boundary (``make
   pnr-top``) is not routed. Three runs stopped at global route with
