@@ -127,18 +127,19 @@ versions, are listed in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,896 descriptors with 3,311 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,896 descriptors with 2,504 host commands, 0 lost; with every frame on an ATS scheduler, 71.42 Mpps over 75,896 descriptors with 2,495 host commands, 0 lost | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`, `tb_top.line_rate_ats`) |
+| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,896 descriptors with 3,311 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,896 descriptors with 2,504 host commands, 0 lost; with every frame on an ATS scheduler, 71.42 Mpps over 75,896 descriptors with 2,495 host commands, 0 lost; with every frame on an envelope member, 71.42 Mpps over 75,996 descriptors with 1,858 host commands, 0 lost | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`, `tb_top.line_rate_ats`, `tb_top.line_rate_env`) |
 | Latency from dispatch | at most 40 cycles, no variation | 39 cycles in every test, min = max, also asserted in the RTL | `make test` (every `tb_top` test) |
 | Sequence recovery results and counters against the model | 0 mismatches | 0 mismatches over two and three paths with loss, reordering within the history, rogue numbers, the wrap from 65535 to 0, history length changes, match recovery, TakeNoSequence, timeouts one tick before and at their tick, latent error points with the sweep shifted, commands under traffic and errors in every recovery table | `make test` (`tb_top.seq_*`, `tb_hm_seqrec.*`) |
 | ATS results, eligibility times, counters and state against the model | 0 mismatches | 0 mismatches with frames back to back on one scheduler and on the schedulers of one group from two ports, frames at BucketFullTime and 1 unit before it, E at a + MaxResidenceTime and 1 unit past it, rates of 1 kb/s and 40 Gb/s, bursts up to 2^24 octets, frames longer than the burst, rewrites and resets in flight, the ATS time across its wrap, PTP steps of +7 us, -5 us and ±2 s, single and double bit errors in every ATS table, and ATS with recovery; the model's own checks (octets of every window within max(CBS, longest frame) plus rate times window, order within a group, the residence bound, the rounding) found no violation over 49,288 eligibility times in `line_rate_ats` | `make test` (`tb_top.ats_*`, `tb_top.line_rate_ats`, `tb_hm_ats.*`) |
 | Bucket and color mismatches against the model | 0 | 0, also across six PTP steps of 1 to 5 s with the sweep running and with host commands applied at their dispatch | `make test` (`tb_hm_meter.*`, `tb_top.*`, `tb_top.sweep_ptp_steps`) |
+| Envelope colors, buckets and counters against the model | 0 mismatches | 0 mismatches with frames back to back on the four ranks of one envelope from four ports, two ports on one member with out-of-order timestamps, caps binding on committed and excess buckets, CF0 with and without CF on each rank, frames equal to the refreshed bucket at every rank, rate rewrites, envelope row commits, enables and disables under traffic, mark-all-red 1 to 8 cycles behind a red frame and beside a clear, PTP steps of ±5 s and of microseconds, zero-octet requests, the sweep beside envelopes, and single and double bit errors in every new table; the model's token balance and green and green-plus-yellow bounds found no violation | `make test` (`tb_top.env_*`, `tb_top.line_rate_env`, `tb_hm_envelope.*`) |
 | Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes, a cut plus a truncation and frames up to 2^10 ns ahead included | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`, `gate_double_short`) |
 | Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); not met with one in two, see the known issues | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
-| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.651 ns on the layout estimate of synthesis, 443,481 cells, 46.18 mm², 183 SRAM macros | `make synth` |
+| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.070 ns on the layout estimate of synthesis (latest path: the elapsed time into the first product stage of `hm_envelope`), 701,405 cells of which 126,095 registers, 53.09 mm², 225 SRAM macros | `make synth` |
 | Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | met in all twelve units (`hm_gate` at 16 gates, the rest at full size): every net routed, no router violation, no negative setup or hold slack at either corner, the GDS merged, with each unit port budget counted from the port's own flip-flop; least setup slack at the slow corner +0.161 ns in `hm_ingress`, +0.162 ns in `hm_meter`, +0.203 ns in `hm_csr`, +0.236 ns in `hm_envelope`, +0.395 to +0.459 ns in the others; `hm_ats`, `hm_action`, `hm_csr`, `hm_seqrec` and `hm_ingress` laid out again on the current RTL, `hm_envelope` on the RTL with the fixed wavefront before a later change to its ECC reports, `hm_meter` on the banked meter before two later changes, the others on the RTL before the envelopes (`hm_sweep` and `hm_sid` on earlier RTL that `make eq-rtl-BLOCK` proved equal to it); see `syn/README.rst` | `make pnr-block-BLOCK` for each unit (`make pnr`) |
 | Routed netlist equal to its RTL | proved per unit | proved for all twelve units on the RTL of their layouts: five on the current RTL, `hm_envelope` and `hm_meter` on the RTL before their later changes, `hm_filter`, `hm_stats` and `hm_gate` on the RTL before the envelopes, and `hm_sweep` and `hm_sid` on earlier RTL proved equal to it (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care); not proved on the current RTL of `hm_envelope` and `hm_meter` | `make pnr-block-BLOCK` for each unit (`make pnr`), `make eq-rtl-BLOCK` |
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
-| Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,186 descriptors, 0 lost, 0 mismatches, latency 32, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
+| Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,207 descriptors, 0 lost, 0 mismatches, latency 39, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 50 caught (10 of them in the ATS unit and its wiring, 2 in the AXI register slice, 4 written by hand in the reset synchronizer and its unit copies), 2 proved equivalent, 2 waived; the four reset rows by `make mutants-try`, the others in the last full run | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 39, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (depths in `formal/README.rst`, the ATS depth covering every older op in flight on both rows) | `make formal` |
 | Envelope properties | proved at small sizes | the bucket stage against a reference stage and the saturation argument as stage lemmas at full width, both complete, and the forwarding of `t_last` and of every bucket stage with two envelopes, bounded at depths 22 and 27 to 34. Every task passed (`formal/README.rst`) | `make formal` (`hm_envelope.*`) |
