@@ -23,10 +23,14 @@ Layout and sign-off
   below. It was not run with the ATS unit or with the envelopes, and layout
   sign-off is per unit.
 
-- ``hm_meter`` keeps its layout and equivalence verdict of the banked
-  meter (``make pnr-block-hm_meter``). Its RTL has changed since in two
-  places (the clear of an enabled envelope member, the ECC reports of the
-  member rows), and it has not been laid out again on them. The layout of
+- ``hm_meter`` misses setup at the slow corner on the current RTL (``make
+  pnr-block-hm_meter``): -0.108 ns on 5 endpoints at 60% core utilization,
+  the best of two attempts, and -0.777 ns on 58 endpoints at 50%. Every
+  failing path runs from an output register straight to a unit port
+  (``o_rsp`` and ``o_grp_cfg``), over the wire to the die edge. Hold,
+  routing, DRC and the equivalence of the routed netlist pass, and the
+  layout of the banked meter before its last two changes met every target.
+  The layout of
   ``hm_envelope`` is on the RTL before its ECC reports changed to count the
   envelope row only for the ops that use it. A layout on the current RTL
   was stopped in detailed route with 3,159 violations left after

@@ -37,10 +37,12 @@ export TNS_END_PERCENT = 100
 # named here. The control block has over 4,000 pins, so its die is set by
 # their number. The gate block decodes its engine state row far from the
 # state macros, and those wires fit the clock only on the smaller die of 40%.
+# The meter's outputs leave from registers that also sit near its macros,
+# and the wires to the die edge are shorter on the die of 60%.
 CORE_UTIL_hm_sweep = 4
 CORE_UTIL_hm_csr = 9
 CORE_UTIL_hm_ingress = 60
-CORE_UTIL_hm_meter = 50
+CORE_UTIL_hm_meter = 60
 CORE_UTIL_hm_gate = 40
 CORE_UTIL_hm_psfp = 40
 BLOCK_MACROS := $(shell grep -l -m1 'RM_IHPSG13_' $(BLOCK_NETLIST) 2>/dev/null)
