@@ -34,9 +34,7 @@ Layout and sign-off
   ``hm_envelope`` is on the RTL before its ECC reports changed to count the
   envelope row only for the ops that use it. A layout on the current RTL
   was stopped in detailed route with 3,159 violations left after
-  29 minutes. ``make synth`` and ``make netlist-sim`` were not run on the
-  design with the envelopes, so their figures in the README are those of
-  the design before them.
+  29 minutes.
 
 - The full-size layout on the RTL with the registered chip boundary (``make
   pnr-top``) is not routed. Three runs stopped at global route with
