@@ -59,6 +59,7 @@ module tb_hm_ats;
   logic                      ptp_step;
   logic     [ ATS_INC_W-1:0] ats_inc;
   logic                      ats_busy;
+  logic                      ats_busy_q;
   logic                      ats_load;
   logic     [ATS_TIME_W-1:0] ats_load_value;
   logic     [ATS_TIME_W-1:0] ats_time;
@@ -631,8 +632,11 @@ module tb_hm_ats;
     if (s.valid) model_op(s, window);
     ring[cyc%RING] = s;
 
-    // The time of the next cycle
-    ats_inc = inc_next;
+    // The time of the next cycle. A new increment waits while the unit was
+    // busy in the cycle before, as the host interface holds ATS_INC behind
+    // its register of the busy flag.
+    if (!ats_busy_q) ats_inc = inc_next;
+    ats_busy_q = ats_busy;
     ats_load = rst_n && load_next;
     ats_load_value = load_value_next;
     load_prev = ats_load;
@@ -925,6 +929,14 @@ module tb_hm_ats;
     inc_next = ATS_INC_MAX;
     idle(20);
     inc_next = ATS_INC_RESET;
+    // A new increment in every cycle fills the queue of the late copy, and
+    // the busy flag then holds the rest back
+    for (int k = 0; k < 8; k++) begin
+      inc_next = (k % 2 == 0) ? ATS_INC_MIN : ATS_INC_MAX;
+      next();
+    end
+    inc_next = ATS_INC_RESET;
+    idle(40);
     // Frames in and out of the window after a step
     ptp_step_now();
     for (int k = 0; k < 900; k++) begin
@@ -1144,10 +1156,7 @@ module tb_hm_ats;
         if (cmd_busy) next();
         else random_cmd();
       end else if (pick < 91 && $urandom_range(9) == 0) ptp_step_now();
-      // A change waits while the unit is busy, as the host interface holds it
-      else if (pick < 92 && !ats_busy) begin
-        inc_next = ATS_INC_MIN + $urandom_range(ATS_INC_MAX - ATS_INC_MIN);
-      end
+      else if (pick < 92) inc_next = ATS_INC_MIN + $urandom_range(ATS_INC_MAX - ATS_INC_MIN);
       else next();
     end
     required = '{
@@ -1214,6 +1223,7 @@ module tb_hm_ats;
     cmd = '0;
     ptp_step = 1'b0;
     ats_inc = ATS_INC_RESET;
+    ats_busy_q = 1'b0;
     ats_load = 1'b0;
     ats_load_value = '0;
 
