@@ -125,6 +125,11 @@ Verification
   ``commit_r``) and m24 (reset value of the ``hold_r`` chain). Their bounded
   miters find no difference in 11 cycles, and the two-copy meter miter does
   not close (``make formal-eq``, outside CI).
+- The planted fault m46 (reset value of the first read flag of an ATS state
+  table) is no longer caught. Its test ``tb_hm_ats.step`` and six other
+  ATS and reset tests pass with it (``make mutants-try``). It only changes
+  a read flag in the first cycle after reset, which no op follows until
+  long after, so the row is listed, not waived.
 - Four planted faults of the envelope unit survive every test and are
   listed in the mutant table, because no further row may be waived. m53
   reads a cap past the end of the envelope row, which the simulator cannot

@@ -2863,7 +2863,7 @@ tests (``make mutants-try``), and took the fastest test that fails.
      - ``tb_hm_ats.cmd_errors``
    * - m46
      - Reset value of the first read flag of a state table
-     - ``tb_hm_ats.step``, through the assertion ``a_step_sees_older``
+     - not caught on the tree with the envelopes, listed (below)
    * - m47
      - Inverted compare of T with a - (f - d) for the new BET
      - ``tb_hm_ats.step``
@@ -2882,9 +2882,11 @@ tests (``make mutants-try``), and took the fastest test that fails.
 
 Every row was caught by a test that already existed, so none was written for
 them. A ``tb_hm_ats`` run takes about 2 s. m46 makes a state table read a
-row right after reset. In ``step`` the first failure is the assertion of
-``hm_ats_state`` that the step sees the row its older ops left, not a result
-that the testbench compares.
+row right after reset. Before the envelopes, ``step`` caught it through the
+assertion of ``hm_ats_state`` that the step sees the row its older ops
+left. On the tree with the envelopes and the late copy of the ATS time it
+survives ``step`` and six other ATS and reset tests (``make mutants-try``),
+so the row is listed as a known issue.
 
 The ATS registers and command checks moved two older lines whose text is not
 unique in their files, so m12 (``hm_csr``) and m16 (``hm_cmd_ctrl``) were
