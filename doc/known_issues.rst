@@ -30,11 +30,14 @@ Layout and sign-off
   (``o_rsp`` and ``o_grp_cfg``), over the wire to the die edge. Hold,
   routing, DRC and the equivalence of the routed netlist pass, and the
   layout of the banked meter before its last two changes met every target.
-  The layout of
-  ``hm_envelope`` is on the RTL before its ECC reports changed to count the
-  envelope row only for the ops that use it. A layout on the current RTL
-  was stopped in detailed route with 3,159 violations left after
-  29 minutes.
+- ``hm_envelope`` has no layout on the current RTL (``make
+  pnr-block-hm_envelope``). Its layout on the RTL before its ECC reports
+  changed to count the envelope row only for the ops that use it met every
+  target (+0.236 ns setup at the slow corner, equivalence proved). Two
+  layouts on the current RTL were stopped in detailed route, one with 3,159
+  violations left after 29 minutes and one with 2,368 left after
+  45 minutes, on a machine shared with other runs, where the first layout
+  of the unit had finished in 13 minutes.
 
 - The full-size layout on the RTL with the registered chip boundary (``make
   pnr-top``) is not routed. Three runs stopped at global route with
