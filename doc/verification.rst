@@ -2746,6 +2746,14 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 42.1 min
      - 5,040 s
      - the same
+   * - the tree with the envelopes (``2be420b``), layouts and other runs on
+       the other six cores
+     - 47.8 min
+     - 5,717 s
+     - exit 2: 375 tests passed, every formal task passed, but the coverage
+       step missed the RTL cover property ``c_incs_queued`` of
+       ``hm_ats_time`` and the mutant m46 survived (both mended after, in
+       the ATS unit testbench and in the mutant table)
 
 The runs of the last three rows kept both cores busy, and no process of them
 held more than 2.5 GB. The CPU time of the run of ``893cb03`` went to the
