@@ -2754,6 +2754,11 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
        step missed the RTL cover property ``c_incs_queued`` of
        ``hm_ats_time`` and the mutant m46 survived (both mended after, in
        the ATS unit testbench and in the mutant table)
+   * - the mended tree (``3050827``), not pinned, on the 8-core machine
+     - 13.7 min
+     - 5,951 s
+     - exit 0, ``375 passed, 0 failed``, every formal task passed, mutants
+       58 caught, 4 proved, 2 waived, 5 listed survivors
 
 The runs of the last three rows kept both cores busy, and no process of them
 held more than 2.5 GB. The CPU time of the run of ``893cb03`` went to the
