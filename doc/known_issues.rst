@@ -110,9 +110,10 @@ Verification
   to keep CI within 60 minutes on two cores (see ``tools/README.rst``).
 - The formal time limits count wall time: 600 s for the meter and codec
   tasks and 2,000 s for the gate octet tasks (the ``timeout`` of their
-  ``.sby`` files), and 2,400 s for every task. In the last two-core CI run
-  every task passed, the slowest in 201 s (``hm_stats.rows4_prove``, ``make
-  ci``).
+  ``.sby`` files), and 2,400 s for every task. In the two-core CI run of
+  the design before the envelopes every task passed, the slowest in 201 s
+  (``hm_stats.rows4_prove``, ``make ci``), and every task passed in the
+  last runs on the design with them.
 - The statistics proofs are unbounded only with the SECDED decoders cut free.
   That every word read from a counter RAM is a code word rests on the RAM
   wrapper as written, and is checked in simulation and by the 13-step
@@ -209,16 +210,11 @@ Verification
   assertion that all unit copies of the reset are equal. Whether the port
   checks of the reset tests alone catch a copy one register shorter was not
   tried.
-- ``make coverage`` has not run since the late copy of the ATS time or on
-  the envelopes. The new cover points of ``hm_ats_time`` (``c_busy``,
-  ``c_incs_queued``), the cover properties of the envelope unit and the
-  coverage of its lines and branches are not yet counted, and the coverage
-  row of the README gives the design before them.
-- The mutant table has no rows in ``hm_envelope`` and its modules or in the
-  banked meter configuration, and the mutant row of the README counts the
-  design before them. No full ``make ci`` on the design with the envelopes
-  is recorded, so the CI time in the README is that of the design before
-  them.
+- The two-core time of CI on the design with the envelopes (47.8 minutes,
+  ``make ci`` pinned to two cores) comes from a run that failed on one RTL
+  cover property and on the planted fault m46. The tree with both mended
+  passed a full run on eight cores in 13.7 minutes and was not timed again
+  on two cores.
 - The envelope forwarding proofs (``hm_envelope.fwd_time``, ``fwd_c4`` to
   ``fwd_e1``, ``make formal``) are bounded, at depths 22 and 27 to 34, with
   the bucket results and time steps cut free, two envelopes, and no code bits
