@@ -156,7 +156,8 @@ Ports
    * - ``o_res_port``
      - out
      - 4
-     - Port of the descriptor
+     - Port of the descriptor, the interface index also for a malformed
+       descriptor whose port field differs
    * - ``o_res_pass``
      - out
      - 1
@@ -204,7 +205,7 @@ Ports
    * - ``o_disp_port``
      - out
      - 4
-     - Its port
+     - Its port, the interface index also for a malformed descriptor
    * - ``o_disp_op_valid``
      - out
      - 1
@@ -432,6 +433,8 @@ Stream identification
 Each port applies one identification function to a frame, chosen by the port's
 ``PORT_CFG`` register and the frame class: IPv4 (``l3_type`` 1), IPv6
 (``l3_type`` 2) or other. A frame is never tried against a second function.
+A ``PORT_CFG`` write applies to every descriptor dispatched after the cycle in
+which it takes effect.
 
 .. list-table::
    :header-rows: 1
@@ -807,10 +810,13 @@ Sweep
 The sweep issues one refresh every ``SWEEP_PERIOD`` cycles, visiting rows 0
 to ``max(METERS, SEQ_FUNCS, ATS_SCHEDS) - 1`` round robin. A refresh of row
 ``r`` refreshes meter ``r`` and visits recovery function ``r``, ATS
-scheduler ``r`` and ATS group ``r`` where they exist.
-Every meter is refreshed at least every 2^26 ns when
-``max(METERS, SEQ_FUNCS, ATS_SCHEDS) x SWEEP_PERIOD`` cycles take less than that (the
-default takes 0.68 ms). A refresh makes the time step of the previous section at
+scheduler ``r`` and ATS group ``r`` where they exist. A refresh waits for
+the sweep's own calendar slot when every other slot is taken, and a tick that
+comes while one still waits is dropped. Under full load refreshes therefore
+come at most once per 32 cycles, so a pass takes ``max(SWEEP_PERIOD, 32)``
+cycles per row. Every meter is refreshed at least every 2^26 ns when
+``max(METERS, SEQ_FUNCS, ATS_SCHEDS) x max(SWEEP_PERIOD, 32)`` cycles take
+less than that (the default takes 0.68 ms). A refresh makes the time step of the previous section at
 ``T_local - 2^13``, so in normal operation it never creates or loses a token.
 Across a PTP step it follows the same rules as any op: after a backward step a
 refresh more than 2^20 ns behind ``t_last`` rebases ``t_last``, and after a
@@ -1506,7 +1512,7 @@ group's configuration and state rows. Only these rows are counted for it.
 - The two counters of a scheduler are one row. An uncorrectable counter row
   clears both, and ``ECC_LAST`` names it by index ``s x 2``.
 
-Rows with a corrected error are written back as under Scrubbing.
+A row with a corrected error is written back only by a scrub op, as under Scrubbing.
 
 Sequence recovery
 -----------------
@@ -1982,7 +1988,9 @@ Register map
      - RO
      - 0
      - [31] uncorrectable, [30] correctable, [20:16] table, [15:0] index of
-       the last error
+       the last error, as the row's command index (for example ``handle x 8
+       + pcp`` for a filter-index entry, ``gate x GATE_LIST_LEN + entry`` for
+       a list entry)
    * - ``0x0038``
      - ``SEQ_TICK``
      - RW
@@ -2065,7 +2073,8 @@ runs at a time.
   accessible on a channel that no held access blocks, because later transfers
   on a channel wait behind a held one as AXI ordering requires. The command
   therefore always uses the data written before it, and a read after it returns
-  its result.
+  its result. The order between a held read and a held write is free, so
+  software reads a command's result before it writes the next command.
 - The static errors are checked in the order table, op, index (not for a
   lookup), range, and such a command completes without reaching the units.
   Counter indexes 6 and 7 of a filter and 3 of a meter are beyond the table.
@@ -2133,7 +2142,8 @@ runs at a time.
    * - ``TBL_GATE_ST``
      - 9
      - gate
-     - ``gate_status_t``
+     - ``gate_status_t``, with ``change_known`` and ``change_time`` zero while
+       no change is pending
      - read, clear (both latches)
    * - ``TBL_FILTER_CNT``
      - 10
@@ -2223,7 +2233,8 @@ Op codes: 1 read, 2 write, 3 commit, 4 clear, 5 read-and-clear, 6 change,
 
 A lookup takes a descriptor in the data and returns ``sid_lookup_t``. The data
 holds ``desc_t`` without its ``port`` field (the low 512 bits of the struct),
-and ``CMD_INDEX[3:0]`` gives the port. The result is that of identifying the
+and ``CMD_INDEX[3:0]`` gives the port. A port number of 12 to 15 names no
+port, and the lookup then misses. The result is that of identifying the
 descriptor on that port exactly as a frame would be, except that a miss
 returns no handle rather than the default, with the location of the first match (``way x SID_ROWS + row``,
 the even way for a pair, or the CAM entry with ``in_cam`` set).
@@ -2289,7 +2300,9 @@ commit, the state row on a reset or clear, and the counter row on a
 read-and-clear. The state row that a configuration write or commit updates is
 written with a good code.
 
-A row is counted each time an op reads it from its RAM. An op that takes the
+A row is counted each time an op reads it from its RAM. Host reads and
+clears of ``TBL_METER_ST`` also read the meter's configuration row and count
+its error. An op that takes the
 row from an older op in flight on the same row (the meter state, the
 recovery state, the ATS and envelope state rows, the counters, a gate's
 octet count) does not read the RAM and counts nothing. The meter, recovery,
@@ -2421,10 +2434,16 @@ the ATS scheduler and group configuration and state, the envelope
 configuration and state, and the counters). Every error it finds is counted, logged and raises its interrupt cause like an error found by a frame.
 Every row of every pipeline table is read once in every pass of the row
 index, which takes ``SCRUB_PERIOD`` cycles per row of the deepest pipeline
-table (10.9 ms by default), whatever the other rows hold.
+table (10.9 ms by default), whatever the other rows hold. A scrub op waits
+for the scrubber's own calendar slot when every other slot is taken, and a
+tick that comes while one still waits is dropped. Under full load these ops
+therefore come at most once per 32 cycles, so a pass takes
+``max(SCRUB_PERIOD, 32)`` cycles per row.
 
-A row with a corrected error is written back corrected. The meter rows, the
-envelope rows and the counters are written back by the op itself. The one-port tables (the SID
+Only a scrub op writes a corrected row back. A row that another op corrects
+keeps its error until the scrub op reaches it or an op rewrites the row, and
+every read before then counts it again. The meter rows, the envelope rows
+and the counters are written back by the scrub op itself. The one-port tables (the SID
 ways, the filter-index table and the filter table) hold the corrected row and
 write it back in the first cycle in which no op reads or writes that table,
 or for the SID that way. A cycle without an op, with a meter refresh or with

@@ -190,11 +190,13 @@ Verification
   and only ``tb_top.env_ecc`` compares its count. It takes a row that a
   scrub corrects as clean for every op dispatched after the scrub, although
   an op that reads the row before the write-back lands counts it again, so
-  the test keeps its bad rows out of the scrub's reach. Two rules that the
-  specification leaves open are taken as follows and not tested: host reads
-  and clears of ``TBL_METER_ST`` read no configuration row, and a
-  descriptor that finds a group row lost leaves a correctable error of the
-  envelope state row in place.
+  the test keeps its bad rows out of the scrub's reach. The model does not
+  count the configuration row that host reads and clears of
+  ``TBL_METER_ST`` also read, and no test compares a count after such a
+  command on a bad configuration row. One rule that the specification
+  leaves open is taken as follows and not tested: a descriptor that finds a
+  group row lost leaves a correctable error of the envelope state row in
+  place.
 - The top-level model does not model ``ECC_CORR_COUNT`` for other tables,
   ``ECC_LAST`` or the write-back of corrected ATS configuration rows, so the
   single-bit cases of ``tb_top.ats_ecc`` check a range of counts, and the
@@ -246,12 +248,13 @@ Verification
 Design
 ------
 
-- The full-size synthesis estimate meets 96 MHz with little margin, on the
-  meter bucket step (``make synth``, figure in the README under Measured
-  results, on the design before the envelopes). The layout estimates of the
-  unit synthesis of ``hm_meter`` and ``hm_envelope`` met with +0.006 ns and
-  +0.001 ns (``make pnr-block-hm_meter``, ``make pnr-block-hm_envelope``). Synthesis gives up spare time for area up to the period, so
-  shorter logic alone widens this margin little.
+- The full-size synthesis estimate meets 96 MHz by +0.070 ns, on the
+  elapsed time into the first product stage of ``hm_envelope``
+  (``make synth``). The layout estimates of the unit synthesis of
+  ``hm_meter`` and ``hm_envelope`` met with +0.006 ns and +0.09 ns
+  (``make pnr-block-hm_meter``, ``make pnr-block-hm_envelope``, on the RTL
+  that ``syn/README.rst`` names). Synthesis gives up spare time for area up
+  to the period, so shorter logic alone widens this margin little.
 - A corrected row of the recovery configuration table is written back in the
   first cycle in which no op reads or writes that table. Every frame of a
   mapped stream and every sweep visit reads it, so under traffic that keeps
