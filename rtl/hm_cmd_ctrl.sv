@@ -42,7 +42,7 @@ module hm_cmd_ctrl
 
   localparam logic [2:0] CS_IDLE = 3'd0;
   localparam logic [2:0] CS_CHECK = 3'd1;
-  localparam logic [2:0] CS_WAIT_INIT = 3'd2;
+  localparam logic [2:0] CS_WAIT = 3'd2;  // initialization or the drain
   localparam logic [2:0] CS_REQ = 3'd3;
   localparam logic [2:0] CS_WAIT_RSP = 3'd4;
 
@@ -63,6 +63,14 @@ module hm_cmd_ctrl
   // Recovery configuration ranges
   localparam int unsigned SEQ_PATHS_MIN = 2;
 
+  // Units decode a host op from the command bus up to hm_stats at stage
+  // ST_CMD_LAST, so a pipeline command waits until the op of the one before
+  // has reached it. The count starts at the grant, a cycle ahead of the
+  // dispatch, and runs out in the cycle in which hm_stats decodes the op.
+  // An issue in that cycle is safe, because the bus changes at its end.
+  localparam int unsigned DRAIN_CYCLES = ST_CMD_LAST;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+
   logic        [        2:0] state_r;
   logic        [        2:0] state_nxt;
 
@@ -70,10 +78,13 @@ module hm_cmd_ctrl
   table_e                    cmd_tbl_r;
   logic        [INDEX_W-1:0] cmd_index_r;
   logic        [        1:0] cmd_inject_r;
+  logic        [        1:0] inject_r;  // taken with the CMD write
   logic                      host_req_r;
   logic                      direct_r;
+  logic        [DRAIN_W-1:0] drain_r;
 
   logic                      issue;
+  logic                      issue_ok;
   logic                      direct_nxt;
   cmd_err_e                  static_err;
   cmd_rsp_t                  rsp_any;
@@ -256,6 +267,21 @@ module hm_cmd_ctrl
   assign rsp_done = (state_r == CS_WAIT_RSP) && rsp_any.valid;
   assign read_op  = cmd_op_r inside {CMD_READ, CMD_READ_CLEAR, CMD_LOOKUP};
 
+  // DRAIN
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= '0;
+    end else if (i_host_gnt) begin
+      drain_r <= DRAIN_W'(DRAIN_CYCLES);
+    end else if (drain_r != '0) begin
+      drain_r <= drain_r - 1'b1;
+    end
+  end
+
+  // Direct gate commands skip the drain. The pipeline units act on no gate
+  // table but for a latch clear, which is a pipeline command.
+  assign issue_ok = i_init_done && (direct_nxt || (drain_r == '0));
+
   // SEQUENCE
   always_comb begin
     state_nxt = state_r;
@@ -273,15 +299,15 @@ module hm_cmd_ctrl
           o_done = 1'b1;
           o_err = static_err;
           state_nxt = CS_IDLE;
-        end else if (i_init_done) begin
+        end else if (issue_ok) begin
           issue = 1'b1;
           state_nxt = direct_nxt ? CS_WAIT_RSP : CS_REQ;
         end else begin
-          state_nxt = CS_WAIT_INIT;
+          state_nxt = CS_WAIT;
         end
       end
-      CS_WAIT_INIT: begin
-        if (i_init_done) begin
+      CS_WAIT: begin
+        if (issue_ok) begin
           issue = 1'b1;
           state_nxt = direct_nxt ? CS_WAIT_RSP : CS_REQ;
         end
@@ -311,21 +337,24 @@ module hm_cmd_ctrl
       cmd_tbl_r <= TBL_SID_WAY;
       cmd_index_r <= '0;
       cmd_inject_r <= '0;
+      inject_r <= '0;
       host_req_r <= 1'b0;
       direct_r <= 1'b0;
     end else begin
       state_r  <= state_nxt;
       direct_r <= issue && direct_nxt;
 
-      // Injection is taken with the CMD write, like the rest of the command
+      // Injection is taken with the CMD write, like the rest of the command,
+      // and reaches the bus only at the issue, which may be after the drain
       if (i_start) begin
-        cmd_inject_r <= i_inject;
+        inject_r <= i_inject;
       end
 
       if (issue) begin
         cmd_op_r <= cmd_op_e'(i_op);
         cmd_tbl_r <= table_e'(i_tbl);
         cmd_index_r <= i_index;
+        cmd_inject_r <= inject_r;
       end else if (rsp_done) begin
         cmd_op_r <= CMD_NOP;
       end
@@ -418,6 +447,8 @@ module hm_cmd_ctrl
   assert property (@(posedge i_clk) issue |-> i_init_done);
   a_init_stays_done :
   assert property (@(posedge i_clk) i_init_done |=> i_init_done);
+  a_no_issue_in_drain :
+  assert property (@(posedge i_clk) (issue && !direct_nxt) |-> (drain_r == '0));
 `endif
 
 endmodule

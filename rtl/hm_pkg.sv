@@ -41,6 +41,7 @@ package hm_pkg;
   localparam int unsigned ST_ATS_OUT = ST_ACT_OUT + 2;
   localparam int unsigned ST_SEQ_OUT = ST_ATS_OUT + 2;
   localparam int unsigned LATENCY = ST_SEQ_OUT + 1;
+  localparam int unsigned ST_CMD_LAST = LATENCY;  // hm_stats, last to decode the command bus
 
   // TIME
   localparam int unsigned TIME_W = 64;
