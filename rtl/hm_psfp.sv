@@ -660,6 +660,50 @@ module hm_psfp
     end
   end
 
+  // Host command of each host op in flight, taken at its dispatch
+  logic host_op_r    [1:ST_CMD_LAST];
+  cmd_t host_cmd_r   [1:ST_CMD_LAST];
+  logic host_direct_r[1:ST_CMD_LAST];  // a direct gate command was issued since
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int s = 1; s <= ST_CMD_LAST; s++) begin
+        host_op_r[s] <= 1'b0;
+        host_direct_r[s] <= 1'b0;
+      end
+    end else begin
+      host_op_r[1] <= o_disp_op_valid && (o_disp_op_kind == OP_HOST);
+      host_direct_r[1] <= cmd_direct;
+      for (int s = 2; s <= ST_CMD_LAST; s++) begin
+        host_op_r[s] <= host_op_r[s-1];
+        host_direct_r[s] <= host_direct_r[s-1] || cmd_direct;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    host_cmd_r[1] <= cmd;
+    for (int s = 2; s <= ST_CMD_LAST; s++) begin
+      host_cmd_r[s] <= host_cmd_r[s-1];
+    end
+  end
+
+  // Units decode a host op from the command bus up to hm_stats at op_done
+  // (stage ST_CMD_LAST). Until then the bus must keep the op's command, with
+  // the op fallen to CMD_NOP after the response. A direct gate command
+  // replaces the bus at once, which no unit acts on after dispatch.
+  for (genvar s = 1; s <= ST_CMD_LAST; s++) begin : g_host_cmd_check
+    a_host_cmd_held :
+    assert property (@(posedge i_clk)
+      (host_op_r[s] && !host_direct_r[s] && !cmd_direct) |-> ((cmd.tbl == host_cmd_r[s].tbl)
+        && (cmd.index == host_cmd_r[s].index) && (cmd.inject == host_cmd_r[s].inject)
+        && ((cmd.op == host_cmd_r[s].op) || (cmd.op == CMD_NOP))));
+  end
+
+  a_host_op_done :
+  assert property (@(posedge i_clk)
+    (op_done.valid && (op_done.kind == OP_HOST)) |-> host_op_r[ST_CMD_LAST]);
+
   a_result_after_latency :
   assert property (@(posedge i_clk) o_res_valid == check_valid_r[LATENCY]);
   a_result_port :
