@@ -87,10 +87,11 @@ stage, counted from dispatch (stage 0, ``o_disp_valid`` high).
      - ``hm_stats``
      - Counter read-modify-write after the result
 
-Host commands on pipeline tables travel as ops of kind ``OP_HOST``, while
-``hm_csr`` holds the command bus stable until the owning unit answers. The gate
-lists, configurations and status are served by ``hm_gate`` directly, in cycles
-its engine leaves free.
+Host commands on pipeline tables travel as ops of kind ``OP_HOST``. Each unit
+decodes such an op from the command bus of ``hm_csr``, which holds the bus up
+to the cycle in which ``hm_stats`` decodes the op (stage ``ST_CMD_LAST``).
+The gate lists, configurations and status are served by ``hm_gate`` directly,
+in cycles its engine leaves free.
 
 RAMs
 ----
@@ -3275,7 +3276,8 @@ Host interface (hm_csr)
 - ``hm_csr`` decodes the address, keeps the registers, the event counters and
   the interrupt logic, and applies the holding rule.
 - ``hm_cmd_ctrl`` runs one table command at a time: static checks, the wait for
-  initialization, issue to the pipeline or to the gate, and completion.
+  initialization and for the drain of the previous pipeline op, issue to the
+  pipeline or to the gate, and completion.
 
 Unit ports
 ~~~~~~~~~~
@@ -3297,7 +3299,9 @@ The AXI ports are those of the top level. The rest connect to the other units.
      - Table initialization has ended, commands may issue
    * - ``o_cmd``
      - out
-     - ``cmd_t``, stable from issue until the response
+     - ``cmd_t``, stable from issue until the response. Table, index and
+       inject of a pipeline command stay up to the cycle in which
+       ``hm_stats`` decodes its op, unless a direct gate command issues
    * - ``o_host_req``, ``i_host_gnt``
      - out, in
      - Pipeline op request, valid/ready with the arbiter
@@ -3397,9 +3401,10 @@ The sequencer has five states.
    * - ``CS_CHECK``
      - Runs the static checks on ``CMD``, ``CMD_INDEX`` and ``DATA``. An
        error completes the command. Otherwise the command issues when
-       initialization has ended
-   * - ``CS_WAIT_INIT``
-     - Waits for ``i_init_done``, then issues
+       initialization has ended and, for a pipeline command, the drain has
+       run out
+   * - ``CS_WAIT``
+     - Waits for ``i_init_done`` and the drain, then issues
    * - ``CS_REQ``
      - Holds ``o_host_req`` until the cycle with ``i_host_gnt``
    * - ``CS_WAIT_RSP``
@@ -3434,10 +3439,11 @@ the error:
 The checks read the data right aligned in ``DATA``, as the units will. A
 statically refused command never reaches ``o_cmd``, the arbiter or the gate.
 
-At issue the op, table and index are loaded into the ``o_cmd`` registers. The
-write data is ``DATA`` itself, which cannot change while the command runs.
-``inject`` is the value of ``ECC_INJECT`` at the write of ``CMD``, so a later
-write of ``ECC_INJECT`` only affects later commands. Commands on
+At issue the op, table, index and inject are loaded into the ``o_cmd``
+registers. The write data is ``DATA`` itself, which cannot change while the
+command runs. ``inject`` is the value of ``ECC_INJECT`` at the write of
+``CMD``, kept in a register of its own until the issue, so a later write of
+``ECC_INJECT`` only affects later commands. Commands on
 ``TBL_GATE_ADMIN``, ``TBL_GATE_OPER``, ``TBL_GATE_CFG`` and ``TBL_GATE_ST``
 other than ``CMD_CLEAR`` pulse ``o_cmd_direct`` for one cycle. Every other
 command raises ``o_host_req``. The op field of ``o_cmd`` returns to
@@ -3454,9 +3460,29 @@ is high at the port (cycle 0):
 
 - A static error is visible in ``CMD_STATUS`` and ``INT_STATUS`` in cycle 0.
 - ``o_host_req`` or ``o_cmd_direct`` is first high in cycle 0 when
-  initialization has ended.
+  initialization has ended and, for a pipeline command, the drain has run
+  out.
 - A response in cycle ``r`` is visible in the registers and in ``o_irq`` in
   cycle ``r + 1``, and a held access to ``DATA`` is performed from then on.
+
+Drain
+^^^^^
+
+The SID, filter and gate units answer a command long before its op reaches
+the end of the pipeline, and every unit behind them still decodes the op from
+``o_cmd``, ``hm_stats`` last at ``op_done``. A pipeline command issues only
+once the op of the previous one has reached ``hm_stats``, or the next command
+would be taken for it there. The drain count is loaded with ``ST_CMD_LAST``
+at ``i_host_gnt``, a cycle before the dispatch, and reaches zero in the cycle
+in which ``hm_stats`` decodes the op. The next pipeline command may issue in
+that cycle, because ``o_cmd`` changes at its end, so two pipeline ops are
+dispatched at least ``LATENCY + 2`` cycles apart.
+
+A direct gate command does not wait. No unit acts on a gate table after
+dispatch except on a latch clear, which is a pipeline command. The write data
+is ``DATA`` and is held only until the response, which is enough, because no
+unit reads a field of a command after the cycle in which the command is
+answered.
 
 Holding rule
 ^^^^^^^^^^^^
@@ -3495,9 +3521,12 @@ Assertions
   is high in the first cycle after reset, the second entry is full only while
   the output is held, and a held output keeps its data.
 - Commands: ``CMD`` is written only while idle, at most one command is open,
-  ``o_cmd`` is stable from issue to response, a response comes only while one
-  is awaited, at most one ``i_rsp`` entry is valid, and a response arrives
-  within 1,024 cycles.
+  ``o_cmd`` is stable from issue to response, no pipeline command issues
+  while the drain runs, a response comes only while one is awaited, at most
+  one ``i_rsp`` entry is valid, and a response arrives within 1,024 cycles.
+- Top level: at every stage of a host op up to ``hm_stats``, ``o_cmd`` still
+  carries the table, index and inject that it had at the dispatch, and the
+  same op or ``CMD_NOP``, unless a direct gate command has issued since.
 - Handshakes: ``o_host_req`` stays high until its grant, ``o_cmd_direct`` lasts
   one cycle and never meets a request, commands issue only after
   initialization, and ``i_init_done`` never falls outside reset.

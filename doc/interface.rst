@@ -353,8 +353,9 @@ Dispatch follows a 32-slot calendar. Ports 0 to 3 own five slots each, ports
 4 to 11 one slot each, the host two slots, the sweep one and the scrubber one.
 A slot whose owner has nothing to send goes to the next requester in round
 robin order (ports, host, sweep, scrubber). Each 10GbE port is therefore
-served at 15.0 Mpps or more, each 1GbE port at 3.0 Mpps or more and the host
-at 6 M commands per second or more.
+served at 15.0 Mpps or more and each 1GbE port at 3.0 Mpps or more. The host
+is served in one of its own slots at the latest, and its commands are spaced
+as given under Table commands.
 
 Results
 -------
@@ -2070,6 +2071,11 @@ runs at a time.
   lookup), range, and such a command completes without reaching the units.
   Counter indexes 6 and 7 of a filter and 3 of a meter are beyond the table.
 - Commands wait for initialization to end.
+- The op of a pipeline command dispatched in cycle ``d`` is followed on
+  ``o_disp_op_valid`` by the op of the next pipeline command in cycle
+  ``d + L + 2`` or later. A pipeline command written earlier waits, with
+  ``CMD_STATUS`` busy and its registers held as above. Direct gate commands
+  do not wait.
 - On completion ``CMD_STATUS`` holds the error, and ``IRQ_CMD_DONE`` (and
   ``IRQ_CMD_ERR`` on an error) is raised. A read, read-and-clear or lookup
   without error loads ``DATA`` with its result. Other commands leave ``DATA``
