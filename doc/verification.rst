@@ -149,6 +149,9 @@ Checks
    * - Direct gate commands complete within ``GATES + 16`` cycles (plus 8
        for the host's read)
      - every gate list, configuration and status command
+   * - The op of a pipeline command at least ``L + 2`` cycles after the op
+       of the pipeline command before it on ``o_disp_op_valid``
+     - monitor, every test
    * - AXI response stability, valid held until ready on every port, known
        control outputs
      - concurrent assertions in ``tb_top``

@@ -6,6 +6,9 @@
 localparam int unsigned SLOT_SLACK = 32;  // calendar slots between a request and its dispatch
 localparam int unsigned DEFAULT_SWEEP_PERIOD = 64;
 
+// Least distance from the op of one pipeline command to the op of the next
+localparam int unsigned CMD_OP_SPACING = LATENCY + 2;
+
 cmd_t order_cmd;
 bit order_active;
 bit order_pipeline;
@@ -29,6 +32,10 @@ int unsigned scrub_last;
 int unsigned scrub_wrap;
 longint unsigned scrubs;
 longint unsigned commands_dispatched;
+bit cmd_op_seen;
+longint unsigned cmd_op_cycle;  // dispatch of the last pipeline command
+longint unsigned cmd_op_gap_min;
+int unsigned cmd_op_close;  // pipeline commands closer than CMD_OP_SPACING
 int unsigned sweep_period;
 int unsigned watched_meters;  // refreshes of meters below this one are counted
 int unsigned watched_rebases;
@@ -113,6 +120,7 @@ function automatic void order_reset();
   late_model   = null;
   sweep_seen   = 0;
   scrub_seen   = 0;
+  cmd_op_seen  = 0;
 endfunction
 
 // One op from the dispatch trace, in the cycle it entered the pipeline
@@ -124,6 +132,17 @@ function automatic void order_op(op_kind_e kind, logic [INDEX_W-1:0] index, bit 
     OP_HOST: begin
       commands_dispatched++;
       check(index == 0, $sformatf("command dispatched with index %0d", index));
+      if (cmd_op_seen) begin
+        if (cycle - cmd_op_cycle < cmd_op_gap_min) cmd_op_gap_min = cycle - cmd_op_cycle;
+        if (cycle - cmd_op_cycle < CMD_OP_SPACING) cmd_op_close++;
+        check(cycle - cmd_op_cycle >= CMD_OP_SPACING, $sformatf(
+              "command dispatched %0d cycles after the command before it, %0d required",
+              cycle - cmd_op_cycle,
+              CMD_OP_SPACING
+              ));
+      end
+      cmd_op_seen  = 1;
+      cmd_op_cycle = cycle;
       if (!order_active) begin
         fail("command dispatched with none running");
       end else begin
@@ -183,6 +202,10 @@ endfunction
 function automatic void order_report();
   $display("MEASURE %s commands_dispatched=%0d refreshes=%0d refresh_gap_max=%0d scrubs=%0d",
            test_name, commands_dispatched, refreshes, sweep_gap_max, scrubs);
+  if (cmd_op_gap_min != '1) begin
+    $display("MEASURE %s command_gap_min=%0d closer_than_%0d=%0d", test_name, cmd_op_gap_min,
+             CMD_OP_SPACING, cmd_op_close);
+  end
 endfunction
 
 initial begin
@@ -195,6 +218,10 @@ initial begin
   refreshes = 0;
   scrubs = 0;
   commands_dispatched = 0;
+  cmd_op_seen = 0;
+  cmd_op_cycle = 0;
+  cmd_op_gap_min = '1;
+  cmd_op_close = 0;
   watched_meters = 0;
   watched_rebases = 0;
   watched_caps = 0;
