@@ -1510,6 +1510,24 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
    * - ``order_filter_idx``
      - Filter-index rewrites under traffic on the same handle
      - Every result against the model
+   * - ``cmd_follow``
+     - Each first command (``TBL_SID_WAY``, ``TBL_SID_CAM`` and
+       ``TBL_FILTER_IDX`` read and write, ``TBL_FILTER`` read, write and
+       clear, ``TBL_GATE_ST`` clear) followed by a read or read-and-clear on
+       each of the four counter tables, and runs of eight counter commands,
+       while every port floods one stream with a filter, meter, ATS
+       scheduler and recovery function. The host writes ``CMD_INDEX`` and
+       ``CMD`` while the command before runs, so the block holds them and
+       the next command starts as soon as that one completes
+     - Every counter value and error against the model at dispatch, each
+       command answered once and after its dispatch, and no
+       ``IRQ_CMD_DONE`` and no change of ``DATA`` or ``CMD_STATUS`` while no
+       command runs. Fails unless every pair of first command and counter
+       table had a counter command issued within 40 cycles of the first
+       command's dispatch
+   * - ``cmd_follow_idle``
+     - The same chains with the ports quiet, each after a burst of frames
+     - The same
    * - ``sweep_ptp_steps``
      - A third build with ``SWEEP_PERIOD = 8``, six PTP steps of 1 to 5 s
        forward and back on 48 meters with rates down to 1 Mb/s

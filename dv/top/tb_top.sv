@@ -476,6 +476,7 @@ module tb_top;
   logic            [         31:0] bus_r_data;
   bit                              bus_log_on;
   tb_read_t                        bus_r_log         [$];
+  tb_read_t                        bus_b_log         [$];  // writes by BVALID cycle
   longint unsigned                 cmd_b_cycle;
   longint unsigned                 cmd_ref_local;  // local time at the gate for CMD_CHANGE
   bit                              cmd_ref_wait;
@@ -862,6 +863,7 @@ module tb_top;
       end else begin
         addr = bus_aw.pop_front();
         data = bus_w.pop_front();
+        if (bus_log_on) bus_b_log.push_back('{addr, data, cycle});
         if (addr == REG_SEQ_TICK) seq_tick_written(data[TICK_DIV_W-1:0]);
         ats_reg_written(addr, data);
         if (addr == REG_CMD) begin
@@ -1098,6 +1100,7 @@ module tb_top;
   `include "tb_top_host.svh"
   `include "tb_top_env.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_follow.svh"
   `include "tb_top_reset.svh"
   `include "tb_top_scrub.svh"
   `include "tb_top_scrub_stuck.svh"

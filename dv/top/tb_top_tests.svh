@@ -16,6 +16,8 @@
 `define TB_TEST_ecc_inject
 `define TB_TEST_cmd_hold
 `define TB_TEST_cmd_errors
+`define TB_TEST_cmd_follow
+`define TB_TEST_cmd_follow_idle
 `define TB_TEST_reset_traffic
 `define TB_TEST_meter_cases
 `define TB_TEST_ptp_step
@@ -138,6 +140,12 @@ task automatic run_test(string name);
     `endif
     `ifdef TB_TEST_cmd_errors
     "cmd_errors":                 fork test_cmd_errors(); join
+    `endif
+    `ifdef TB_TEST_cmd_follow
+    "cmd_follow":                 fork test_cmd_follow(0); join
+    `endif
+    `ifdef TB_TEST_cmd_follow_idle
+    "cmd_follow_idle":            fork test_cmd_follow(1); join
     `endif
     `ifdef TB_TEST_reset_traffic
     "reset_traffic":              fork test_reset_traffic(); join
