@@ -378,7 +378,8 @@ module hm_gate
 
   // Window boundaries ahead of the local time, kept beside the RAM. A step
   // marks every slot stale, because a backward step leaves old boundaries
-  // ahead of the new local time. At most six ahead leaves four behind.
+  // ahead of the new local time. A flush fills the row with copies of one
+  // boundary, which counts once. At most six ahead leaves four behind.
   localparam int unsigned AHEAD_MAX = 6;
 
   logic        [    TIME_W-1:0] shadow_time_r[GATES] [SLOTS];
@@ -411,7 +412,7 @@ module hm_gate
         for (int s = 0; s < SLOTS; s++) begin
           shadow_time_r[push_gate][s] <= push_time;
         end
-        shadow_live_r[push_gate] <= '1;
+        shadow_live_r[push_gate] <= SLOTS'(1) << push_slot;
       end
     end
   end
@@ -458,9 +459,44 @@ module hm_gate
     end
   end
 
+  // A change boundary that a re-sync visit writes as its flush can lie less
+  // than 2^10 ns ahead. The gate then catches up by one boundary of at least
+  // 2,000 ns per visit, so it is left out for SETTLE_CYCLES after a flush
+  // and must hold the reach again from then on.
+  localparam int unsigned PERIOD = (GATES > 16) ? GATES : 16;
+  localparam int unsigned PERIOD_NS = (PERIOD * hm_gate_pkg::CLOCK_PS + 999) / 1000;
+  localparam int unsigned GAIN_NS = (PERIOD_NS < 1_900) ? 2_000 - PERIOD_NS : 100;
+  localparam int unsigned SETTLE_CYCLES = ((PERIOD_NS + 1_100 + GAIN_NS - 1) / GAIN_NS + 2) * PERIOD;
+
+  int unsigned             settle_age_r[GATES];  // cycles since the last flush
+  logic        [GATES-1:0] settled;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int g = 0; g < GATES; g++) begin
+        settle_age_r[g] <= SETTLE_CYCLES;
+      end
+    end else begin
+      for (int g = 0; g < GATES; g++) begin
+        if (settle_age_r[g] < SETTLE_CYCLES) begin
+          settle_age_r[g] <= settle_age_r[g] + 1;
+        end
+      end
+      if (push && push_flush) begin
+        settle_age_r[push_gate] <= 0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GATES; g++) begin
+      settled[g] = settle_age_r[g] >= SETTLE_CYCLES;
+    end
+  end
+
   a_boundary_reach :
   assert property (@(posedge i_clk)
-    !i_ptp_step |-> ((running & ~has_reach) == '0));
+    !i_ptp_step |-> ((running & settled & ~has_reach) == '0));
   a_at_most_six_ahead :
   assert property (@(posedge i_clk) push |=> (ahead_count <= AHEAD_MAX));
   a_one_response :

@@ -46,6 +46,7 @@ module hm_gate_boundary
     output logic       [      TIME_W-1:0] o_push_time,
     output logic       [SLOT_STATE_W-1:0] o_push_state,
     output logic       [     OCTET_W-1:0] o_push_octet_max,
+    output logic       [SLOT_STATE_W-1:0] o_push_before,
     output logic                          o_flip,
     output logic                          o_far,
     output ecc_evt_t                      o_ecc
@@ -102,6 +103,7 @@ module hm_gate_boundary
   logic                     entry_open_r;
   logic                     run_r;
   logic                     hold_r;
+  logic                     flush_take_r;  // the flush is the change boundary
   logic  [SLOT_STATE_W-1:0] hold_state_rule_r;
 
   logic                     chg_known;
@@ -112,12 +114,15 @@ module hm_gate_boundary
 
   assign chg_known = ws_r.st.chg inside {CHG_KNOWN, CHG_REWOUND};
 
+  // While the restart job runs, cycle_start holds its reference, which is
+  // never after the restart time. A change at or before the reference
+  // therefore ends the hold without waiting for the divider, which may be
+  // busy with every other gate after a step.
   always_comb begin
     if (mode_run_r) begin
       chg_in = chg_known && not_before(span_r, sums_r.chg_rel);
     end else if (mode_sync_r) begin
-      chg_in = chg_known && (ws_r.st.sync == SYNC_KNOWN) &&
-          not_before(ws_r.st.cycle_start, ws_r.st.chg_time);
+      chg_in = chg_known && not_before(ws_r.st.cycle_start, ws_r.st.chg_time);
     end else begin
       chg_in = chg_known;
     end
@@ -128,6 +133,7 @@ module hm_gate_boundary
     chg_in_r <= chg_in;
     run_r <= mode_run_r;
     hold_r <= hold_change_r;
+    flush_take_r <= ws_r.st.flush && chg_in && sums_r.chg_near;
     hold_state_rule_r <= hold_state_r;
     next_near_rule_r <= next_near_r;
     if (chg_in) begin
@@ -167,7 +173,9 @@ module hm_gate_boundary
   // waits, because the change may cut the cycle before it. A visit that
   // serves a command still appends, from the state after the command,
   // because back-to-back commands on one gate would otherwise let its window
-  // fall behind the local time.
+  // fall behind the local time. A re-sync whose hold ends at a taken change
+  // within reach appends the change boundary as its flush, since the next
+  // visit may already be too late to take it.
   bound_e kind;
   bound_e kind_r                                   [V_ACT+1:V_LIST];
   logic   end_change;
@@ -188,7 +196,7 @@ module hm_gate_boundary
     kind = B_NONE;
     if (i_act_valid && (wr_r.epoch == i_epoch)) begin
       if (!run_r && hold_r) begin
-        kind = B_HOLD;
+        kind = flush_take_r ? B_END : B_HOLD;
       end else if (entry_open_r) begin
         kind = entry_due_r ? B_ENTRY : B_NONE;
       end else if (end_valid_r && end_near_r && due_rule_r
@@ -339,6 +347,7 @@ module hm_gate_boundary
   logic       [      TIME_W-1:0] push_time_nxt;
   logic       [SLOT_STATE_W-1:0] push_state_nxt;
   logic       [     OCTET_W-1:0] push_octet_nxt;
+  logic       [SLOT_STATE_W-1:0] push_before_nxt;
   logic                          flip_nxt;
   logic       [      TIME_W-1:0] run_start;
   logic                          new_enabled;
@@ -370,7 +379,6 @@ module hm_gate_boundary
   always_comb begin
     st_new = wv.st;
     push_nxt = 1'b0;
-    push_flush_nxt = 1'b0;
     push_time_nxt = run_start;
     push_state_nxt = entry_state;
     push_octet_nxt = entry_r.octet_max;
@@ -381,9 +389,6 @@ module hm_gate_boundary
         push_time_nxt = i_local;
         push_state_nxt = hold_state_l_r[V_LIST];
         push_octet_nxt = '0;
-        push_flush_nxt = wv.st.flush;
-        st_new.force_hold = 1'b0;
-        st_new.flush = 1'b0;
       end
       B_ENTRY: begin
         push_nxt = !list_end;
@@ -415,9 +420,17 @@ module hm_gate_boundary
       end
     endcase
 
+    // A pending flush goes with the visit's push, the hold or the change
+    // boundary that ends it. Every slot then holds that boundary, with the
+    // hold as the state before it.
+    push_flush_nxt  = push_nxt && wv.st.flush;
+    push_before_nxt = wv.st.flush ? hold_state_l_r[V_LIST] : wv.st.cur;
+
     if (push_nxt) begin
       st_new.cur = push_state_nxt;
-      if (kv == B_HOLD) begin
+      if ((kv == B_HOLD) || wv.st.flush) begin
+        st_new.force_hold = 1'b0;
+        st_new.flush = 1'b0;
         st_new.w1 = push_time_nxt;
         st_new.w2 = push_time_nxt;
         st_new.w3 = push_time_nxt;
@@ -454,6 +467,7 @@ module hm_gate_boundary
   assign o_push_time = push_time_nxt;
   assign o_push_state = push_state_nxt;
   assign o_push_octet_max = push_octet_nxt;
+  assign o_push_before = push_before_nxt;
   assign o_flip = flip_nxt;
   assign o_far = far_r[V_LIST];
   assign o_ecc = list_evt_r;
@@ -517,9 +531,18 @@ module hm_gate_boundary
   a_no_copy_while_pending :
   assert property (@(posedge i_clk)
     (i_act_valid && wr_r.st.copying) |-> (wr_r.st.chg == CHG_NONE));
-  a_flush_only_hold :
+  // A flush is the hold of a re-sync or the change boundary that ends it,
+  // with the hold as the state before it
+  a_flush_kind :
   assert property (@(posedge i_clk)
-    (i_list_valid && push_flush_nxt) |-> (kv == B_HOLD));
+    (i_list_valid && push_flush_nxt)
+        |-> ((kv == B_HOLD) || ((kv == B_END) && end_change_l_r[V_LIST])));
+  a_flush_before_hold :
+  assert property (@(posedge i_clk)
+    (i_list_valid && push_flush_nxt)
+        |-> (push_before_nxt == hold_of(
+      wv.oper_valid ? wv.oper : wv.admin
+  )));
   a_zero_entry_no_push :
   assert property (@(posedge i_clk)
     (i_list_valid && (kv == B_ENTRY) && list_end) |-> !push_nxt);
@@ -531,11 +554,15 @@ module hm_gate_boundary
   assert property (@(posedge i_clk)
     (i_list_valid && list_end) |-> (32'(st_new.idx) >= LIST_LEN));
   // Every appended boundary lies ahead of the local time, except the hold
-  // boundary, which is placed at it
+  // boundary, which is placed at it, and a rewound change, which the local
+  // time may reach between the decode stage and this one
+  localparam int unsigned DECODE_LAG_NS = ((V_LIST - V_DEC) * CLOCK_PS + 999) / 1000 + 1;
+
   a_push_ahead :
   assert property (@(posedge i_clk)
     (push_nxt && i_list_valid && (kv != B_HOLD)) |-> not_before(
-      push_time_nxt, i_local
+      push_time_nxt + ((kv == B_END && end_change_l_r[V_LIST]) ? TIME_W'(DECODE_LAG_NS) : '0),
+      i_local
   ));
   // A running gate has its next boundary ahead of the local time at every visit
   a_next_ahead :

@@ -41,7 +41,7 @@ module hm_gate_engine
 
     // Window append
     output logic                  o_push,
-    output logic                  o_push_flush,      // the hold fills every slot of the gate
+    output logic                  o_push_flush,      // the boundary fills every slot of the gate
     output logic [GATE_IDX_W-1:0] o_push_gate,
     output logic [    TIME_W-1:0] o_push_time,
     output logic [   STATE_W-1:0] o_push_state,
@@ -316,8 +316,8 @@ module hm_gate_engine
 
   assign vd = visit_r_pipe[V_DEC];
 
-  // A bad window row restarts the gate once: the flush that clears it may
-  // wait for a visit without a command.
+  // A bad window row restarts the gate once. A step that overtakes the
+  // restart visit leaves its flush pending, and the step's re-sync writes it.
   assign restart = vd.valid && (dec_uncorr_r[0] || (i_win_bad[vd.gate] && !st_d_r.flush));
   assign admin_bad = admin_bad_r[vd.gate] || dec_uncorr_r[2];
   assign oper_bad = oper_bad_r[vd.gate] || dec_uncorr_r[1];
@@ -404,6 +404,7 @@ module hm_gate_engine
   logic       [      TIME_W-1:0] push_time_nxt;
   logic       [SLOT_STATE_W-1:0] push_state_nxt;
   logic       [     OCTET_W-1:0] push_octet_nxt;
+  logic       [SLOT_STATE_W-1:0] push_before_nxt;
   logic                          flip_nxt;
   logic                          far_nxt;
   ecc_evt_t                      list_evt;
@@ -437,6 +438,7 @@ module hm_gate_engine
       .o_push_time     (push_time_nxt),
       .o_push_state    (push_state_nxt),
       .o_push_octet_max(push_octet_nxt),
+      .o_push_before   (push_before_nxt),
       .o_flip          (flip_nxt),
       .o_far           (far_nxt),
       .o_ecc           (list_evt)
@@ -472,7 +474,7 @@ module hm_gate_engine
     push_time_r <= push_time_nxt;
     push_state_r <= push_state_nxt;
     push_octet_r <= push_octet_nxt;
-    push_before_r <= push_flush_nxt ? push_state_nxt : wv.st.cur;
+    push_before_r <= push_before_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -683,6 +685,12 @@ module hm_gate_engine
   assert property (@(posedge i_clk) i_init_busy |-> !visit_in.valid);
   a_flush_is_push :
   assert property (@(posedge i_clk) o_push_flush |-> o_push);
+  // A visit with a flush pending that no step overtook, every step or
+  // restart re-sync among them, writes the whole window row of its gate
+  a_pending_flush_written :
+  assert property (@(posedge i_clk)
+    (vw.valid && ww_r.st.flush && (ww_r.epoch == epoch_r))
+        |-> (o_push_flush && (o_push_gate == vw.gate) && !st_wb_r.flush));
   // Visits of one gate never overlap, so a flag set at decode and a
   // write-back of the same gate never meet
   a_flags_one_gate :

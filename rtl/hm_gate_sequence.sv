@@ -247,15 +247,15 @@ module hm_gate_sequence
     // old schedule runs until the cycle rule takes the change once more.
     // This also runs in a visit that serves a command, so that every gate
     // re-syncs in its first visit, but a change that the command itself
-    // issued or cancelled is left alone.
+    // issued or cancelled is left alone. Every re-sync flushes the window,
+    // because a slot from before it would decide a frame stamped before the
+    // hold boundary.
     resync   = i_visit_valid && (i_sync_req || i_restart);
     sync_ref = i_restart ? i_restart_ref : i_step_ref;
     if (resync) begin
       wd.sync_taken = i_sync_req;
       st.force_hold = 1'b1;
-      if (i_restart) begin
-        st.flush = 1'b1;
-      end
+      st.flush = 1'b1;
       if ((st.chg inside {CHG_REQ, CHG_DIV, CHG_KNOWN})
           && (i_state.chg inside {CHG_REQ, CHG_DIV, CHG_KNOWN})) begin
         st.chg = CHG_REQ;
@@ -457,6 +457,9 @@ module hm_gate_sequence
   assert property (@(posedge i_clk) (res_pick != '0) |-> i_visit_valid);
   a_restart_in_visit :
   assert property (@(posedge i_clk) i_restart |-> i_visit_valid);
+  a_resync_flushes :
+  assert property (@(posedge i_clk)
+    (i_visit_valid && (i_sync_req || i_restart)) |-> (o_work.st.force_hold && o_work.st.flush));
 `endif
 
 endmodule
