@@ -577,6 +577,8 @@ module hm_gate_decide
   end
 
   // COUNTER SCRUB
+  // A window flush leaves the count RAM alone. The fresh flags restart
+  // every count of the row instead.
   ecc_rep_t frame_ecc;
   ecc_rep_t fix_ecc;
 
@@ -598,6 +600,7 @@ module hm_gate_decide
       .i_uncorr     (cnt_uncorr_r),
       .i_port_busy  (i_init_busy || hist_r[1].valid),
       .i_owner_write(hist_r[1].valid),
+      .i_owner_row  (1'b0),
       .i_owner_gate (hist_r[1].gate),
       .i_owner_slot (hist_r[1].slot),
       .o_we         (fix_we),

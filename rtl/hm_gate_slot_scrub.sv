@@ -27,6 +27,7 @@ module hm_gate_slot_scrub
     // Write port of the owner
     input logic                  i_port_busy,
     input logic                  i_owner_write,
+    input logic                  i_owner_row,    // the write covers every slot of the gate
     input logic [GATE_IDX_W-1:0] i_owner_gate,
     input logic [SLOT_IDX_W-1:0] i_owner_slot,
 
@@ -65,11 +66,49 @@ module hm_gate_slot_scrub
   assign uncorr = i_check && slot_uncorr && ZERO_UNCORR;
   assign data = uncorr ? '0 : slot_data;
 
+  // ROW WRITES SINCE THE READ
+  // A write of the whole row refuses the capture of any slot of its gate
+  // read before it. The hold compares single slots only.
+  logic                  row_seen_r[1:LAG-1];
+  logic [GATE_IDX_W-1:0] row_gate_r[1:LAG-1];
+  logic                  row_stale;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 1; s < LAG; s++) begin
+        row_seen_r[s] <= 1'b0;
+      end
+    end else begin
+      row_seen_r[1] <= i_owner_write && i_owner_row;
+      for (int s = 2; s < LAG; s++) begin
+        row_seen_r[s] <= row_seen_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    row_gate_r[1] <= i_owner_gate;
+    for (int s = 2; s < LAG; s++) begin
+      row_gate_r[s] <= row_gate_r[s-1];
+    end
+  end
+
+  always_comb begin
+    row_stale = i_owner_write && i_owner_row && (i_owner_gate == i_gate);
+    for (int s = 1; s < LAG; s++) begin
+      row_stale |= row_seen_r[s] && (row_gate_r[s] == i_gate);
+    end
+  end
+
   // HOLD
   // The owner's writes since the read refuse the capture, and its later
-  // writes to the held slot drop it, so the owner's value always wins.
-  logic [ADDR_W-1:0] held_addr;
-  logic              drain;
+  // writes to the held slot drop it, so the owner's value always wins. A
+  // row write is shown to the hold as a write of the held slot.
+  logic [    ADDR_W-1:0] held_addr;
+  logic                  drain;
+  logic [SLOT_IDX_W-1:0] owner_slot;
+
+  assign owner_slot = i_owner_row ? held_addr[SLOT_IDX_W-1:0] : i_owner_slot;
 
   hm_scrub_hold #(
       .ADDR_W(ADDR_W),
@@ -78,11 +117,11 @@ module hm_gate_slot_scrub
   ) u_hold (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_capture     (corr || uncorr),
+      .i_capture     ((corr || uncorr) && !row_stale),
       .i_capture_addr({i_gate, i_slot}),
       .i_capture_data(data),
       .i_write       (i_owner_write),
-      .i_write_addr  ({i_owner_gate, i_owner_slot}),
+      .i_write_addr  ({i_owner_gate, owner_slot}),
       .i_port_free   (!i_port_busy),
       .o_drain       (drain),
       .o_addr        (held_addr),
@@ -136,6 +175,30 @@ module hm_gate_slot_scrub
   assert property (@(posedge i_clk) o_we |-> (32'(o_gate) < GATES));
   a_one_kind :
   assert property (@(posedge i_clk) !(corr && uncorr));
+  // No slot of a gate is written back in the LAG cycles after a write of
+  // its whole row: those captures were read before it
+  logic                  row_write_r     [1:LAG];
+  logic [GATE_IDX_W-1:0] row_write_gate_r[1:LAG];
+  logic                  row_recent;
+
+  always_ff @(posedge i_clk) begin
+    row_write_r[1] <= i_rst_n && i_owner_write && i_owner_row;
+    row_write_gate_r[1] <= i_owner_gate;
+    for (int s = 2; s <= LAG; s++) begin
+      row_write_r[s] <= row_write_r[s-1];
+      row_write_gate_r[s] <= row_write_gate_r[s-1];
+    end
+  end
+
+  always_comb begin
+    row_recent = 1'b0;
+    for (int s = 1; s <= LAG; s++) begin
+      row_recent |= row_write_r[s] && (row_write_gate_r[s] == o_gate);
+    end
+  end
+
+  a_no_write_back_after_row :
+  assert property (@(posedge i_clk) o_we |-> !row_recent);
 `endif
 
 endmodule

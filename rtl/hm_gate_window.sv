@@ -268,6 +268,7 @@ module hm_gate_window
       .i_uncorr     (slot_uncorr_r),
       .i_port_busy  (i_init_busy || i_push),
       .i_owner_write(i_push),
+      .i_owner_row  (i_push_flush),
       .i_owner_gate (i_push_gate),
       .i_owner_slot (o_push_slot),
       .o_we         (fix_we),
@@ -398,6 +399,27 @@ module hm_gate_window
   assert property (@(posedge i_clk) flush |=> !bad_r[$past(i_push_gate)]);
   a_scrub_write_alone :
   assert property (@(posedge i_clk) fix_we |-> !(i_push || i_init_busy));
+  // Every slot as the engine and init last wrote it. A scrub write-back
+  // restores exactly that, also after a flush of the row.
+  slot_t shadow_r[GATES][SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_init_busy && (32'(i_init_idx) < GATES)) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        shadow_r[GATE_IDX_W'(i_init_idx)][s] <= '0;
+      end
+    end else if (i_push) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i_push_flush || (o_push_slot == SLOT_IDX_W'(s))) begin
+          shadow_r[i_push_gate][s] <= push_slot;
+        end
+      end
+    end
+  end
+
+  a_scrub_restores_slot :
+  assert property (@(posedge i_clk)
+    (fix_we && (32'(fix_index) < SLOTS)) |-> (fix_slot == shadow_r[fix_gate][fix_index]));
 `endif
 
 endmodule
