@@ -23,7 +23,8 @@ module tb_hm_gate;
   typedef enum {
     BASE_FIXED,
     BASE_PAST,
-    BASE_FUTURE
+    BASE_FUTURE,
+    BASE_FUTURE_BACK  // change time as BASE_FUTURE, on a grid from two seconds back
   } base_e;
 
   typedef struct {
@@ -836,6 +837,9 @@ module tb_hm_gate;
       if (last_err == CERR_PENDING) idle(500);
       if (base == BASE_PAST) c.base_time = base_past(c.cycle_time, offset);
       if (base == BASE_FUTURE) c.base_time = base_future(offset);
+      if (base == BASE_FUTURE_BACK) begin
+        c.base_time = base_future(offset) - c.cycle_time * (2 * SEC / c.cycle_time + 1);
+      end
       write_cfg(g, c);
     end while (last_err == CERR_PENDING && model.copy_may_run(
         g, now_ns, copy_span
@@ -1616,6 +1620,156 @@ module tb_hm_gate;
         check(!model.pending(g), $sformatf("gate %0d: change still pending after its time", g));
         read_back(g);
       end
+    end
+  endtask
+
+  // Step, then frames stamped from 3 us before it to 3 us after it, sent
+  // once every gate has had its re-sync visit. Gates whose take was open at
+  // the step get no frames until their status has shown the outcome.
+  task automatic step_with_stale_frames(longint signed delta);
+    longint unsigned t_step;
+    wait_cmd();
+    step_pending = delta;
+    step_request = 1'b1;
+    next();
+    next();
+    t_step = now_ns;
+    for (int unsigned g = 0; g < gates; g++) muted[g] = model.step_open(g);
+    idle(gates + 16 + OUT_DELAY);
+    step_quiet = 0;
+    for (longint unsigned t = t_step - 3_000; t < t_step + 3_000; t += 10) begin
+      frame((t / 10) % gates, t, 64 + $urandom_range(200));
+    end
+    idle(OUT_DELAY + 4);
+    for (int unsigned g = 0; g < gates; g++) read_status(g);
+    foreach (muted[g]) muted[g] = 1'b0;
+  endtask
+
+  // Closed admin state and open entries with an IPV, from a base time in
+  // the past
+  task automatic program_open_list(int unsigned g);
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    list = new[list_len];
+    foreach (list[i]) list[i] = '0;
+    c = '0;
+    c.enable = 1'b1;
+    c.list_len = 3;
+    c.cycle_time = 16_000 + $urandom_range(5_000);
+    for (int i = 0; i < 3; i++) begin
+      list[i] = rand_entry(2_000 + $urandom_range(4_000));
+      list[i].state = 1'b1;
+      list[i].ipv_valid = 1'b1;
+      list[i].ipv = 3'(2 + i);
+    end
+    program_gate(g, c, list, BASE_PAST, 2 * SEC + $urandom_range(50_000_000));
+    change(g);
+  endtask
+
+  // Frames stamped before a step and decided after the re-sync visit see
+  // the hold state up to the first boundary of the re-synchronized list.
+  // Gates 0 and 1 run open entries behind a closed admin state, 2 and 3 a
+  // random list, 4 to 11 have a change taken when the step comes, which a
+  // forward step completes and a backward step rewinds, 12 and 13 never had
+  // an operational configuration, and 14 and 15 copy a change back. Every
+  // base that can be operational at a step lies two seconds back, so that
+  // no backward step puts one ahead.
+  task automatic test_step_stale();
+    gate_cfg_t   c;
+    gate_entry_t list[];
+    for (int round = 0; round < 4; round++) begin
+      longint signed   delta;
+      longint unsigned first;
+      int unsigned     taken;
+      case (round)
+        0: delta = 856_000;
+        1: delta = -856_000;
+        2: delta = longint'(2 * SEC + $urandom_range(1000));
+        default: delta = -longint'(SEC);
+      endcase
+      for (int unsigned g = 0; g < 2; g++) program_open_list(g);
+      for (int unsigned g = 2; g < 12; g++) begin
+        rand_list(c, list, 1 + $urandom_range(3), 1'b0);
+        program_gate(g, c, list, BASE_PAST, 2 * SEC + $urandom_range(50_000_000));
+        change(g);
+      end
+      run_for(REF_ALLOW + 120_000, 10);
+      // Gates 14 and 15 first, so that their changes complete just before
+      // the step. Their cycle exceeds the 39 us lead, so that the change
+      // time is the grid point that BASE_FUTURE_BACK aims at.
+      for (int unsigned k = 0; k < 10; k++) begin
+        int unsigned g;
+        g = k < 2 ? 14 + k : k + 2;
+        rand_list(c, list, 1 + $urandom_range(3), 1'b0);
+        if (g < 12) begin
+          program_gate(g, c, list, BASE_FUTURE, 40_000 + (g - 4) * 700);
+        end else begin
+          if (c.cycle_time < 42_000) c.cycle_time = 42_000 + $urandom_range(20_000);
+          program_gate(g, c, list, BASE_FUTURE_BACK, 39_000);
+        end
+        change(g);
+      end
+      first = hm_ref_gate::NEVER;
+      for (int unsigned g = 4; g < 12; g++) begin
+        if (model.pending(g) && model.change_time(g) < first) first = model.change_time(g);
+      end
+      run_until(first - 1_000, 10);
+      taken = 0;
+      for (int unsigned g = 4; g < 12; g++) begin
+        taken += model.take_state(g, now_ns) == hm_ref_gate::TAKE_YES;
+      end
+      $display("stale round %0d: step %0d ns, %0d of 8 changes taken", round, delta, taken);
+      check(taken >= 4, $sformatf("only %0d changes taken before the step", taken));
+      step_with_stale_frames(delta);
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+      run_for(REF_ALLOW + 60_000, 10);
+      probe_stop_all();
+      for (int unsigned g = 0; g < gates; g++) read_back(g);
+    end
+  endtask
+
+  // Small backward step just before the changes of every gate of the full
+  // size, all taken. The re-sync visit takes each change again at once, so
+  // that the new list starts at its ConfigChangeTime even when that comes
+  // before the gate's next visit.
+  task automatic test_step_back_near();
+    gate_cfg_t       c    [];
+    gate_entry_t     list [];
+    longint unsigned base;
+    c = new[gates];
+    for (int round = 0; round < 2; round++) begin
+      int unsigned taken;
+      for (int unsigned g = 0; g < gates; g++) begin
+        rand_list(c[g], list, 1 + $urandom_range(3), 1'b0);
+        program_gate(g, c[g], list, BASE_PAST, 2 * SEC + $urandom_range(50_000_000));
+        change(g);
+      end
+      run_for(REF_ALLOW + 120_000, 5);
+
+      // Lists first, then one base time 50 ns apart per gate, so that every
+      // ConfigChangeTime is its base and all lie within a few microseconds
+      for (int unsigned g = 0; g < gates; g++) begin
+        rand_list(c[g], list, 1 + $urandom_range(3), 1'b0);
+        program_gate(g, c[g], list);
+      end
+      base = now_ns + REF_ALLOW + gates * 4 * model.round_ns + 20_000;
+      for (int unsigned g = 0; g < gates; g++) begin
+        c[g].base_time = base + g * 50;
+        write_cfg(g, c[g]);
+        change(g);
+      end
+      run_until(base - 600, 5);
+      taken = 0;
+      for (int unsigned g = 0; g < gates; g++) begin
+        taken += model.take_state(g, now_ns) == hm_ref_gate::TAKE_YES;
+      end
+      $display("near round %0d: %0d of %0d changes taken", round, taken, gates);
+      check(taken >= gates / 2, $sformatf("only %0d changes taken before the step", taken));
+      step_with_stale_frames(-longint'(1_000 + round * 2_000));
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+      run_for(REF_ALLOW + 40_000, 5);
+      probe_stop_all();
+      for (int unsigned g = 0; g < gates; g += 9) read_back(g);
     end
   endtask
 
@@ -2486,6 +2640,39 @@ module tb_hm_gate;
     $display("flip rounds %0d, corrected reports %0d", rounds, corr_total);
   endtask
 
+  // A single-bit error in every window slot of every gate, scrubbed every
+  // other cycle, just before a PTP step whose re-sync visits flush every
+  // row. Scrub reads of a gate in the cycles before its flush then hold
+  // corrected slots from before it, which must not be written back. The
+  // window checks every write-back against its copy of the slots.
+  task automatic test_scrub_flush();
+    longint unsigned pass_ns;
+    for (int unsigned g = 0; g < gates; g++) setup_random(g, 1'b0, 1'b1);
+    run_for(REF_ALLOW + 120_000, 10);
+    scrub_period = 2;
+    pass_ns = scrub_pass_ns();
+    for (int unsigned g = 0; g < gates; g++) inject_kind[row_key(TBL_GATE_WIN, g)] = 1;
+    for (int round = 0; round < 12; round++) begin
+      @(negedge clk);
+      for (int unsigned g = 0; g < gates; g++) begin
+        logic [ROW_MAX_W-1:0] row;
+        row = ram_row(RAM_WIN, g);
+        for (int unsigned s = 0; s < WIN_SLOTS; s++) begin
+          row[s*WIN_SLOT_W+$urandom_range(WIN_DATA_W-1)] ^= 1'b1;
+        end
+        ram_put(RAM_WIN, g, row);
+      end
+      idle($urandom_range(40));
+      ptp_step_now(round % 2 == 1 ? -longint'(100_000) : longint'(SEC + $urandom_range(1000)));
+      for (int unsigned g = 0; g < gates; g++) probe_start(g, now_ns);
+      run_for(2 * pass_ns, 10);
+      probe_stop_all();
+    end
+    check(uncorr_total == 0, $sformatf("%0d uncorrectable errors from single flips", uncorr_total));
+    scrub_period = 0;
+    $display("corrected reports %0d", corr_total);
+  endtask
+
   // UNCORRECTABLE ERRORS
   // The restart reference is the local time of the visit that finds the
   // error plus 2^18 ns. That visit comes within span of t_first, so an
@@ -2803,7 +2990,7 @@ module tb_hm_gate;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "transitions";
     full_size = test_name inside {
       "full_size", "change_all_step", "zero_interval", "gate_double_short", "copy_back",
-      "div_handover", "slow_division", "zero_take"
+      "div_handover", "slow_division", "zero_take", "step_back_near"
     };
     gates = full_size ? FULL_GATES : GATES;
     list_len = full_size ? FULL_LIST_LEN : LIST_LEN;
@@ -2892,11 +3079,14 @@ module tb_hm_gate;
       "cmd_errors": test_cmd_errors();
       "step_take_window": test_step_take_window();
       "step_rewind": test_step_rewind();
+      "step_stale": test_step_stale();
+      "step_back_near": test_step_back_near();
       "zero_interval": test_zero_interval();
       "gate_double_short": test_double_short();
       "scrub_idle": test_scrub_idle();
       "scrub_busy": test_scrub_busy();
       "scrub_race": test_scrub_race();
+      "scrub_flush": test_scrub_flush();
       "ecc_engine": test_ecc_engine();
       "ecc_window": test_ecc_window();
       "ecc_count": test_ecc_count();
