@@ -1284,7 +1284,8 @@ reads the window.
    * - ``force_hold``
      - Append a hold boundary at the next visit (after a step or a restart)
    * - ``flush``
-     - The hold boundary is written into every window slot (after a restart)
+     - The next append is written into every window slot (after a step or a
+       restart)
    * - ``cycle_start``
      - Start of the current cycle
    * - ``next_start``, ``idx``
@@ -1530,10 +1531,17 @@ PTP step
 
 ``i_ptp_step`` stores the step reference (local time plus 2^18 ns), advances a
 step epoch and flags every gate. Each gate re-syncs at its next visit, also
-when that visit serves a command, and appends a hold boundary at the local
-time at the next visit without a command. A running gate queues a restart
-job, which finds the first ``OperBaseTime + N x OperCycleTime`` at or after
-the step reference, and holds until that boundary, where entry 0 starts.
+when that visit serves a command. A running gate queues a restart job, which
+finds the first ``OperBaseTime + N x OperCycleTime`` at or after the step
+reference, and holds until that boundary, where entry 0 starts.
+
+The re-sync visit appends a hold boundary at the local time and flushes the
+window with it (see Flush under Uncorrectable rows). Otherwise a frame
+stamped before the hold boundary would still be resolved against the slots
+from before the step, to the state in force at a forward step, or after a
+backward step to the state before the oldest slot, which can be an open
+entry while the gate holds. A frame that reaches the gate before the re-sync
+visit is resolved against those slots.
 
 The re-sync visit treats the change by its state:
 
@@ -1549,6 +1557,19 @@ The re-sync visit treats the change by its state:
   known change, and it completes when the local time reaches it. A gate
   that never had an operational configuration therefore holds its admin
   state until then.
+
+The flush removes the boundary of a rewound change from the window, and the
+change may lie closer than one round after the re-sync visit. Two rules take
+it again in time. While the restart job is queued or dividing,
+``cycle_start`` holds the step reference, which is never after the restart
+time, so a change at or before the reference ends the hold without waiting
+for the divider, which after a step may be busy with every other gate for up
+to ``36 x GATES`` cycles. When the change ends the hold and lies within the
+2^17 ns reach, the re-sync visit appends the change boundary as its flush in
+place of the hold boundary, with the hold as the state before it. Every slot
+then gives the hold before ConfigChangeTime and entry 0 of the new list from
+there, which the next visit could not, because the local time may have
+passed ConfigChangeTime by then.
 
 Divider results carry the epoch of their job, and a result from before the
 step is dropped. A visit that was already in the pipeline when the step came
@@ -1636,19 +1657,27 @@ reference. The visit then restarts the gate.
 
 Restart. ``hm_gate_sequence`` takes a restart input beside the step flag and
 runs the same re-sync code with the restart reference (local time plus 2^18
-ns, registered every cycle) instead of the step reference. A restart also sets
-``flush``. The re-sync stores its reference in ``cycle_start`` with
+ns, registered every cycle) instead of the step reference, and sets ``flush``
+as every re-sync does. The re-sync stores its reference in ``cycle_start`` with
 ``SYNC_REQ``, and the divider job reads it from there, so a job that waits
 for the divider keeps the right reference. A restart does not touch the step
 epoch or the step flags, so a step that comes at the same time still
 re-syncs the gate with the step reference at the next visit.
 
-Flush. The hold boundary of a visit with ``flush`` set is appended with a
-write mask of the whole row, and its state before the boundary is the hold
-state, so every slot holds the hold at the local time. ``hm_gate_decide``
-sets every fresh flag of the gate. The flush is a B_HOLD append, so it waits
-for a visit without a command and with the current epoch, like the hold after
-a step.
+Flush. The append of a visit with ``flush`` set, the hold boundary at the
+local time or the boundary of a rewound change that ends the hold, is
+written with a write mask of the whole row, and its state before the
+boundary is the hold state. Every slot then holds that boundary, and
+``hm_gate_decide`` sets every fresh flag of the gate. The append is made in
+the re-sync visit itself, also when that visit serves a command. Only a step
+that overtakes the visit leaves ``flush`` pending, and the step's own re-sync
+visit writes it then.
+
+A flush also reaches the window scrub. A corrected slot of the gate that
+waits in the scrub hold is dropped, and a scrub read of the gate in the three
+cycles before the flush is not captured, because either would write a slot
+from before the flush back into the row. The counter RAM is left alone,
+because the fresh flags restart every count of the gate.
 
 Window errors. A frame read and a scrub read are checked three cycles after
 the read. The first that finds an uncorrectable slot sets ``bad_r`` and is
@@ -1722,21 +1751,28 @@ Assertions
   restart, next boundary within reach, with or without a pending change) has
   a slot at or past the local time plus 2^10 ns in its window in every cycle.
   An append in the same cycle counts. The engine drops the running flags on
-  a step.
+  a step, and a gate is left out for a few rounds after a flush, while it
+  catches up behind a rewound change (see Known limits).
 - A running gate has its next boundary ahead of the local time at every visit,
   and every appended entry or cycle boundary lies ahead of it. Visits that a
   step overtook are left out of both.
 - After every append, at most six window slots of the gate lie ahead of the
-  local time. The slot times are kept beside the RAM for the check, and a
-  step marks them all stale, because a backward step leaves old boundaries
-  ahead.
+  local time. The slot times are kept beside the RAM for the check, a step
+  marks them all stale, because a backward step leaves old boundaries ahead,
+  and the copies of one boundary that a flush writes count once.
 - The divider takes a job only when idle, and a result is picked only in a
   visit.
 - A scrub read of the window never meets a frame read, and no scrub op comes
   during init. A scrub write-back of the window or counters is made only in a
   cycle without an owner write, and its gate is below ``GATES``.
 - The engine writes the state row of every gate that it visits.
-- A flush is a hold append, and it clears the window flag of its gate.
+- Every re-sync sets ``flush``, and every visit with ``flush`` pending that
+  no step overtook writes the whole row of its gate. The flush is the hold
+  or the change that ends it, with the hold as the state before it, and it
+  clears the window flag of its gate.
+- A scrub write-back of a window slot restores the slot exactly as the
+  engine last wrote it, which a copy of every slot beside the RAM checks,
+  and no slot of a gate is written back within three cycles of a flush.
 - An entry of zero interval appends no entry boundary, and the cycle end that
   fetches one appends the hold state.
 - The count used by every frame equals a reference count kept from the
@@ -1759,8 +1795,20 @@ Known limits
 - A list that ends at an entry of zero interval before ConfigChangeTime can
   have its change taken one round later than the rule names, because the
   visit that fetches the zero entry makes no other step.
-- After a step the old schedule stays in force until the gate's next visit
-  (at most one round).
+- A frame that reaches the gate between a step and the gate's re-sync visit
+  (at most one round) is still decided on the slots from before the step.
+- A backward step that lands less than one round before the time of a taken
+  change, so that the re-sync visit comes after that time, completes the
+  change in that visit as a forward step would. The gate then holds the new
+  admin state until the first boundary of the new schedule at or after the
+  step reference.
+- A rewound change that the re-sync visit appends less than about one round
+  ahead leaves the window short of the lead for a few rounds, because the
+  engine catches up by one boundary per visit. At the default size a frame
+  timestamped 600 to 1,024 ns ahead of the local time can then miss the
+  boundary after ConfigChangeTime, when that time lies less than 360 ns after
+  the re-sync visit. The reach assertion leaves a gate out for a few rounds
+  after a flush for this reason.
 - Configuration and status commands can take up to ``GATES + 10`` cycles,
   which is above 128 cycles at the default size.
 - A restart holds the gate for at least 2^18 ns, also when only one window

@@ -684,9 +684,16 @@ reference time, and stays pending. A change already taken keeps its
 ``ConfigChangeTime``. After a forward step that time has passed, so its
 configuration and list become operational at once, and the re-synchronization
 above then runs on the new schedule. After a backward step the change completes
-when the local time reaches its ``ConfigChangeTime``. A gate that never had an operational configuration holds its
-admin state and IPV through a step, and ``oper_valid`` stays clear until its
-first change completes.
+when the local time reaches its ``ConfigChangeTime``, and the hold ends there
+when that comes first. A gate that never had an operational configuration
+holds its admin state and IPV through a step, and ``oper_valid`` stays clear
+until its first change completes.
+
+A frame decided after the re-sync visit and timestamped before the end of the
+hold sees the hold state, also when it is timestamped before the step. A frame
+decided before that visit is still resolved against the boundaries that the
+gate held before the step. It sees the state after the latest of them at or
+before its timestamp, or the state before the oldest one.
 
 Octet maximum and latches
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2381,16 +2388,13 @@ engine state row itself was lost, a taken change completes at the restart
 visit instead, because its time was held in that row, and a copy-back that
 was running starts again from entry 0.
 
-The first visit of the gate from the restart on that serves no configuration
-write, change or cancel of that gate rewrites every window slot with the hold
-state at its local time. A frame decided after that rewrite and timestamped
-before the first boundary of the restarted list sees the hold state, also when
-it is timestamped before the restart, and every octet count of the gate starts
-from zero. A window row found bad is therefore rewritten within
-``max(GATES, 16) + 24`` cycles (1.6 us by default) after the frame or scrub
-op that found it reached the gate, or one round later when that visit serves
-such a command. A PTP step that comes before the rewrite re-synchronizes the
-gate once more, with the step reference time.
+The restart visit rewrites every window slot, every octet count of the gate
+starts from zero, and frames are decided from then on as after a PTP step,
+with the restart in place of the step. A window row found bad is therefore
+rewritten within ``max(GATES, 16) + 24`` cycles (1.6 us by default) after the
+frame or scrub op that found it reached the gate. A PTP step that comes before
+the rewrite re-synchronizes the gate once more, with the step reference time,
+and its re-sync visit rewrites the row one round later.
 
 A configuration half that cannot be corrected is handled as follows.
 
