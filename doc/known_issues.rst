@@ -276,6 +276,18 @@ Design
   default size) and longer under load.
 - A gate restarted after one bad window slot holds its admin state for at
   least 2^18 ns, although its schedule could have carried on.
+- A backward PTP step that lands less than one engine round before the
+  ``ConfigChangeTime`` of a taken change, so that the gate's re-sync visit
+  comes after that time, completes the change in that visit as a forward
+  step would. The gate then holds the new admin state up to the first
+  boundary of the new schedule at or after the step reference, where the
+  specification starts the new list at ``ConfigChangeTime``. The visit
+  cannot tell this from a forward step past that time without the local time
+  of the step in its decode stage.
+- A rewound change whose time lies less than 360 ns after the gate's re-sync
+  visit (at the default size) can leave a frame timestamped 600 to 1,024 ns
+  ahead of the local time without the boundary after it for up to one round,
+  because the engine appends one boundary per visit.
 - A bad octet count read by a frame and by a scrub op within three cycles is
   reported twice.
 - A bad admin configuration half drops the frames of its gate even while the

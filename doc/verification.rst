@@ -1570,6 +1570,20 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
    * - ``tb_hm_gate.step_rewind``
      - A backward step over changes already taken
      - Every decision and status read against the model
+   * - ``tb_hm_gate.step_stale``
+     - Steps of +856 us, -856 us, +2 s and -1 s. Eight gates have a change
+       taken, two a copy-back running, two open entries behind a closed
+       admin state and two no operational configuration. After every re-sync
+       visit, frames stamped from 3 us before the step to 3 us after it
+     - Every decision against the model, which gives the hold up to its end
+       for a frame stamped before the step, then status and read-back. With
+       the flush on restarts alone, frames stamped before the step fail
+   * - ``tb_hm_gate.step_back_near``
+     - 128 gates with changes taken 50 ns apart, then backward steps that
+       land 1.6 us and 3.6 us before the first of them
+     - Every decision against the model, the new list from each
+       ConfigChangeTime. With the hold as the only append of a re-sync
+       visit, the gates whose change comes within a round fail
    * - ``tb_hm_gate.div_handover``
      - 128 gates. Refused configuration writes in the visits of four gates
        with pending changes keep their results in the divider's result
@@ -1595,6 +1609,12 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - Single and double flips in the window, octet count and engine state of
        idle and running gates, and repeated flips under 70% traffic
      - One report per error, rows rewritten clean, decisions unchanged
+   * - ``tb_hm_gate.scrub_flush``
+     - A single flip in every window slot of every gate, a scrub op every
+       other cycle and then a step, twelve times
+     - ``a_scrub_restores_slot`` on every write-back, every decision against
+       the model. With a flush shown to the scrub hold as a write of one
+       slot, the assertion fails
    * - ``tb_hm_gate.copy_back``
      - A change with no entry fetch and no host command in the way, then one
        on a gate with 2,000 ns entries in 16,001 ns cycles while the host
