@@ -445,6 +445,7 @@ module tb_top;
   logic                            rst_int_prev;
   int unsigned                     rst_fill;
   logic            [         63:0] ptp_local;
+  logic            [         63:0] ptp_local_last;  // of the cycle before
   logic                            ptp_step_local;
   longint unsigned                 ptp_history       [8];
   bit                              rst_int_last;
@@ -661,6 +662,7 @@ module tb_top;
     rst_pipe <= {rst_pipe[2:0], rst_n};
     if (rst_fill < 4) rst_fill <= rst_fill + 1;
     ptp_local <= hm_ref_psfp::linearize(ptp_sec, ptp_ns);
+    ptp_local_last <= ptp_local;
     ptp_step_local <= ptp_step;
   end
   assign rst_int = rst_pipe[2];
@@ -902,12 +904,14 @@ module tb_top;
     ats_time_begin();
 
     // A step acts one cycle after its strobe, and a descriptor dispatched in
-    // that cycle already sees the new local time.
+    // that cycle already sees the new local time. The gates first catch up
+    // with the local time of the cycle before, which decides the takes.
     if (ptp_step_local) begin
       env_strobe();
+      model.gate.advance(ptp_local_last);
       model.gate.step(ptp_now());
       ats_ptp_step();
-      order_step(ptp_now());
+      order_step(ptp_local_last, ptp_now());
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int i = 0; i < accepted[p].size(); i++) accepted[p][i].check_bound = 0;
       end
@@ -1181,6 +1185,7 @@ module tb_top;
     rst_fill = 0;
     rst_int_last = 1;
     ptp_local = '0;
+    ptp_local_last = '0;
     ptp_step_local = 0;
     foreach (ptp_history[i]) ptp_history[i] = 0;
     resets_seen = 0;

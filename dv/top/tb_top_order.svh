@@ -344,9 +344,15 @@ function automatic void order_desc(int unsigned port, desc_t d, longint unsigned
   end
 endfunction
 
-function automatic void order_step(longint unsigned t_local);
-  if (early_model != null) early_model.gate.step(t_local);
-  if (late_model != null) late_model.gate.step(t_local);
+function automatic void order_step(longint unsigned t_last, longint unsigned t_local);
+  if (early_model != null) begin
+    early_model.gate.advance(t_last);
+    early_model.gate.step(t_local);
+  end
+  if (late_model != null) begin
+    late_model.gate.advance(t_last);
+    late_model.gate.step(t_local);
+  end
 endfunction
 
 // Whether both copies have differed from the model on every probed table
