@@ -102,6 +102,21 @@ class hm_ref_gate;
   longint unsigned step_after_q;
   bit step_forward_q;
 
+  // Re-synchronization by a step or a restart. Until its visit has surely
+  // come, a frame may still meet one of the prior schedules.
+  localparam longint unsigned WINDOW_NS = 64'd6_000;
+  localparam longint unsigned REACH_NS = (14 * PS_PER_CYCLE + 999) / 1000;
+  hm_ref_gate_sched prior_q[][$];
+  longint unsigned resync_at_q[];  // local time of the last step or restart
+  longint unsigned resync_by_q[];  // local time by which its visit has come
+  int unsigned open_decisions;  // frames that may have come before that visit
+
+  // Frames decided after that visit, by what they saw
+  int unsigned held_before_q[];  // stamped before resync_at, saw the hold
+  int unsigned held_changed_q[];  // of those, where the prior schedule differs
+  int unsigned listed_after_q[];  // stamped at or after resync_at, saw a list entry
+  int unsigned aged_q[];  // in range, older than the 6 us window at the gate
+
   function new(int unsigned gates, int unsigned list_len);
     gate_entry_t empty_list[];
     num_gates = gates;
@@ -119,6 +134,14 @@ class hm_ref_gate;
     kept_q = new[gates];
     snap = new[gates];
     step_open_q = new[gates];
+    prior_q = new[gates];
+    resync_at_q = new[gates];
+    resync_by_q = new[gates];
+    held_before_q = new[gates];
+    held_changed_q = new[gates];
+    listed_after_q = new[gates];
+    aged_q = new[gates];
+    open_decisions = 0;
     applied_time_q = new[gates];
     inv_latch_q = new[gates];
     oct_latch_q = new[gates];
@@ -149,6 +172,12 @@ class hm_ref_gate;
       kept_q[g] = 1'b0;
       snap[g] = new();
       step_open_q[g] = 1'b0;
+      resync_at_q[g] = NEVER;
+      resync_by_q[g] = 0;
+      held_before_q[g] = 0;
+      held_changed_q[g] = 0;
+      listed_after_q[g] = 0;
+      aged_q[g] = 0;
       applied_time_q[g] = NEVER;
       inv_latch_q[g] = 1'b0;
       oct_latch_q[g] = 1'b0;
@@ -243,13 +272,17 @@ class hm_ref_gate;
   endfunction
 
   // SCHEDULE LOOKUP
-  protected function int epoch_index(int unsigned g, longint unsigned t);
+  static function int epoch_in(hm_ref_gate_sched s, longint unsigned t);
     int found;
     found = 0;
-    foreach (sched[g].epochs[i]) begin
-      if (sched[g].epochs[i].start <= t) found = i;
+    foreach (s.epochs[i]) begin
+      if (s.epochs[i].start <= t) found = i;
     end
     return found;
+  endfunction
+
+  protected function int epoch_index(int unsigned g, longint unsigned t);
+    return epoch_in(sched[g], t);
   endfunction
 
   // A gate that never had an operational configuration holds the admin
@@ -279,6 +312,11 @@ class hm_ref_gate;
   endfunction
 
   function hm_ref_gate_point_t point(int unsigned g, longint unsigned t);
+    return point_in(g, sched[g], t);
+  endfunction
+
+  protected function hm_ref_gate_point_t point_in(int unsigned g, hm_ref_gate_sched s,
+                                                  longint unsigned t);
     hm_ref_gate_point_t p;
     hm_ref_gate_epoch ep;
     gate_cfg_t hold;
@@ -288,7 +326,7 @@ class hm_ref_gate;
     longint unsigned acc;
     int unsigned len;
 
-    ep = sched[g].epochs[epoch_index(g, t)];
+    ep = s.epochs[epoch_in(s, t)];
     p.limited = 1'b0;
     p.octet_max = 0;
     p.run_start = ep.start;
@@ -543,8 +581,10 @@ class hm_ref_gate;
 
   // PTP step: hold the admin state up to the first boundary of the
   // operational schedule at or after the reference, then rerun the list.
-  // A change not yet taken is recomputed from the step reference. A taken
-  // change keeps its time, so after a forward step it completes at once.
+  // The hold also covers every time before the step, so that a frame
+  // decided after the re-sync visit sees it whatever its stamp. A change
+  // not yet taken is recomputed from the step reference. A taken change
+  // keeps its time, so after a forward step it completes at once.
   function void step(longint unsigned t_local_after);
     longint unsigned t_before;
     t_before = t_now_q;
@@ -557,9 +597,20 @@ class hm_ref_gate;
       taken = state == TAKE_YES || (state == TAKE_OPEN && t_before >= take_time(g));
       step_open_q[g] = state == TAKE_OPEN;
       save_snap(g);
+      resync_mark(g, t_before, t_local_after, round_ns);
       step_gate(g, t_local_after, taken);
     end
     t_now_q = t_local_after;
+  endfunction
+
+  // Keeps the schedule in force for the round in which the re-sync visit
+  // can come. A second re-sync inside that round adds its own.
+  protected function void resync_mark(int unsigned g, longint unsigned t_now,
+                                      longint unsigned t_from, longint unsigned span);
+    if (t_now >= resync_by_q[g]) prior_q[g].delete();
+    prior_q[g].push_back(copy_sched(sched[g]));
+    resync_at_q[g] = t_from;
+    resync_by_q[g] = t_from + span + TAKE_EDGE;
   endfunction
 
   protected function void save_snap(int unsigned g);
@@ -664,9 +715,13 @@ class hm_ref_gate;
   // An engine state row or window row that cannot be corrected restarts the
   // gate at the visit that finds it, as a step to t_visit would. When the
   // state row was lost (lost set), a change already taken completes at once.
+  // Frames stay open for two rounds, because the rewrite of the window can
+  // wait a round for a visit that serves a command and callers give the
+  // time the error was planted or seen, up to a round before the visit.
   function void restart(int unsigned g, longint unsigned t_visit, bit lost);
     bit taken;
     taken = pending_q[g] && take_state(g, t_visit) != TAKE_NO;
+    resync_mark(g, t_visit, t_visit, 2 * round_ns);
     if (taken && lost) begin
       complete(g, t_visit);
       taken = 1'b0;
@@ -772,6 +827,77 @@ class hm_ref_gate;
 
     if (p.limited) ep.octets[p.run_start] = count + length;
     pass = 1'b1;
+  endfunction
+
+  static function bit same_state(bit open, bit ipv_valid, logic [2:0] ipv, hm_ref_gate_point_t p);
+    return open == p.open && ipv_valid == p.ipv_valid && (!ipv_valid || ipv == p.ipv);
+  endfunction
+
+  // Whether every state that schedule s can show is that of p, with no
+  // octet maximum
+  protected function bit shows_only(int unsigned g, hm_ref_gate_sched s, hm_ref_gate_point_t p);
+    gate_cfg_t hold;
+    if (p.limited) return 1'b0;
+    foreach (s.epochs[i]) begin
+      hm_ref_gate_epoch ep;
+      ep = s.epochs[i];
+      if (!ep.run || !ep.cfg.enable || run_len(ep) == 0) begin
+        hold = ep.run && ep.cfg.enable ? ep.cfg : hold_cfg(g, ep);
+        if (!same_state(hold.admin_state, hold.admin_ipv_valid, hold.admin_ipv, p)) return 1'b0;
+      end else begin
+        for (int unsigned k = 0; k < run_len(ep); k++) begin
+          if (ep.list[k].octet_max != 0) return 1'b0;
+          if (!same_state(ep.list[k].state, ep.list[k].ipv_valid, ep.list[k].ipv, p)) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A frame of the top level, decided with local time t_local. Before the
+  // re-sync visit has surely come the gate may still run a prior schedule,
+  // and the frame's outcome is then open unless that schedule can only show
+  // the same state. The model gives the outcome after the visit and counts
+  // the open frames.
+  function void decide_at(int unsigned g, longint unsigned t, longint unsigned t_local,
+                          int unsigned length, output bit pass, output reason_e reason,
+                          output bit ipv_valid, output logic [2:0] ipv, output bit latch_set);
+    hm_ref_gate_point_t p;
+    hm_ref_gate_point_t was;
+    hm_ref_gate_epoch ep;
+    hm_ref_gate_sched prior;
+    bit open;
+
+    p = point(g, t);
+    if (t_local < resync_by_q[g]) begin
+      open = 1'b0;
+      for (int k = 0; k < prior_q[g].size(); k++) begin
+        if (!shows_only(g, prior_q[g][k], p)) open = 1'b1;
+      end
+      if (open) open_decisions++;
+    end else if (resync_at_q[g] != NEVER) begin
+      ep = sched[g].epochs[epoch_index(g, t)];
+      prior = prior_q[g][0];
+      if (t < resync_at_q[g] && !(ep.run && ep.cfg.enable)) begin
+        held_before_q[g]++;
+        // Times before the prior schedule's first epoch are not known to it
+        if (t >= prior.epochs[0].start) begin
+          was = point_in(g, prior, t);
+          if (!same_state(was.open, was.ipv_valid, was.ipv, p)) held_changed_q[g]++;
+        end
+      end
+      if (t >= resync_at_q[g] && p.entry >= 0) listed_after_q[g]++;
+    end
+    if (t + WINDOW_NS < t_local + REACH_NS) aged_q[g]++;
+    decide(g, t, length, pass, reason, ipv_valid, ipv, latch_set);
+  endfunction
+
+  function longint unsigned resync_at(int unsigned g);
+    return resync_at_q[g];
+  endfunction
+
+  function longint unsigned resync_by(int unsigned g);
+    return resync_by_q[g];
   endfunction
 
   function void clear_latches(int unsigned g);

@@ -338,8 +338,8 @@ class hm_ref_psfp;
     // Gate at the frame's time, or at the local time when out of range
     gate_pass = 1;
     if (filter_pass && fcfg.gate_valid) begin
-      gate.decide(fcfg.gate_id, range_ok ? t : t_local, d.length, gate_pass, gate_reason, ipv_valid,
-                  ipv, latch_set);
+      gate.decide_at(fcfg.gate_id, range_ok ? t : t_local, t_local, d.length, gate_pass,
+                     gate_reason, ipv_valid, ipv, latch_set);
       if (latch_set) int_status[IRQ_GATE_LATCH] = 1;
       if (!gate_pass) reason = gate_reason;
       else if (ipv_valid) res.ipv = ipv;

@@ -886,6 +886,7 @@ module tb_top;
     tb_frame_t       frame;
     tb_expect_t      entry;
     longint unsigned t_local;
+    int unsigned     open_before;
 
     if (|desc_ready && !init_seen) begin
       init_seen = 1;
@@ -939,7 +940,21 @@ module tb_top;
                 longint'(t_local) - longint'(frame.ts)
                 ));
         end
-        entry.res = model.descriptor(disp_port, frame.desc, t_local, seq_tick);
+        open_before = model.gate.open_decisions;
+        entry.res   = model.descriptor(disp_port, frame.desc, t_local, seq_tick);
+
+        // The result of such a frame is not fixed, so no test may send one
+        if (model.gate.open_decisions != open_before) begin
+          fail($sformatf(
+               {
+                 "port %0d: frame stamped %0d decided at local time %0d, ",
+                 "before its gate surely re-synchronized"
+               },
+               disp_port,
+               frame.ts,
+               t_local
+               ));
+        end
         seq_dispatch_seen(entry.res);
         order_desc(disp_port, frame.desc, t_local, seq_tick, entry.res);
         entry.disp_cycle = cycle;
