@@ -28,6 +28,9 @@ task automatic order_test(string name);
     `ifdef TB_TEST_gate_step_rewind
     "gate_step_rewind":      fork test_gate_step_rewind(); join
     `endif
+    `ifdef TB_TEST_gate_step_hold
+    "gate_step_hold":        fork test_gate_step_hold(); join
+    `endif
     `ifdef TB_TEST_sid_placement_quarter
     "sid_placement_quarter": fork test_sid_placement(4); join
     `endif
