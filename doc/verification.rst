@@ -135,6 +135,9 @@ Checks
    * - Dispatch at most 4.4 us after the timestamp (ports keeping line rate,
        no step in between)
      - monitor, every test
+   * - No frame reaches a gate before the visit that re-synchronizes it
+       after a step or restart, unless the outcome is the same either way
+     - scoreboard, every test
    * - Ready never low after initialization for a port keeping its line rate
      - monitor, every test
    * - Green octets in any window of effective meter time within
@@ -1014,6 +1017,18 @@ a step inside that round has two correct outcomes. The model answers
   (no pending change after a forward step, or the old ``ConfigChangeTime``
   after a backward one, means taken).
 
+A step or a restart replaces the whole schedule of a gate. The hold of the
+admin state covers every time before the first boundary of the resumed
+list, so a frame decided after the re-sync visit sees it also when it is
+stamped before the step. The visit can come anywhere in the round after the
+step (two rounds after a restart), and until then the gate may still run its
+prior schedule. The model keeps that schedule for the round, and a frame of
+the top level decided in it is open unless every state the prior schedule
+can show is the one the model gives. The top-level testbench fails on an
+open frame, because its result is not fixed. Before a step the testbench
+brings the model to the local time of the cycle before, which decides the
+takes.
+
 Testbenches
 ~~~~~~~~~~~
 
@@ -1515,6 +1530,15 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
    * - ``gate_step_rewind``
      - A backward step after a change was taken and before its change time
      - Gate states at the probes against the model
+   * - ``gate_step_hold``
+     - Steps of +856 us, -856 us, -1 s and +1 s over gates holding closed
+       and open, one with a change taken and one with a change pending.
+       Frames stamped from almost 6 us before each step to 2.4 us after it
+       are sent once the re-sync round is over, others probe the first
+       boundaries after the hold
+     - Every result against the model. Each gate must have frames stamped
+       before each step that saw the hold and frames after it that saw its
+       list, and the status after each step
    * - ``sid_placement_quarter``, ``sid_placement_half``
      - 4,096 identities with one in four and one in two IPv6, placed as a
        driver would (a free row, else a breadth-first search over move
