@@ -445,6 +445,7 @@ module tb_top;
   logic                            rst_int_prev;
   int unsigned                     rst_fill;
   logic            [         63:0] ptp_local;
+  logic            [         63:0] ptp_local_last;  // of the cycle before
   logic                            ptp_step_local;
   longint unsigned                 ptp_history       [8];
   bit                              rst_int_last;
@@ -662,6 +663,7 @@ module tb_top;
     rst_pipe <= {rst_pipe[2:0], rst_n};
     if (rst_fill < 4) rst_fill <= rst_fill + 1;
     ptp_local <= hm_ref_psfp::linearize(ptp_sec, ptp_ns);
+    ptp_local_last <= ptp_local;
     ptp_step_local <= ptp_step;
   end
   assign rst_int = rst_pipe[2];
@@ -886,6 +888,7 @@ module tb_top;
     tb_frame_t       frame;
     tb_expect_t      entry;
     longint unsigned t_local;
+    int unsigned     open_before;
 
     if (|desc_ready && !init_seen) begin
       init_seen = 1;
@@ -904,12 +907,14 @@ module tb_top;
     ats_time_begin();
 
     // A step acts one cycle after its strobe, and a descriptor dispatched in
-    // that cycle already sees the new local time.
+    // that cycle already sees the new local time. The gates first catch up
+    // with the local time of the cycle before, which decides the takes.
     if (ptp_step_local) begin
       env_strobe();
+      model.gate.advance(ptp_local_last);
       model.gate.step(ptp_now());
       ats_ptp_step();
-      order_step(ptp_now());
+      order_step(ptp_local_last, ptp_now());
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int i = 0; i < accepted[p].size(); i++) accepted[p][i].check_bound = 0;
       end
@@ -937,7 +942,21 @@ module tb_top;
                 longint'(t_local) - longint'(frame.ts)
                 ));
         end
-        entry.res = model.descriptor(disp_port, frame.desc, t_local, seq_tick);
+        open_before = model.gate.open_decisions;
+        entry.res   = model.descriptor(disp_port, frame.desc, t_local, seq_tick);
+
+        // The result of such a frame is not fixed, so no test may send one
+        if (model.gate.open_decisions != open_before) begin
+          fail($sformatf(
+               {
+                 "port %0d: frame stamped %0d decided at local time %0d, ",
+                 "before its gate surely re-synchronized"
+               },
+               disp_port,
+               frame.ts,
+               t_local
+               ));
+        end
         seq_dispatch_seen(entry.res);
         order_desc(disp_port, frame.desc, t_local, seq_tick, entry.res);
         entry.disp_cycle = cycle;
@@ -1106,6 +1125,7 @@ module tb_top;
   `include "tb_top_scrub_stuck.svh"
   `include "tb_top_order_tests.svh"
   `include "tb_top_gate_ecc.svh"
+  `include "tb_top_gate_hold.svh"
   `include "tb_top_ecc_count.svh"
   `include "tb_top_ecc_log.svh"
   `include "tb_top_seqrec_tests.svh"
@@ -1184,6 +1204,7 @@ module tb_top;
     rst_fill = 0;
     rst_int_last = 1;
     ptp_local = '0;
+    ptp_local_last = '0;
     ptp_step_local = 0;
     foreach (ptp_history[i]) ptp_history[i] = 0;
     resets_seen = 0;
