@@ -605,7 +605,9 @@ timestamped exactly at it sees the new one. This holds for every ``t`` from
 14 cycles) up to ``T_local + 2^10``, which covers every frame within the 4.4 us
 bound above. An older frame gets the state in force just before the oldest
 boundary that the gate still holds, which can differ from the state at ``t``,
-and no octet maximum is applied to it.
+and no octet maximum is applied to it. After a PTP step or a restart the
+hold of the re-synchronized gate replaces the earlier schedule for frames
+decided from its re-sync visit on (see PTP step).
 
 Config change
 ~~~~~~~~~~~~~
@@ -693,9 +695,11 @@ when that comes first. A gate that never had an operational configuration
 holds its admin state and IPV through a step, and ``oper_valid`` stays clear
 until its first change completes.
 
-A frame decided after the re-sync visit and timestamped before the end of the
-hold sees the hold state, also when it is timestamped before the step. A frame
-decided before that visit is still resolved against the boundaries that the
+The re-sync visit rewrites every window slot of the gate, and every octet
+count of the gate starts from zero. A frame decided after the re-sync visit
+and timestamped before the end of the hold sees the hold state, also when it
+is timestamped before the step, so it can set the invalid-receive latch. A
+frame decided before that visit is still resolved against the boundaries that the
 gate held before the step. It sees the state after the latest of them at or
 before its timestamp, or the state before the oldest one.
 

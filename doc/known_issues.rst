@@ -201,6 +201,13 @@ Verification
   ``ECC_LAST`` or the write-back of corrected ATS configuration rows, so the
   single-bit cases of ``tb_top.ats_ecc`` check a range of counts, and the
   exact counts rest on ``tb_hm_ats``.
+- The gate model resumes a schedule on a grid point before
+  ``OperBaseTime`` when a backward step puts that base ahead of the local
+  time, where the specification holds until ``OperBaseTime``. It also
+  completes a taken change only when the step jumps past its time, so it
+  differs from the design for a backward step that lands less than one
+  round before that time (see Design). The step tests keep their base
+  times two seconds back and their changes out of that round.
 - ATS range errors for a scheduler or group index beyond the tables cannot
   be reached at the default sizes, where every index of the field exists.
   They are checked by ``tb_hm_ats`` at its reduced sizes only.
@@ -291,6 +298,15 @@ Design
   visit (at the default size) can leave a frame timestamped 600 to 1,024 ns
   ahead of the local time without the boundary after it for up to one round,
   because the engine appends one boundary per visit.
+- A frame that reads the window of its gate in the few cycles before the
+  rewrite of a step or restart re-sync, and is decided after it, keeps the
+  state it read but takes its octet count as zero, and writes its count into
+  the rewritten row. Such a frame can pass where the count of its run would
+  have dropped it with ``REASON_OCTETS``, and when the rewrite appends a
+  rewound change its octets can count against the first run of the new
+  list. The specification does not say which frames near the re-sync visit
+  count as decided after it, and no test reaches these frames, because the
+  model leaves every frame decided in the round after a step open.
 - A bad octet count read by a frame and by a scrub op within three cycles is
   reported twice.
 - A bad admin configuration half drops the frames of its gate even while the
