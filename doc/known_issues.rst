@@ -206,8 +206,8 @@ Verification
   time, where the specification holds until ``OperBaseTime``. It also
   completes a taken change only when the step jumps past its time, so it
   differs from the design for a backward step that lands less than one
-  round before that time (see Design). The step tests keep their base
-  times two seconds back and their changes out of that round.
+  round before that time (see Design). ``tb_hm_gate.step_stale`` keeps
+  its base times two seconds back for this reason.
 - ATS range errors for a scheduler or group index beyond the tables cannot
   be reached at the default sizes, where every index of the field exists.
   They are checked by ``tb_hm_ats`` at its reduced sizes only.
