@@ -1101,6 +1101,7 @@ module tb_top;
   `include "tb_top_env.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_follow.svh"
+  `include "tb_top_follow_direct.svh"
   `include "tb_top_reset.svh"
   `include "tb_top_scrub.svh"
   `include "tb_top_scrub_stuck.svh"

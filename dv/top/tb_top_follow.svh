@@ -87,6 +87,8 @@ function automatic int unsigned follow_row_bits(table_e tbl);
     TBL_SID_CAM: return $bits(sid_cam_row_t);
     TBL_FILTER_IDX: return $bits(filter_idx_t);
     TBL_FILTER: return $bits(filter_cfg_t);
+    TBL_GATE_ADMIN: return $bits(gate_entry_t);
+    TBL_GATE_CFG: return $bits(gate_cfg_t);
     default: return 0;
   endcase
 endfunction

@@ -18,6 +18,7 @@
 `define TB_TEST_cmd_errors
 `define TB_TEST_cmd_follow
 `define TB_TEST_cmd_follow_idle
+`define TB_TEST_cmd_follow_direct
 `define TB_TEST_reset_traffic
 `define TB_TEST_meter_cases
 `define TB_TEST_ptp_step
@@ -146,6 +147,9 @@ task automatic run_test(string name);
     `endif
     `ifdef TB_TEST_cmd_follow_idle
     "cmd_follow_idle":            fork test_cmd_follow(1); join
+    `endif
+    `ifdef TB_TEST_cmd_follow_direct
+    "cmd_follow_direct":          fork test_cmd_follow_direct(); join
     `endif
     `ifdef TB_TEST_reset_traffic
     "reset_traffic":              fork test_reset_traffic(); join
