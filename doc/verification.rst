@@ -1528,6 +1528,19 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
    * - ``cmd_follow_idle``
      - The same chains with the ports quiet, each after a burst of frames
      - The same
+   * - ``cmd_follow_direct``
+     - Each first command of ``cmd_follow`` (both clears on a set latch)
+       followed at once by a direct gate command (``TBL_GATE_ST`` read of a
+       gate with its invalid-receive or octets-exceeded latch set,
+       ``TBL_GATE_CFG`` read, write, change and cancel, ``TBL_GATE_ADMIN``
+       write), then by a counter command, under the traffic of
+       ``cmd_follow``. The gates and filters that the direct commands name
+       hold latches that no command clears
+     - Errors, every word read and ``DATA`` after each command against the
+       model, the rows of both commands and the latches read back, one
+       response each as in ``cmd_follow``. Fails unless every pair of first
+       and direct command had a direct command start within ``L`` cycles
+       of the first command's dispatch
    * - ``sweep_ptp_steps``
      - A third build with ``SWEEP_PERIOD = 8``, six PTP steps of 1 to 5 s
        forward and back on 48 meters with rates down to 1 Mb/s
