@@ -534,3 +534,96 @@ were changed for each.
        meters.
      - ``tb_top.env_ecc`` (a double-bit error in the envelope row of a
        disabled group, whose meters go on metering as before)
+
+Review of the command drain and the step rewrite
+------------------------------------------------
+
+Two changes to the plan were read the same way before their RTL. In the
+first, a pipeline command waits until the op of the pipeline command before
+it has passed ``hm_stats``, so that no unit decodes an op against a later
+command. In the second, the re-sync visit after a PTP step rewrites every
+window slot of the gate with the hold, as a restart does. The reads of
+command fields by each unit, a reset during the drain, the waits of
+``ATS_INC`` and ``ATS_TIME_HI``, initialization, the line rate with the host
+writing at full rate, a pending change recomputed by a step, two steps in one
+engine round and a taken change followed by a forward step all held. The
+cases below were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A SID way write, answered at stage 8, and a direct ``TBL_GATE_ST``
+       read issued at once during the drain: the write's op reaches the
+       gate's clear stage with the read's table and index on the command
+       bus, and a clear decoded from the table alone would clear that gate's
+       latches and answer the read early.
+     - minor
+     - The only gate-table decode in the pipeline takes the op and the table
+       (a clear of ``TBL_GATE_ST``, itself a pipeline command). A top-level
+       assertion allows only a direct gate command to replace the command of
+       a pipeline op in flight.
+     - ``tb_top.cmd_follow_direct``
+   * - With pipeline ops at least ``L + 2`` cycles apart the host gets about
+       2.3 M pipeline commands per second, below the 6 M per second that the
+       calendar paragraph gave.
+     - minor
+     - The specification gives the host's slot service in the calendar
+       paragraph and the spacing under Table commands.
+     - the spacing check of every top-level test, ``tb_top.line_rate``
+       (host commands counted)
+   * - A forward step of 2 us, and a frame stamped 1 us before it, in range,
+       decided after the re-sync visit: it sees the hold and can set the
+       invalid-receive latch, where the schedule before the step was open.
+     - minor
+     - Kept. A step takes the restart's rule, so a frame decided from the
+       re-sync visit on and stamped before the end of the hold sees the
+       hold, also when stamped before the step. Stream gates, Operation and
+       PTP step say so.
+     - ``tb_top.gate_step_hold``
+   * - A host that sends a direct command to a gate in every engine round,
+       and a step: a rewrite that waits for a visit serving no command never
+       comes, and the old window stays in force.
+     - serious
+     - The re-sync visit writes the rewrite itself, also when it serves a
+       command. A step that overtakes the visit leaves the rewrite pending
+       for its own re-sync visit.
+     - BUSY_TEST
+   * - A change taken with ``ConfigChangeTime`` 1 us ahead and a backward
+       step of 0.3 us: the re-sync visit rewinds the change and its rewrite
+       erases the change boundary, and the next visit comes after
+       ``ConfigChangeTime``, so frames stamped after it see the hold where
+       the new list should run.
+     - serious
+     - The hold ends at a rewound change at or before the step reference
+       without waiting for the divider, and when that change lies within
+       reach the re-sync visit appends its boundary as the rewrite, with
+       the hold before it. A step that lands less than one round before
+       ``ConfigChangeTime`` still completes the change at the re-sync visit
+       (known issues).
+     - ``tb_hm_gate.step_back_near``, ``tb_hm_gate.step_stale``
+   * - A frame in flight at the rewrite: it read the window before it and
+       is decided after it, when every octet count of the gate starts from
+       zero, so it passes where its run's count would drop it.
+     - serious
+     - Not mended. Listed in the known issues.
+     - none
+   * - A window error found while the rewrite of a step is pending: the
+       restart would be skipped and the gate would hold only to the step's
+       first boundary.
+     - minor
+     - The step's re-sync visit writes the pending rewrite in its own visit,
+       so no rewrite stays pending past it.
+     - none, no test finds a window error while a rewrite is pending
+   * - A corrected window slot held by the scrubber, or read by it just
+       before the rewrite, is written back after it and brings an old slot
+       back.
+     - serious
+     - The rewrite drops the held slot and refuses the captures of the three
+       cycles before it. An assertion checks every write-back against a
+       copy of the slots.
+     - ``tb_hm_gate.scrub_flush``
