@@ -127,7 +127,7 @@ versions, are listed in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,896 descriptors with 3,311 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,896 descriptors with 2,504 host commands, 0 lost; with every frame on an ATS scheduler, 71.42 Mpps over 75,896 descriptors with 2,495 host commands, 0 lost; with every frame on an envelope member, 71.42 Mpps over 75,996 descriptors with 1,858 host commands, 0 lost | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`, `tb_top.line_rate_ats`, `tb_top.line_rate_env`) |
+| Sustained descriptor rate, minimum-size frames on all ports, host writing at full rate | 71.4 Mpps, none lost | 71.42 Mpps over 75,904 descriptors with 2,867 host commands, 0 lost, ready never low; with every frame on a recovery function, 71.42 Mpps over 75,904 descriptors with 2,230 host commands, 0 lost; with every frame on an ATS scheduler, 71.42 Mpps over 75,904 descriptors with 2,294 host commands, 0 lost; with every frame on an envelope member, 71.42 Mpps over 75,996 descriptors with 1,858 host commands, 0 lost; pipeline commands at least L + 2 cycles apart | `make test` (`tb_top.line_rate`, `tb_top.line_rate_seq`, `tb_top.line_rate_ats`, `tb_top.line_rate_env`) |
 | Latency from dispatch | at most 40 cycles, no variation | 39 cycles in every test, min = max, also asserted in the RTL | `make test` (every `tb_top` test) |
 | Sequence recovery results and counters against the model | 0 mismatches | 0 mismatches over two and three paths with loss, reordering within the history, rogue numbers, the wrap from 65535 to 0, history length changes, match recovery, TakeNoSequence, timeouts one tick before and at their tick, latent error points with the sweep shifted, commands under traffic and errors in every recovery table | `make test` (`tb_top.seq_*`, `tb_hm_seqrec.*`) |
 | ATS results, eligibility times, counters and state against the model | 0 mismatches | 0 mismatches with frames back to back on one scheduler and on the schedulers of one group from two ports, frames at BucketFullTime and 1 unit before it, E at a + MaxResidenceTime and 1 unit past it, rates of 1 kb/s and 40 Gb/s, bursts up to 2^24 octets, frames longer than the burst, rewrites and resets in flight, the ATS time across its wrap, PTP steps of +7 us, -5 us and ±2 s, single and double bit errors in every ATS table, and ATS with recovery; the model's own checks (octets of every window within max(CBS, longest frame) plus rate times window, order within a group, the residence bound, the rounding) found no violation over 49,288 eligibility times in `line_rate_ats` | `make test` (`tb_top.ats_*`, `tb_top.line_rate_ats`, `tb_hm_ats.*`) |
