@@ -2513,7 +2513,7 @@ The order proof runs on ``hm_psfp`` itself at reduced sizes, with the unit
 results (the recovery outcome among them), commands, port configuration,
 requests and ingress times cut free. The recovery unit and the merge stage
 of ``hm_action`` stay in the pipeline. It checks that the op kind and port
-or index leave exactly 32 cycles after dispatch, with the result port, and
+or index leave exactly ``L`` (39) cycles after dispatch, with the result port, and
 that the op is unchanged from stage 2. With the ingress proof of one op per
 cycle this gives "once, in dispatch order". Its base case reaches no op at
 the end of the pipeline, so a fault there ends as UNKNOWN rather than as a
@@ -2618,8 +2618,8 @@ tests were built in groups of at most 15. The task now waits with
 ``while (host_served <= ticket) @(host_served)``, one trigger for every copy.
 The verilation of the coverage build of ``tb_top`` with the 80 tests of the
 CI run under Run time took 52 s of CPU and 1.0 GB (``make coverage``),
-against 30 s and 0.4 GB for ``basic`` alone. The list now holds 92 tests, and
-that build has not been timed with them. Every build compiles the C++ of the
+against 30 s and 0.4 GB for ``basic`` alone. The list now holds 100 runs of 96
+tests, and that build has not been timed with them. Every build compiles the C++ of the
 three instances of the design again, so one build of all tests replaced
 five.
 
