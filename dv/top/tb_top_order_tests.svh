@@ -31,6 +31,9 @@ task automatic order_test(string name);
     `ifdef TB_TEST_gate_step_hold
     "gate_step_hold":        fork test_gate_step_hold(); join
     `endif
+    `ifdef TB_TEST_gate_step_busy
+    "gate_step_busy":        fork test_gate_step_busy(); join
+    `endif
     `ifdef TB_TEST_sid_placement_quarter
     "sid_placement_quarter": fork test_sid_placement(4); join
     `endif
