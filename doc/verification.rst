@@ -1560,6 +1560,14 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - Every result against the model. Each gate must have frames stamped
        before each step that saw the hold and frames after it that saw its
        list, and the status after each step
+   * - ``gate_step_busy``
+     - The steps of ``gate_step_hold``, twice, while the host keeps a gate
+       holding closed and one with a taken change busy with direct commands
+       back to back. Each step follows a completion, so the next command
+       reaches the gate before its re-sync visit
+     - The same, every command and status read, and ``IRQ_GATE_CHANGE``
+       within ``GATES + 16`` cycles of a forward step. Fails unless a chosen
+       command took effect within ``GATES + 16`` cycles after each strobe
    * - ``sid_placement_quarter``, ``sid_placement_half``
      - 4,096 identities with one in four and one in two IPv6, placed as a
        driver would (a free row, else a breadth-first search over move
