@@ -592,7 +592,7 @@ cases below were shown.
      - The re-sync visit writes the rewrite itself, also when it serves a
        command. A step that overtakes the visit leaves the rewrite pending
        for its own re-sync visit.
-     - BUSY_TEST
+     - ``tb_top.gate_step_busy``
    * - A change taken with ``ConfigChangeTime`` 1 us ahead and a backward
        step of 0.3 us: the re-sync visit rewinds the change and its rewrite
        erases the change boundary, and the next visit comes after

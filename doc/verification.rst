@@ -1316,7 +1316,8 @@ The tests stay clear of the following windows, or accept either outcome.
   to one round after ``ConfigChangeTime``. A ``CMD_CHANGE`` in that round or
   while the copy-back runs may be refused with ``CERR_PENDING``.
 - After a backward step a taken change keeps its time, and the new list runs
-  from ``ConfigChangeTime`` once the local time reaches it. No test steps
+  from ``ConfigChangeTime`` once the local time reaches it.
+  ``gate_step_rewind``, ``gate_step_hold`` and ``gate_step_busy`` step
   backward while a change is taken.
 - Admin configuration writes are not ordered with descriptors. A frame that
   sees the admin state and is stamped less than 6 us after such a write is
@@ -2626,7 +2627,7 @@ tests were built in groups of at most 15. The task now waits with
 ``while (host_served <= ticket) @(host_served)``, one trigger for every copy.
 The verilation of the coverage build of ``tb_top`` with the 80 tests of the
 CI run under Run time took 52 s of CPU and 1.0 GB (``make coverage``),
-against 30 s and 0.4 GB for ``basic`` alone. The list now holds 100 runs of 96
+against 30 s and 0.4 GB for ``basic`` alone. The list now holds 101 runs of 97
 tests, and that build has not been timed with them. Every build compiles the C++ of the
 three instances of the design again, so one build of all tests replaced
 five.
