@@ -178,6 +178,9 @@ task automatic follow_chain(cmd_t chain[$], output bit issued_near[$]);
   longint unsigned              base;
   bit                           dispatch_lost;
 
+  // The monitor may log the response of the read before the chain after
+  // this process resumes, so the log starts one cycle later.
+  @(posedge clk);
   issued_near.delete();
   bus_r_log.delete();
   bus_b_log.delete();
