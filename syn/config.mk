@@ -38,7 +38,10 @@ export TNS_END_PERCENT = 100
 # their number. The gate block decodes its engine state row far from the
 # state macros, and those wires fit the clock only on the smaller die of 40%.
 # The meter's outputs leave from registers that also sit near its macros,
-# and the wires to the die edge are shorter on the die of 60%.
+# and the wires to the die edge are shorter on the die of 60%. The gate
+# block places its cells at 0.50, because at 0.60 the read and forward
+# registers of its state row crowded a narrow channel between two state
+# macros, which the router could not clear.
 CORE_UTIL_hm_sweep = 4
 CORE_UTIL_hm_csr = 9
 CORE_UTIL_hm_ingress = 60
@@ -48,6 +51,7 @@ CORE_UTIL_hm_psfp = 40
 BLOCK_MACROS := $(shell grep -l -m1 'RM_IHPSG13_' $(BLOCK_NETLIST) 2>/dev/null)
 export CORE_UTILIZATION = $(or $(CORE_UTIL_$(BLOCK)),$(if $(BLOCK_MACROS),30,40))
 PLACE_DENSITY_hm_ingress = 0.70
+PLACE_DENSITY_hm_gate = 0.50
 export PLACE_DENSITY = $(or $(PLACE_DENSITY_$(BLOCK)),0.60)
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(SYN_DIR)pdn.tcl
