@@ -2846,6 +2846,13 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 5,951 s
      - exit 0, ``375 passed, 0 failed``, every formal task passed, mutants
        58 caught, 4 proved, 2 waived, 5 listed survivors
+   * - the tree with the command drain and the step rewrite (``34bb2af``),
+       pinned to six cores (``taskset -c 2-7``) beside two layouts and a
+       stopped two-core run (load average about 11)
+     - 33.4 min
+     - 10,297 s
+     - exit 0, ``388 passed, 0 failed``, every formal task passed, mutants
+       58 caught, 4 proved, 2 waived, 5 listed survivors
 
 The runs of the last three rows kept both cores busy, and no process of them
 held more than 2.5 GB. The CPU time of the run of ``893cb03`` went to the
