@@ -55,25 +55,7 @@ int unsigned busy_changed_total[BUSY_COUNT];
 // take comes at least 40 us ahead of the change time, which leaves room
 // for the commands before the step
 task automatic busy_admin(int unsigned g, bit open, int ipv, bit entry_open[3], int entry_ipv[3]);
-  gate_cfg_t       cfg;
-  gate_entry_t     entry;
-  longint unsigned sum;
-  sum = 0;
-  for (int i = 0; i < 3; i++) begin
-    entry = gate_entry(entry_open[i], entry_ipv[i], $urandom_range(20_000, 40_000), 0);
-    sum += entry.interval;
-    gate_entry_write(g, i, entry);
-  end
-  cfg = '0;
-  cfg.enable = 1;
-  cfg.admin_state = open;
-  cfg.admin_ipv_valid = ipv >= 0;
-  cfg.admin_ipv = ipv >= 0 ? 3'(ipv) : '0;
-  cfg.list_len = 3;
-  cfg.cycle_time = $urandom_range(sum > 100_000 ? sum : 100_000, 130_000);
-  cfg.base_time = ptp_now() + (1 << GATE_REF_ALLOW_LOG2) + HOLD_CHANGE_LEAD;
-  cfg.base_time -= hm_ref_gate::ceil_steps(HOLD_PAST, cfg.cycle_time) * cfg.cycle_time;
-  gate_cfg_write(g, cfg);
+  hold_admin(g, open, ipv, entry_open, entry_ipv, 20_000, 40_000, 100_000, 130_000);
 endtask
 
 function automatic gate_cfg_t busy_random_cfg();

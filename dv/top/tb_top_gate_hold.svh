@@ -32,13 +32,15 @@ int unsigned hold_changed_total;
 // HOLD_CHANGE_LEAD after the reference of a change issued right after the
 // write, and lies far enough back that the first boundary after a step of
 // 1 s back still comes after it.
-task automatic hold_admin(int unsigned g, bit open, int ipv, bit entry_open[3], int entry_ipv[3]);
+task automatic hold_admin(int unsigned g, bit open, int ipv, bit entry_open[3], int entry_ipv[3],
+                          int unsigned interval_min = 2_000, int unsigned interval_max = 6_000,
+                          int unsigned cycle_min = 16_000, int unsigned cycle_max = 21_000);
   gate_cfg_t       cfg;
   gate_entry_t     entry;
   longint unsigned sum;
   sum = 0;
   for (int i = 0; i < 3; i++) begin
-    entry = gate_entry(entry_open[i], entry_ipv[i], $urandom_range(2_000, 6_000), 0);
+    entry = gate_entry(entry_open[i], entry_ipv[i], $urandom_range(interval_min, interval_max), 0);
     sum += entry.interval;
     gate_entry_write(g, i, entry);
   end
@@ -48,7 +50,7 @@ task automatic hold_admin(int unsigned g, bit open, int ipv, bit entry_open[3], 
   cfg.admin_ipv_valid = ipv >= 0;
   cfg.admin_ipv = ipv >= 0 ? 3'(ipv) : '0;
   cfg.list_len = 3;
-  cfg.cycle_time = $urandom_range(sum > 16_000 ? sum : 16_000, 21_000);
+  cfg.cycle_time = $urandom_range(sum > cycle_min ? sum : cycle_min, cycle_max);
   cfg.base_time = ptp_now() + (1 << GATE_REF_ALLOW_LOG2) + HOLD_CHANGE_LEAD;
   cfg.base_time -= hm_ref_gate::ceil_steps(HOLD_PAST, cfg.cycle_time) * cfg.cycle_time;
   gate_cfg_write(g, cfg);

@@ -897,6 +897,15 @@ module tb_hm_gate;
     return base;
   endfunction
 
+  // Changes of gates first to last - 1 that the model has taken by now
+  function automatic int unsigned changes_taken(int unsigned first, int unsigned last);
+    int unsigned taken = 0;
+    for (int unsigned g = first; g < last; g++) begin
+      taken += model.take_state(g, now_ns) == hm_ref_gate::TAKE_YES;
+    end
+    return taken;
+  endfunction
+
   function automatic longint unsigned base_future(longint unsigned ahead);
     return now_ns + REF_ALLOW + accept_span + ahead;
   endfunction
@@ -1606,10 +1615,7 @@ module tb_hm_gate;
         if (model.change_time(g) > last) last = model.change_time(g);
       end
       run_until(first - 1_000, 10);
-      taken = 0;
-      for (int unsigned g = 0; g < gates; g++) begin
-        taken += model.take_state(g, now_ns) == hm_ref_gate::TAKE_YES;
-      end
+      taken = changes_taken(0, gates);
       $display("rewind round %0d: %0d of %0d changes taken at the step", round, taken, gates);
       check(taken >= gates / 2, $sformatf("only %0d changes taken before the step", taken));
       ptp_step_now(-longint'(REF_ALLOW + 100_000 + $urandom_range(50_000)));
@@ -1714,10 +1720,7 @@ module tb_hm_gate;
         if (model.pending(g) && model.change_time(g) < first) first = model.change_time(g);
       end
       run_until(first - 1_000, 10);
-      taken = 0;
-      for (int unsigned g = 4; g < 12; g++) begin
-        taken += model.take_state(g, now_ns) == hm_ref_gate::TAKE_YES;
-      end
+      taken = changes_taken(4, 12);
       $display("stale round %0d: step %0d ns, %0d of 8 changes taken", round, delta, taken);
       check(taken >= 4, $sformatf("only %0d changes taken before the step", taken));
       step_with_stale_frames(delta);
@@ -1759,10 +1762,7 @@ module tb_hm_gate;
         change(g);
       end
       run_until(base - 600, 5);
-      taken = 0;
-      for (int unsigned g = 0; g < gates; g++) begin
-        taken += model.take_state(g, now_ns) == hm_ref_gate::TAKE_YES;
-      end
+      taken = changes_taken(0, gates);
       $display("near round %0d: %0d of %0d changes taken", round, taken, gates);
       check(taken >= gates / 2, $sformatf("only %0d changes taken before the step", taken));
       step_with_stale_frames(-longint'(1_000 + round * 2_000));
