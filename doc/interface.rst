@@ -687,21 +687,33 @@ time, the local time after the step plus 2^18 ns, and then runs its list from
 entry 0. Every pending change that has not yet been taken into the schedule has
 its ``ConfigChangeTime`` recomputed from ``AdminBaseTime`` with the step
 reference time, and stays pending. A change already taken keeps its
-``ConfigChangeTime``. After a forward step that time has passed, so its
-configuration and list become operational at once, and the re-synchronization
-above then runs on the new schedule. After a backward step the change completes
-when the local time reaches its ``ConfigChangeTime``, and the hold ends there
-when that comes first. A gate that never had an operational configuration
-holds its admin state and IPV through a step, and ``oper_valid`` stays clear
-until its first change completes.
+``ConfigChangeTime``. When that time is at or before the local time after the
+step, as after a forward step past it, the change completes at once: its
+configuration and list become operational, and the re-synchronization above
+runs on the new schedule. When it lies after the local time after the step,
+the change completes when the local time reaches its ``ConfigChangeTime``, and
+the hold ends there when that comes first. This holds also when the re-sync
+visit comes after that time, and the change then completes in that visit. A
+gate that never had an operational configuration holds its admin state and IPV
+through a step, and ``oper_valid`` stays clear until its first change
+completes.
 
 The re-sync visit rewrites every window slot of the gate, and every octet
-count of the gate starts from zero. A frame decided after the re-sync visit
-and timestamped before the end of the hold sees the hold state, also when it
-is timestamped before the step, so it can set the invalid-receive latch. A
-frame decided before that visit is still resolved against the boundaries that the
-gate held before the step. It sees the state after the latest of them at or
-before its timestamp, or the state before the oldest one.
+count of the gate starts from zero. Every frame of the gate is decided either
+entirely before that visit or entirely after it. A frame decided after the
+re-sync visit and timestamped before the end of the hold sees the hold state,
+also when it is timestamped before the step, so it can set the invalid-receive
+latch. A frame decided before that visit is still resolved against the
+boundaries that the gate held before the step, and its octets count against
+the run of the old schedule that it falls in. It sees the state after the
+latest of those boundaries at or before its timestamp, or the state before the
+oldest one.
+
+The visit rewrites the row in one cycle ``w``. With ``i_ptp_step`` high in
+cycle ``n``, ``w`` lies from ``n + 10`` to ``n + max(GATES, 16) + 9``. A
+frame dispatched in cycle ``w - 16`` or later is decided after the re-sync
+visit, and an earlier one before it, so the frames of one gate change over
+once in dispatch order.
 
 Octet maximum and latches
 ~~~~~~~~~~~~~~~~~~~~~~~~~
