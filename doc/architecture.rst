@@ -1296,7 +1296,8 @@ reads the window.
    * - ``w1``, ``w2``, ``w3``
      - Times of the last three appended boundaries
    * - ``copying``, ``copy_idx``, ``copy_full``, ``copy_buf``
-     - Copy-back position and the entry in transit
+     - Copy-back position and the entry in transit. While a change is
+       pending, ``copy_buf`` holds entry 0 of its list from the first take
    * - ``copy_yielded``
      - The copy-back left its last access to a waiting host list command
 
@@ -1530,11 +1531,12 @@ outside the gate's own visit.
 PTP step
 ~~~~~~~~
 
-``i_ptp_step`` stores the step reference (local time plus 2^18 ns), advances a
-step epoch and flags every gate. Each gate re-syncs at its next visit, also
-when that visit serves a command. A running gate queues a restart job, which
-finds the first ``OperBaseTime + N x OperCycleTime`` at or after the step
-reference, and holds until that boundary, where entry 0 starts.
+``i_ptp_step`` stores the local time after the step and the step reference
+(that time plus 2^18 ns), advances a step epoch and flags every gate. Each
+gate re-syncs at its next visit, also when that visit serves a command. A
+running gate queues a restart job, which finds the first ``OperBaseTime + N x
+OperCycleTime`` at or after the step reference, and holds until that
+boundary, where entry 0 starts.
 
 The re-sync visit appends a hold boundary at the local time and flushes the
 window with it (see Flush under Uncorrectable rows). Otherwise a frame
@@ -1548,29 +1550,53 @@ The re-sync visit treats the change by its state:
 
 - Queued, dividing or known: requeued with the step reference. A change that
   the visit's own command issued or cancelled is left alone.
-- Taken, with ConfigChangeTime reached (a forward step): the change
-  completes in this visit, and the restart job runs on the new
-  configuration.
-- Taken, with ConfigChangeTime still ahead (a backward step): the change is
-  rewound. It keeps its time and stays taken for cancels and reads, but the
-  schedule goes back to the old configuration and the old list, which is
-  still in the other bank. The cycle rule takes the change again as for a
-  known change, and it completes when the local time reaches it. A gate
-  that never had an operational configuration therefore holds its admin
-  state until then.
+- Taken, with ConfigChangeTime at or before the local time after the step
+  (a forward step past it): the change completes in this visit, and the
+  restart job runs on the new configuration.
+- Taken, with ConfigChangeTime after the local time after the step: the
+  change is rewound. It keeps its time and stays taken for cancels and
+  reads, but the schedule goes back to the old configuration and the old
+  list, which is still in the other bank. The cycle rule takes the change
+  again as for a known change, and it completes when the local time reaches
+  it. A gate that never had an operational configuration therefore holds its
+  admin state until then.
+
+The test against the local time after the step, not against the local time
+of the visit, matters for a backward step that lands less than one round
+before ConfigChangeTime. The visit then comes after that time, and the
+change must still end the hold there and not at the restart boundary. Such
+a change is marked late in the decode stage and completes at its take in
+the same visit, described next.
 
 The flush removes the boundary of a rewound change from the window, and the
-change may lie closer than one round after the re-sync visit. Two rules take
-it again in time. While the restart job is queued or dividing,
-``cycle_start`` holds the step reference, which is never after the restart
-time, so a change at or before the reference ends the hold without waiting
-for the divider, which after a step may be busy with every other gate for up
-to ``36 x GATES`` cycles. When the change ends the hold and lies within the
-2^17 ns reach, the re-sync visit appends the change boundary as its flush in
-place of the hold boundary, with the hold as the state before it. Every slot
-then gives the hold before ConfigChangeTime and entry 0 of the new list from
-there, which the next visit could not, because the local time may have
-passed ConfigChangeTime by then.
+change may lie closer than one round after the re-sync visit, or up to one
+round before it. Two rules take it again in time. While the restart job is
+queued or dividing, ``cycle_start`` holds the step reference, which is never
+after the restart time, so a change at or before the reference ends the hold
+without waiting for the divider, which after a step may be busy with every
+other gate for up to ``36 x GATES`` cycles. When the change ends the hold and
+lies within the 2^17 ns reach, the re-sync visit appends the change boundary
+as its flush in place of the hold boundary, with the hold as the state
+before it. That take writes two boundaries. Every slot but the newest holds
+ConfigChangeTime with entry 0 of the new list, which the first take of the
+change kept in ``copy_buf``, and the newest slot holds the start of entry 1,
+which the visit reads from the new bank. Entry 1 is left out when the list
+has one entry, when entry 0 or entry 1 has an interval of zero, when entry 0
+reaches the cycle end, or when the new configuration is disabled. The next
+visit goes on from entry 2.
+
+One boundary would not do. A change that lies less than one round ahead of
+the visit, or behind it, is followed by the start of entry 1 at least
+2,000 ns later, which can lie within 2^10 ns of the local time before the
+gate's next visit. With the step at most ``max(GATES, 16) - 1`` cycles
+(1,323 ns at the default size) before the visit, ConfigChangeTime lies after
+the local time of the visit less that span, so the start of entry 2 lies at
+least 2,677 ns after the local time of the visit. The frames read before the
+next visit's append reach no further than 2,274 ns after it (``T_local`` at
+most 120 cycles later, plus 2^10 ns). After a restart the change lies ahead
+of the visit, which leaves more room. From then on each visit appends one
+boundary of at least 2,000 ns in a round of 1,333 ns, so the gate regains
+the lead well before the first cycle end of the new list.
 
 Divider results carry the epoch of their job, and a result from before the
 step is dropped. A visit that was already in the pipeline when the step came
@@ -1668,7 +1694,10 @@ re-syncs the gate with the step reference at the next visit.
 Flush. The append of a visit with ``flush`` set, the hold boundary at the
 local time or the boundary of a rewound change that ends the hold, is
 written with a write mask of the whole row, and its state before the
-boundary is the hold state. Every slot then holds that boundary, and
+boundary is the hold state. The window takes two slots for it, the pushed
+slot at the ring pointer and a fill for every other slot, which are the
+same except when the take of a change also writes the start of entry 1
+into the pushed slot. Every slot then holds that boundary, and
 ``hm_gate_decide`` sets every fresh flag of the gate. The append is made in
 the re-sync visit itself, also when that visit serves a command. Only a step
 that overtakes the visit leaves ``flush`` pending, and the step's own re-sync
@@ -1750,10 +1779,11 @@ Assertions
 
 - Every running gate (operational list, enabled, not waiting for a step
   restart, next boundary within reach, with or without a pending change) has
-  a slot at or past the local time plus 2^10 ns in its window in every cycle.
-  An append in the same cycle counts. The engine drops the running flags on
-  a step, and a gate is left out for a few rounds after a flush, while it
-  catches up behind a rewound change (see Known limits).
+  every boundary up to the local time plus 2^10 ns in its window in every
+  cycle. The engine works out at each write-back, from the state written,
+  the first boundary that it has not yet appended, as the gate's next visit
+  will, and this time must lie past the local time plus 2^10 ns. An append
+  in the same cycle counts. The engine drops the running flags on a step.
 - A running gate has its next boundary ahead of the local time at every visit,
   and every appended entry or cycle boundary lies ahead of it. Visits that a
   step overtook are left out of both.
@@ -1761,6 +1791,8 @@ Assertions
   local time. The slot times are kept beside the RAM for the check, a step
   marks them all stale, because a backward step leaves old boundaries ahead,
   and the copies of one boundary that a flush writes count once.
+- A flush that takes a change does so only for a rewound change, and a late
+  change completes at that take.
 - The divider takes a job only when idle, and a result is picked only in a
   visit.
 - A scrub read of the window never meets a frame read, and no scrub op comes
@@ -1787,29 +1819,20 @@ Known limits
 - A frame older than every slot of its window, or one that reads the oldest
   slot while the engine rewrites it, is resolved with the stored state before
   the oldest slot and without an octet maximum.
-- The engine appends one boundary per visit. When several boundaries before
+- The engine appends one boundary per visit, or two when a flush takes a
+  change. When several boundaries before
   ConfigChangeTime come within reach in one visit (short intervals after a
   cut), the change is taken one or two visits after the visit that the rule
   names.
 - ``o_evt_change``, the end of pending and the copy-back follow at the first
-  visit after ConfigChangeTime, or at the re-sync visit after a forward step.
+  visit after ConfigChangeTime, or at the re-sync visit after a step that
+  landed past it or that the visit came late for. A status read served in
+  the visit of a late change still shows it pending.
 - A list that ends at an entry of zero interval before ConfigChangeTime can
   have its change taken one round later than the rule names, because the
   visit that fetches the zero entry makes no other step.
 - A frame that reaches the gate between a step and the gate's re-sync visit
   (at most one round) is still decided on the slots from before the step.
-- A backward step that lands less than one round before the time of a taken
-  change, so that the re-sync visit comes after that time, completes the
-  change in that visit as a forward step would. The gate then holds the new
-  admin state until the first boundary of the new schedule at or after the
-  step reference.
-- A rewound change that the re-sync visit appends less than about one round
-  ahead leaves the window short of the lead for a few rounds, because the
-  engine catches up by one boundary per visit. At the default size a frame
-  timestamped 600 to 1,024 ns ahead of the local time can then miss the
-  boundary after ConfigChangeTime, when that time lies less than 360 ns after
-  the re-sync visit. The reach assertion leaves a gate out for a few rounds
-  after a flush for this reason.
 - Configuration and status commands can take up to ``GATES + 10`` cycles,
   which is above 128 cycles at the default size.
 - A restart holds the gate for at least 2^18 ns, also when only one window

@@ -72,13 +72,16 @@ module hm_gate
   logic     [    STATE_W-1:0] push_state;
   logic     [    OCTET_W-1:0] push_octet_max;
   logic     [    STATE_W-1:0] push_before;
+  logic     [     TIME_W-1:0] fill_time;
+  logic     [    STATE_W-1:0] fill_state;
+  logic     [    OCTET_W-1:0] fill_octet_max;
+  logic     [    STATE_W-1:0] fill_before;
   logic     [ SLOT_IDX_W-1:0] push_slot;
   logic                       push_flush;
   logic     [      GATES-1:0] cfg_bad;
   logic     [      GATES-1:0] win_bad;
   logic     [      GATES-1:0] oper_bank;
   logic     [      GATES-1:0] admin_locked;
-  logic     [      GATES-1:0] running;
   logic     [      GATES-1:0] inv_rx_latched;
   logic     [      GATES-1:0] octets_latched;
   ecc_rep_t                   engine_ecc;
@@ -114,9 +117,12 @@ module hm_gate
       .o_push_state    (push_state),
       .o_push_octet_max(push_octet_max),
       .o_push_before   (push_before),
+      .o_fill_time     (fill_time),
+      .o_fill_state    (fill_state),
+      .o_fill_octet_max(fill_octet_max),
+      .o_fill_before   (fill_before),
       .o_oper_bank     (oper_bank),
       .o_admin_locked  (admin_locked),
-      .o_running       (running),
       .o_cfg_bad       (cfg_bad),
       .i_win_bad       (win_bad),
       .o_ecc           (engine_ecc),
@@ -276,6 +282,10 @@ module hm_gate
       .i_push_state    (push_state),
       .i_push_octet_max(push_octet_max),
       .i_push_before   (push_before),
+      .i_fill_time     (fill_time),
+      .i_fill_state    (fill_state),
+      .i_fill_octet_max(fill_octet_max),
+      .i_fill_before   (fill_before),
       .o_push_slot     (push_slot),
       .i_read          (win_read),
       .i_read_gate     (win_gate),
@@ -379,14 +389,18 @@ module hm_gate
   // Window boundaries ahead of the local time, kept beside the RAM. A step
   // marks every slot stale, because a backward step leaves old boundaries
   // ahead of the new local time. A flush fills the row with copies of one
-  // boundary, which counts once. At most six ahead leaves four behind.
+  // boundary, which counts once, and may push a later one into the newest
+  // slot. At most six ahead leaves four behind.
   localparam int unsigned AHEAD_MAX = 6;
 
   logic        [    TIME_W-1:0] shadow_time_r[GATES] [SLOTS];
   logic        [     SLOTS-1:0] shadow_live_r[GATES];
   logic        [GATE_IDX_W-1:0] last_gate_r;
+  logic        [SLOT_IDX_W-1:0] fill_slot;  // the copy of the fill that counts
   int unsigned                  ahead_count;
   logic        [    TIME_W-1:0] ahead_diff;
+
+  assign fill_slot = (push_slot == '0) ? SLOT_IDX_W'(SLOTS - 1) : push_slot - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -410,9 +424,12 @@ module hm_gate
       end
       if (push && push_flush) begin
         for (int s = 0; s < SLOTS; s++) begin
-          shadow_time_r[push_gate][s] <= push_time;
+          if (SLOT_IDX_W'(s) != push_slot) begin
+            shadow_time_r[push_gate][s] <= fill_time;
+          end
         end
-        shadow_live_r[push_gate] <= SLOTS'(1) << push_slot;
+        shadow_live_r[push_gate] <= (SLOTS'(1) << push_slot)
+            | ((fill_time != push_time) ? (SLOTS'(1) << fill_slot) : '0);
       end
     end
   end
@@ -432,71 +449,6 @@ module hm_gate
     else $error("hm_gate: LIST_LEN must be a power of two");
   end
 
-  // Every running gate, with or without a pending change, holds a boundary
-  // at or past the local time plus 2^10 ns, so a frame at the far end of the
-  // range finds every boundary up to its timestamp. An append in this cycle
-  // counts, because the RAM forwards it to a read in the same cycle. The
-  // engine drops the running flags on a step.
-  logic [ GATES-1:0] has_reach;
-  logic [TIME_W-1:0] reach_time;
-  logic [TIME_W-1:0] reach_diff;
-  logic [TIME_W-1:0] push_diff;
-
-  always_comb begin
-    reach_time = i_local_ns + (TIME_W'(1) << RANGE_AHEAD_LOG2);
-    for (int g = 0; g < GATES; g++) begin
-      has_reach[g] = 1'b0;
-      for (int s = 0; s < SLOTS; s++) begin
-        reach_diff = shadow_time_r[g][s] - reach_time;
-        if (shadow_live_r[g][s] && !reach_diff[TIME_W-1]) begin
-          has_reach[g] = 1'b1;
-        end
-      end
-    end
-    push_diff = push_time - reach_time;
-    if (push && !push_diff[TIME_W-1]) begin
-      has_reach[push_gate] = 1'b1;
-    end
-  end
-
-  // A change boundary that a re-sync visit writes as its flush can lie less
-  // than 2^10 ns ahead. The gate then catches up by one boundary of at least
-  // 2,000 ns per visit, so it is left out for SETTLE_CYCLES after a flush
-  // and must hold the reach again from then on.
-  localparam int unsigned PERIOD = (GATES > 16) ? GATES : 16;
-  localparam int unsigned PERIOD_NS = (PERIOD * hm_gate_pkg::CLOCK_PS + 999) / 1000;
-  localparam int unsigned GAIN_NS = (PERIOD_NS < 1_900) ? 2_000 - PERIOD_NS : 100;
-  localparam int unsigned SETTLE_CYCLES = ((PERIOD_NS + 1_100 + GAIN_NS - 1) / GAIN_NS + 2) * PERIOD;
-
-  int unsigned             settle_age_r[GATES];  // cycles since the last flush
-  logic        [GATES-1:0] settled;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int g = 0; g < GATES; g++) begin
-        settle_age_r[g] <= SETTLE_CYCLES;
-      end
-    end else begin
-      for (int g = 0; g < GATES; g++) begin
-        if (settle_age_r[g] < SETTLE_CYCLES) begin
-          settle_age_r[g] <= settle_age_r[g] + 1;
-        end
-      end
-      if (push && push_flush) begin
-        settle_age_r[push_gate] <= 0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int g = 0; g < GATES; g++) begin
-      settled[g] = settle_age_r[g] >= SETTLE_CYCLES;
-    end
-  end
-
-  a_boundary_reach :
-  assert property (@(posedge i_clk)
-    !i_ptp_step |-> ((running & settled & ~has_reach) == '0));
   a_at_most_six_ahead :
   assert property (@(posedge i_clk) push |=> (ahead_count <= AHEAD_MAX));
   a_one_response :

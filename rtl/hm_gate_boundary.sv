@@ -47,6 +47,10 @@ module hm_gate_boundary
     output logic       [SLOT_STATE_W-1:0] o_push_state,
     output logic       [     OCTET_W-1:0] o_push_octet_max,
     output logic       [SLOT_STATE_W-1:0] o_push_before,
+    output logic       [      TIME_W-1:0] o_fill_time,       // every other slot of a flush
+    output logic       [SLOT_STATE_W-1:0] o_fill_state,
+    output logic       [     OCTET_W-1:0] o_fill_octet_max,
+    output logic       [SLOT_STATE_W-1:0] o_fill_before,
     output logic                          o_flip,
     output logic                          o_far,
     output ecc_evt_t                      o_ecc
@@ -67,6 +71,8 @@ module hm_gate_boundary
   logic                           w1_short_r;  // latest boundary less than the lead ahead
   logic                           next_near_r;
   logic                           idx_in_list_r;
+  logic        [      TIME_W-1:0] take_second_time_r;  // ConfigChangeTime plus the held interval 0
+  logic                           take_second_fit_r;  // entry 1 starts inside the first cycle
 
   gate_cfg_t                      hold_cfg;
 
@@ -86,6 +92,10 @@ module hm_gate_boundary
     w1_short_r <= !not_before(i_work.st.w1, i_lead);
     next_near_r <= !not_before(i_work.st.next_start, i_horizon);
     idx_in_list_r <= 32'(i_work.st.idx) < 32'(i_work.oper.list_len);
+    take_second_time_r <= i_work.st.chg_time + TIME_W'(i_work.st.copy_buf.interval);
+    take_second_fit_r <= i_work.admin.enable && (i_work.admin.list_len > 1)
+        && (i_work.st.copy_buf.interval != '0)
+        && (i_work.st.copy_buf.interval < i_work.admin.cycle_time);
   end
 
   // STAGE V_SUM: end of the current cycle
@@ -104,6 +114,8 @@ module hm_gate_boundary
   logic                     run_r;
   logic                     hold_r;
   logic                     flush_take_r;  // the flush is the change boundary
+  logic                     take_second_r;  // and entry 1 follows within the first cycle
+  logic  [      TIME_W-1:0] second_time_r;
   logic  [SLOT_STATE_W-1:0] hold_state_rule_r;
 
   logic                     chg_known;
@@ -134,6 +146,8 @@ module hm_gate_boundary
     run_r <= mode_run_r;
     hold_r <= hold_change_r;
     flush_take_r <= ws_r.st.flush && chg_in && sums_r.chg_near;
+    take_second_r <= take_second_fit_r;
+    second_time_r <= take_second_time_r;
     hold_state_rule_r <= hold_state_r;
     next_near_rule_r <= next_near_r;
     if (chg_in) begin
@@ -175,7 +189,10 @@ module hm_gate_boundary
   // because back-to-back commands on one gate would otherwise let its window
   // fall behind the local time. A re-sync whose hold ends at a taken change
   // within reach appends the change boundary as its flush, since the next
-  // visit may already be too late to take it.
+  // visit may already be too late to take it. That change may lie just
+  // before or after the local time, so the flush also writes the start of
+  // entry 1 and reads that entry, and takes entry 0 from the copy of it
+  // held since the first take.
   bound_e kind;
   bound_e kind_r                                   [V_ACT+1:V_LIST];
   logic   end_change;
@@ -189,6 +206,9 @@ module hm_gate_boundary
   logic   pending_unknown;
   logic   far;  // next boundary beyond the horizon
   logic   far_r                                    [V_ACT+1:V_LIST];
+  logic   flush_take;
+  logic   second_read;
+  logic   [ENTRY_IDX_W-1:0] read_entry;
 
   assign pending_unknown = wr_r.st.chg inside {CHG_REQ, CHG_DIV};
 
@@ -206,7 +226,9 @@ module hm_gate_boundary
     end
     end_change = chg_in_r;
     far = entry_open_r ? !next_near_rule_r : !end_near_r;
-    fetch = (kind == B_ENTRY) || (kind == B_END);
+    flush_take = (kind == B_END) && flush_take_r;
+    second_read = flush_take && take_second_r;
+    fetch = (kind == B_ENTRY) || ((kind == B_END) && !flush_take) || second_read;
     fetch_bank = (kind == B_END && end_change) ? !wr_r.bank : wr_r.bank;
     // Commands of a copying gate are all refused, so the copy-back also runs
     // in their visits. It leaves the banks to a waiting host list command,
@@ -240,7 +262,7 @@ module hm_gate_boundary
       o_list_wdata[b] = {copy_code, wr_r.st.copy_buf};
       if (fetch && (fetch_bank == 1'(b))) begin
         o_list_re[b]   = 1'b1;
-        o_list_addr[b] = {i_act_gate, (kind == B_ENTRY) ? ENTRY_IDX_W'(wr_r.st.idx) : '0};
+        o_list_addr[b] = {i_act_gate, read_entry};
       end
       if (copy_read && (wr_r.bank == 1'(b))) begin
         o_list_re[b]   = 1'b1;
@@ -263,10 +285,21 @@ module hm_gate_boundary
   logic                     copy_yield_l_r[V_ACT+1:V_LIST];
   logic  [SLOT_STATE_W-1:0] hold_state_l_r[V_ACT+1:V_LIST];
   logic  [ ENTRY_IDX_W-1:0] read_entry_r  [V_ACT+1:V_LIST];
-  logic  [ ENTRY_IDX_W-1:0] read_entry;
+  logic                     flush_take_l_r[V_ACT+1:V_LIST];
+  logic                     second_l_r    [V_ACT+1:V_LIST];
+  logic  [      TIME_W-1:0] second_time_l_r[V_ACT+1:V_LIST];
 
-  assign read_entry = (kind == B_ENTRY) ? ENTRY_IDX_W'(wr_r.st.idx)
-                    : fetch ? '0 : ENTRY_IDX_W'(wr_r.st.copy_idx);
+  always_comb begin
+    if (kind == B_ENTRY) begin
+      read_entry = ENTRY_IDX_W'(wr_r.st.idx);
+    end else if (second_read) begin
+      read_entry = ENTRY_IDX_W'(1);
+    end else if (fetch) begin
+      read_entry = '0;
+    end else begin
+      read_entry = ENTRY_IDX_W'(wr_r.st.copy_idx);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     wl_r[V_ACT+1] <= wr_r;
@@ -280,6 +313,9 @@ module hm_gate_boundary
     hold_state_l_r[V_ACT+1] <= hold_state_rule_r;
     read_entry_r[V_ACT+1] <= read_entry;
     far_r[V_ACT+1] <= far && (kind == B_NONE);
+    flush_take_l_r[V_ACT+1] <= flush_take;
+    second_l_r[V_ACT+1] <= second_read;
+    second_time_l_r[V_ACT+1] <= second_time_r;
     for (int s = V_ACT + 2; s <= V_LIST; s++) begin
       wl_r[s] <= wl_r[s-1];
       kind_r[s] <= kind_r[s-1];
@@ -292,6 +328,9 @@ module hm_gate_boundary
       hold_state_l_r[s] <= hold_state_l_r[s-1];
       read_entry_r[s] <= read_entry_r[s-1];
       far_r[s] <= far_r[s-1];
+      flush_take_l_r[s] <= flush_take_l_r[s-1];
+      second_l_r[s] <= second_l_r[s-1];
+      second_time_l_r[s] <= second_time_l_r[s-1];
     end
   end
 
@@ -305,7 +344,8 @@ module hm_gate_boundary
   logic        [ENTRY_W-1:0] list_word;
 
   assign list_word   = i_list_rdata[read_bank_r[V_LIST-1]];
-  assign list_read_l = (kind_r[V_LIST-1] inside {B_ENTRY, B_END}) || copy_read_l_r[V_LIST-1];
+  assign list_read_l = ((kind_r[V_LIST-1] inside {B_ENTRY, B_END}) && !flush_take_l_r[V_LIST-1])
+      || second_l_r[V_LIST-1] || copy_read_l_r[V_LIST-1];
 
   hm_ecc_dec #(
       .DATA_W(ENTRY_DATA_W)
@@ -340,6 +380,7 @@ module hm_gate_boundary
 
   // STAGE V_LIST: the boundary and the next engine state
   work_t                         wv;
+  work_t                         wv_out;
   bound_e                        kv;
   eng_state_t                    st_new;
   logic                          push_nxt;
@@ -348,13 +389,23 @@ module hm_gate_boundary
   logic       [SLOT_STATE_W-1:0] push_state_nxt;
   logic       [     OCTET_W-1:0] push_octet_nxt;
   logic       [SLOT_STATE_W-1:0] push_before_nxt;
+  logic       [      TIME_W-1:0] fill_time_nxt;
+  logic       [SLOT_STATE_W-1:0] fill_state_nxt;
+  logic       [     OCTET_W-1:0] fill_octet_nxt;
+  logic       [SLOT_STATE_W-1:0] fill_before_nxt;
   logic                          flip_nxt;
+  logic                          late_done;
   logic       [      TIME_W-1:0] run_start;
   logic                          new_enabled;
   logic       [SLOT_STATE_W-1:0] entry_state;
   logic       [SLOT_STATE_W-1:0] admin_hold;
   logic       [SLOT_STATE_W-1:0] cycle_hold;
   logic                          list_end;
+  logic                          take_flush;  // the flush takes the change
+  logic                          take_second;  // and appends entry 1 after it
+  gate_entry_t                   first_entry;
+  logic       [SLOT_STATE_W-1:0] first_state;
+  logic       [     OCTET_W-1:0] first_octet;
 
   assign wv = wl_r[V_LIST];
   // A visit that a step overtook makes no schedule step, because its times
@@ -373,8 +424,24 @@ module hm_gate_boundary
   // An entry of zero interval (a row never written) ends the list for this
   // cycle. The index is parked past every list length, so the cycle end is
   // the next boundary and the zero entry is not fetched again this cycle.
-  assign list_end = (kv inside {B_ENTRY, B_END}) && (entry_r.interval == '0);
+  assign list_end = ((kv == B_ENTRY) || ((kv == B_END) && !take_flush))
+      && (entry_r.interval == '0);
   assign cycle_hold = (kv == B_END && end_change_l_r[V_LIST]) ? admin_hold : hold_of(wv.oper);
+
+  // Entry 0 of a change taken by the flush, held since its first take
+  assign take_flush = (kv == B_END) && flush_take_l_r[V_LIST];
+  assign take_second = take_flush && second_l_r[V_LIST] && (entry_r.interval != '0);
+  assign first_entry = wv.st.copy_buf;
+
+  always_comb begin
+    if (!new_enabled || (first_entry.interval == '0)) begin
+      first_state = admin_hold;
+      first_octet = '0;
+    end else begin
+      first_state = slot_state(wv.admin, first_entry.state, first_entry.ipv_valid, first_entry.ipv);
+      first_octet = first_entry.octet_max;
+    end
+  end
 
   always_comb begin
     st_new = wv.st;
@@ -383,6 +450,7 @@ module hm_gate_boundary
     push_state_nxt = entry_state;
     push_octet_nxt = entry_r.octet_max;
     flip_nxt = 1'b0;
+    late_done = 1'b0;
     unique case (kv)
       B_HOLD: begin
         push_nxt = 1'b1;
@@ -414,6 +482,40 @@ module hm_gate_boundary
             push_state_nxt = admin_hold;
             push_octet_nxt = '0;
           end
+          if (!take_flush) begin
+            st_new.copy_buf = entry_r;
+          end
+        end
+        // The change taken by a flush starts from the held entry 0, and
+        // entry 1, read in this visit, is appended after it when it starts
+        // within the first cycle. An entry 1 of interval zero ends the list.
+        if (take_flush) begin
+          st_new.next_start = second_time_l_r[V_LIST];
+          st_new.idx = 1;
+          push_time_nxt = run_start;
+          push_state_nxt = first_state;
+          push_octet_nxt = first_octet;
+          if (first_entry.interval == '0) begin
+            st_new.idx = '1;
+          end else if (second_l_r[V_LIST] && !take_second) begin
+            st_new.idx = '1;
+          end
+          if (take_second) begin
+            st_new.next_start = second_time_l_r[V_LIST] + TIME_W'(entry_r.interval);
+            st_new.idx = 2;
+            push_time_nxt = second_time_l_r[V_LIST];
+            push_state_nxt = slot_state(wv.admin, entry_r.state, entry_r.ipv_valid, entry_r.ipv);
+            push_octet_nxt = entry_r.octet_max;
+          end
+          // A change already due completes here, so the hold ends at its time
+          if (wv.chg_late) begin
+            late_done = 1'b1;
+            st_new.chg = CHG_NONE;
+            st_new.copying = 1'b1;
+            st_new.copy_idx = '0;
+            st_new.copy_full = 1'b0;
+            st_new.copy_yielded = 1'b0;
+          end
         end
       end
       default: begin
@@ -421,10 +523,21 @@ module hm_gate_boundary
     endcase
 
     // A pending flush goes with the visit's push, the hold or the change
-    // boundary that ends it. Every slot then holds that boundary, with the
-    // hold as the state before it.
-    push_flush_nxt  = push_nxt && wv.st.flush;
+    // boundary that ends it. Every other slot then holds that boundary, with
+    // the hold as the state before it. Entry 1 after a change goes into the
+    // pushed slot, which is the newest.
+    push_flush_nxt = push_nxt && wv.st.flush;
     push_before_nxt = wv.st.flush ? hold_state_l_r[V_LIST] : wv.st.cur;
+    fill_time_nxt = push_time_nxt;
+    fill_state_nxt = push_state_nxt;
+    fill_octet_nxt = push_octet_nxt;
+    fill_before_nxt = push_before_nxt;
+    if (take_second) begin
+      push_before_nxt = first_state;
+      fill_time_nxt   = run_start;
+      fill_state_nxt  = first_state;
+      fill_octet_nxt  = first_octet;
+    end
 
     if (push_nxt) begin
       st_new.cur = push_state_nxt;
@@ -432,8 +545,8 @@ module hm_gate_boundary
         st_new.force_hold = 1'b0;
         st_new.flush = 1'b0;
         st_new.w1 = push_time_nxt;
-        st_new.w2 = push_time_nxt;
-        st_new.w3 = push_time_nxt;
+        st_new.w2 = fill_time_nxt;
+        st_new.w3 = fill_time_nxt;
       end else begin
         st_new.w1 = push_time_nxt;
         st_new.w2 = wv.st.w1;
@@ -460,7 +573,12 @@ module hm_gate_boundary
     end
   end
 
-  assign o_work = wv;
+  always_comb begin
+    wv_out = wv;
+    wv_out.flip_done = wv.flip_done || late_done;
+  end
+
+  assign o_work = wv_out;
   assign o_state = st_new;
   assign o_push = push_nxt;
   assign o_push_flush = push_flush_nxt;
@@ -468,6 +586,10 @@ module hm_gate_boundary
   assign o_push_state = push_state_nxt;
   assign o_push_octet_max = push_octet_nxt;
   assign o_push_before = push_before_nxt;
+  assign o_fill_time = fill_time_nxt;
+  assign o_fill_state = fill_state_nxt;
+  assign o_fill_octet_max = fill_octet_nxt;
+  assign o_fill_before = fill_before_nxt;
   assign o_flip = flip_nxt;
   assign o_far = far_r[V_LIST];
   assign o_ecc = list_evt_r;
@@ -540,9 +662,17 @@ module hm_gate_boundary
   a_flush_before_hold :
   assert property (@(posedge i_clk)
     (i_list_valid && push_flush_nxt)
-        |-> (push_before_nxt == hold_of(
+        |-> (fill_before_nxt == hold_of(
       wv.oper_valid ? wv.oper : wv.admin
   )));
+  // Only the flush of a rewound change takes it, and a late change
+  // completes there
+  a_take_flush_rewound :
+  assert property (@(posedge i_clk)
+    (i_list_valid && take_flush) |-> (wv.st.flush && (wv.st.chg == CHG_REWOUND)));
+  a_late_taken_by_flush :
+  assert property (@(posedge i_clk)
+    (i_list_valid && wv.chg_late && (wv.epoch == i_epoch)) |-> take_flush);
   a_zero_entry_no_push :
   assert property (@(posedge i_clk)
     (i_list_valid && (kv == B_ENTRY) && list_end) |-> !push_nxt);
@@ -554,14 +684,18 @@ module hm_gate_boundary
   assert property (@(posedge i_clk)
     (i_list_valid && list_end) |-> (32'(st_new.idx) >= LIST_LEN));
   // Every appended boundary lies ahead of the local time, except the hold
-  // boundary, which is placed at it, and a rewound change, which the local
-  // time may reach between the decode stage and this one
+  // boundary, which is placed at it, a change that a flush takes, which the
+  // step may have landed just before, and a rewound change, which the local
+  // time may reach between the decode stage and this one. Entry 1 after a
+  // change taken by a flush lies ahead.
   localparam int unsigned DECODE_LAG_NS = ((V_LIST - V_DEC) * CLOCK_PS + 999) / 1000 + 1;
 
   a_push_ahead :
   assert property (@(posedge i_clk)
-    (push_nxt && i_list_valid && (kv != B_HOLD)) |-> not_before(
-      push_time_nxt + ((kv == B_END && end_change_l_r[V_LIST]) ? TIME_W'(DECODE_LAG_NS) : '0),
+    (push_nxt && i_list_valid && (kv != B_HOLD) && !(take_flush && !take_second))
+        |-> not_before(
+      push_time_nxt + ((kv == B_END && end_change_l_r[V_LIST] && !take_flush) ?
+          TIME_W'(DECODE_LAG_NS) : '0),
       i_local
   ));
   // A running gate has its next boundary ahead of the local time at every visit

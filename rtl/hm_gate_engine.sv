@@ -47,11 +47,14 @@ module hm_gate_engine
     output logic [   STATE_W-1:0] o_push_state,
     output logic [   OCTET_W-1:0] o_push_octet_max,
     output logic [   STATE_W-1:0] o_push_before,
+    output logic [    TIME_W-1:0] o_fill_time,       // every other slot of a flush
+    output logic [   STATE_W-1:0] o_fill_state,
+    output logic [   OCTET_W-1:0] o_fill_octet_max,
+    output logic [   STATE_W-1:0] o_fill_before,
 
     // Per-gate flags
     output logic [GATES-1:0] o_oper_bank,
     output logic [GATES-1:0] o_admin_locked,
-    output logic [GATES-1:0] o_running,       // list running, next boundary near
     output logic [GATES-1:0] o_cfg_bad,       // a configuration half is uncorrectable
 
     // Window rows with an uncorrectable slot, cleared by the flush
@@ -145,6 +148,7 @@ module hm_gate_engine
   logic [ TIME_W-1:0] horizon_r;
   logic [ TIME_W-1:0] lead_r;
   logic [ TIME_W-1:0] step_ref_r;
+  logic [ TIME_W-1:0] step_local_r;
   logic [EPOCH_W-1:0] epoch_r;
 
   logic [ TIME_W-1:0] restart_ref_r;
@@ -172,9 +176,11 @@ module hm_gate_engine
     if (!i_rst_n) begin
       epoch_r <= '0;
       step_ref_r <= '0;
+      step_local_r <= '0;
     end else if (i_ptp_step) begin
       epoch_r <= epoch_r + 1'b1;
       step_ref_r <= i_local_ns + (TIME_W'(1) << GATE_REF_ALLOW_LOG2);
+      step_local_r <= i_local_ns;
     end
   end
 
@@ -339,6 +345,7 @@ module hm_gate_engine
       .i_bank          (oper_bank_r[vd.gate]),
       .i_sync_req      (sync_req_r[vd.gate]),
       .i_restart       (restart),
+      .i_state_lost    (dec_uncorr_r[0]),
       .i_admin_bad     (admin_bad),
       .i_oper_bad      (oper_bad),
       .i_inv_rx_latched(i_inv_rx_latched[vd.gate]),
@@ -346,6 +353,7 @@ module hm_gate_engine
       .i_local         (local_r),
       .i_horizon       (horizon_r),
       .i_step_ref      (step_ref_r),
+      .i_step_local    (step_local_r),
       .i_restart_ref   (restart_ref_r),
       .i_cmd_ref       (cmd_ref_r),
       .i_epoch         (epoch_r),
@@ -405,6 +413,10 @@ module hm_gate_engine
   logic       [SLOT_STATE_W-1:0] push_state_nxt;
   logic       [     OCTET_W-1:0] push_octet_nxt;
   logic       [SLOT_STATE_W-1:0] push_before_nxt;
+  logic       [      TIME_W-1:0] fill_time_nxt;
+  logic       [SLOT_STATE_W-1:0] fill_state_nxt;
+  logic       [     OCTET_W-1:0] fill_octet_nxt;
+  logic       [SLOT_STATE_W-1:0] fill_before_nxt;
   logic                          flip_nxt;
   logic                          far_nxt;
   ecc_evt_t                      list_evt;
@@ -439,6 +451,10 @@ module hm_gate_engine
       .o_push_state    (push_state_nxt),
       .o_push_octet_max(push_octet_nxt),
       .o_push_before   (push_before_nxt),
+      .o_fill_time     (fill_time_nxt),
+      .o_fill_state    (fill_state_nxt),
+      .o_fill_octet_max(fill_octet_nxt),
+      .o_fill_before   (fill_before_nxt),
       .o_flip          (flip_nxt),
       .o_far           (far_nxt),
       .o_ecc           (list_evt)
@@ -457,6 +473,10 @@ module hm_gate_engine
   logic       [   STATE_W-1:0] push_state_r;
   logic       [   OCTET_W-1:0] push_octet_r;
   logic       [   STATE_W-1:0] push_before_r;
+  logic       [    TIME_W-1:0] fill_time_r;
+  logic       [   STATE_W-1:0] fill_state_r;
+  logic       [   OCTET_W-1:0] fill_octet_r;
+  logic       [   STATE_W-1:0] fill_before_r;
   logic                        flip_r;
   logic       [ ST_CODE_W-1:0] st_code;
   logic       [CFG_CODE_W-1:0] admin_code;
@@ -475,6 +495,10 @@ module hm_gate_engine
     push_state_r <= push_state_nxt;
     push_octet_r <= push_octet_nxt;
     push_before_r <= push_before_nxt;
+    fill_time_r <= fill_time_nxt;
+    fill_state_r <= fill_state_nxt;
+    fill_octet_r <= fill_octet_nxt;
+    fill_before_r <= fill_before_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -635,9 +659,12 @@ module hm_gate_engine
   assign o_push_state = push_state_r;
   assign o_push_octet_max = push_octet_r;
   assign o_push_before = push_before_r;
+  assign o_fill_time = fill_time_r;
+  assign o_fill_state = fill_state_r;
+  assign o_fill_octet_max = fill_octet_r;
+  assign o_fill_before = fill_before_r;
   assign o_oper_bank = oper_bank_r;
   assign o_admin_locked = locked_r;
-  assign o_running = running_r;
 
   hm_ecc_join u_ecc_join (
       .i_clk  (i_clk),
@@ -699,6 +726,62 @@ module hm_gate_engine
   a_one_host_visit :
   assert property (@(posedge i_clk)
     visit_in.host |=> !visit_in.host [* V_WB]);
+
+  // REACH
+  // Every boundary of a running gate up to the local time plus 2^10 ns is in
+  // its window in every cycle, so a frame at the far end of the range finds
+  // every boundary up to its timestamp. The first boundary not yet appended
+  // is worked out at every write-back from the state written, as the next
+  // visit of the gate will, and must lie past that time. The write-back
+  // cycle counts with the new state, because the RAM forwards the append to
+  // a read in the same cycle. The engine drops the running flags on a step.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TIME_W-1:0] first_unappended(eng_state_t s, gate_cfg_t cfg);
+    logic [TIME_W-1:0] end_base;
+    logic              chg_in;
+    logic              entry_open;
+    end_base = s.cycle_start + TIME_W'(cfg.cycle_time);
+    chg_in = (s.chg inside {CHG_KNOWN, CHG_REWOUND})
+        && not_before(TIME_W'(cfg.cycle_time) + TIME_W'(cfg.cycle_ext), s.chg_time - s.cycle_start);
+    entry_open = (32'(s.idx) < 32'(cfg.list_len)) && !not_before(s.next_start, end_base)
+        && !(chg_in && not_before(s.next_start, s.chg_time));
+    if (entry_open) begin
+      return s.next_start;
+    end
+    return chg_in ? s.chg_time : end_base;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic      [ TIME_W-1:0] follow_r [GATES];
+  logic      [ TIME_W-1:0] follow_wb;
+  gate_cfg_t               sched_wb;
+  logic      [ TIME_W-1:0] reach_time;
+  logic      [ GATES-1:0] has_reach;
+
+  always_comb begin
+    sched_wb = (flip_r || ww_r.flip_done || (st_wb_r.chg == CHG_TAKEN)) ? ww_r.admin : ww_r.oper;
+    follow_wb = first_unappended(st_wb_r, sched_wb);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (vw.valid) begin
+      follow_r[vw.gate] <= follow_wb;
+    end
+  end
+
+  always_comb begin
+    reach_time = i_local_ns + (TIME_W'(1) << RANGE_AHEAD_LOG2);
+    for (int g = 0; g < GATES; g++) begin
+      has_reach[g] = !not_before(reach_time, follow_r[g]);
+    end
+    if (vw.valid) begin
+      has_reach[vw.gate] = !not_before(reach_time, follow_wb);
+    end
+  end
+
+  a_boundary_reach :
+  assert property (@(posedge i_clk)
+    !i_ptp_step |-> ((running_r & ~has_reach) == '0));
 `endif
 
 endmodule

@@ -59,7 +59,7 @@ package hm_gate_pkg;
     logic [LIST_IDX_W:0]     copy_idx;
     logic                    copy_full;
     logic                    copy_yielded;  // left its last access to the host
-    gate_entry_t             copy_buf;
+    gate_entry_t             copy_buf;      // entry 0 of a pending change until the copy-back
   } eng_state_t;
 
   // Visit data once decoded
@@ -73,6 +73,7 @@ package hm_gate_pkg;
     logic               sync_taken;
     logic [EPOCH_W-1:0] epoch;
     logic               flip_done;    // switch-over time reached
+    logic               chg_late;     // rewound change already due, completes at its take
     logic               admin_write;
     gate_cfg_t          admin_new;
     cmd_rsp_t           rsp;

@@ -26,6 +26,7 @@ module hm_gate_sequence
     input logic       i_bank,
     input logic       i_sync_req,
     input logic       i_restart,         // re-sync after an uncorrectable error
+    input logic       i_state_lost,      // the state row was rebuilt
     input logic       i_admin_bad,       // configuration half holds an uncorrectable error
     input logic       i_oper_bad,
     input logic       i_inv_rx_latched,
@@ -34,6 +35,7 @@ module hm_gate_sequence
     input logic [ TIME_W-1:0] i_local,
     input logic [ TIME_W-1:0] i_horizon,
     input logic [ TIME_W-1:0] i_step_ref,
+    input logic [ TIME_W-1:0] i_step_local,   // local time after the last step
     input logic [ TIME_W-1:0] i_restart_ref,
     input logic [ TIME_W-1:0] i_cmd_ref,      // reference time of a change command
     input logic [EPOCH_W-1:0] i_epoch,
@@ -137,6 +139,9 @@ module hm_gate_sequence
   logic                   run_enabled;
   logic                   reached;
   logic      [TIME_W-1:0] reached_diff;
+  logic                   step_passed;  // the last step landed at or past ConfigChangeTime
+  logic      [TIME_W-1:0] step_diff;
+  logic                   late;
   logic                   resync;
   logic      [TIME_W-1:0] sync_ref;
   logic                   chg_issued;  // a change command taken in this visit
@@ -147,6 +152,8 @@ module hm_gate_sequence
   assign cmd_row = gate_cfg_t'(i_cmd.wdata[CFG_DATA_W-1:0]);
   assign reached_diff = i_local - i_state.chg_time;
   assign reached = !reached_diff[TIME_W-1];
+  assign step_diff = i_step_local - i_state.chg_time;
+  assign step_passed = !step_diff[TIME_W-1];
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic cfg_range_bad(gate_cfg_t cfg);  // range fields only
@@ -229,10 +236,18 @@ module hm_gate_sequence
       endcase
     end
 
+    // A taken change that the step landed before is not complete when this
+    // re-sync visit comes after its time. It is rewound as below, and it
+    // completes at its take by the flush, so the hold ends there. A rebuilt
+    // state row holds no change time, so its change completes at once.
+    late = i_visit_valid && i_sync_req && !i_state_lost
+        && (i_state.chg inside {CHG_TAKEN, CHG_REWOUND}) && reached && !step_passed;
+    wd.chg_late = late;
+
     // Switch-over time reached: the change is complete, copy the list back.
-    // After a forward step this happens in the re-sync visit.
+    // A forward step past the change completes it in the re-sync visit.
     complete = i_visit_valid && !wd.host_mod && (i_state.chg inside {CHG_TAKEN, CHG_REWOUND})
-        && reached;
+        && reached && !late;
     if (complete) begin
       wd.flip_done = 1'b1;
       st.chg = CHG_NONE;
@@ -243,13 +258,14 @@ module hm_gate_sequence
     end
 
     // Step: hold the admin state and recompute every change not yet taken.
-    // A taken change that a backward step put ahead again is rewound: the
-    // old schedule runs until the cycle rule takes the change once more.
-    // This also runs in a visit that serves a command, so that every gate
-    // re-syncs in its first visit, but a change that the command itself
-    // issued or cancelled is left alone. Every re-sync flushes the window,
-    // because a slot from before it would decide a frame stamped before the
-    // hold boundary.
+    // A taken change still ahead of the local time after the step is
+    // rewound: the old schedule runs until the cycle rule takes the change
+    // once more, or the flush takes it when it ends the hold. This also
+    // runs in a visit that serves a command, so that every gate re-syncs in
+    // its first visit, but a change that the command itself issued or
+    // cancelled is left alone. Every re-sync flushes the window, because a
+    // slot from before it would decide a frame stamped before the hold
+    // boundary.
     resync   = i_visit_valid && (i_sync_req || i_restart);
     sync_ref = i_restart ? i_restart_ref : i_step_ref;
     if (resync) begin
@@ -261,7 +277,7 @@ module hm_gate_sequence
         st.chg = CHG_REQ;
         st.chg_time = sync_ref;
         chg_requeued = 1'b1;
-      end else if ((st.chg == CHG_TAKEN) && !reached) begin
+      end else if ((st.chg == CHG_TAKEN) && (late || !reached)) begin
         st.chg = CHG_REWOUND;
       end
     end
@@ -460,6 +476,9 @@ module hm_gate_sequence
   a_resync_flushes :
   assert property (@(posedge i_clk)
     (i_visit_valid && (i_sync_req || i_restart)) |-> (o_work.st.force_hold && o_work.st.flush));
+  // A late change waits rewound for its take, which ends the hold
+  a_late_rewound :
+  assert property (@(posedge i_clk) late |-> (o_work.st.chg == CHG_REWOUND));
 `endif
 
 endmodule

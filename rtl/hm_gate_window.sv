@@ -22,6 +22,10 @@ module hm_gate_window
     input  logic [   STATE_W-1:0] i_push_state,
     input  logic [   OCTET_W-1:0] i_push_octet_max,
     input  logic [   STATE_W-1:0] i_push_before,
+    input  logic [    TIME_W-1:0] i_fill_time,       // every other slot of a flush
+    input  logic [   STATE_W-1:0] i_fill_state,
+    input  logic [   OCTET_W-1:0] i_fill_octet_max,
+    input  logic [   STATE_W-1:0] i_fill_before,
     output logic [SLOT_IDX_W-1:0] o_push_slot,
 
     // Pipeline read, row out three cycles after i_read
@@ -92,6 +96,9 @@ module hm_gate_window
   // RAM
   slot_t                   push_slot;
   logic  [SLOT_CODE_W-1:0] push_code;
+  slot_t                   fill_slot;
+  logic  [SLOT_CODE_W-1:0] fill_code;
+  logic  [      ROW_W-1:0] push_row;
   slot_t                   fix_slot;
   logic  [SLOT_CODE_W-1:0] fix_code;
   logic                    fix_we;
@@ -110,18 +117,36 @@ module hm_gate_window
     push_slot.state = i_push_state;
     push_slot.octet_max = i_push_octet_max;
     push_slot.prior = i_push_before;
+    fill_slot.time_ns = i_fill_time;
+    fill_slot.state = i_fill_state;
+    fill_slot.octet_max = i_fill_octet_max;
+    fill_slot.prior = i_fill_before;
   end
 
-  // A flush writes the hold into every slot of the row
+  // A flush writes the fill into every other slot of the row
   logic [ROW_W-1:0] push_mask;
 
   assign push_mask = i_push_flush ? '1 : ROW_W'({SLOT_W{1'b1}}) << (SLOT_W * o_push_slot);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      push_row[s*SLOT_W+:SLOT_W] = (o_push_slot == SLOT_IDX_W'(s)) ? {push_code, push_slot}
+                                                                   : {fill_code, fill_slot};
+    end
+  end
 
   hm_ecc_enc #(
       .DATA_W(SLOT_DATA_W)
   ) u_enc (
       .i_data(push_slot),
       .o_code(push_code)
+  );
+
+  hm_ecc_enc #(
+      .DATA_W(SLOT_DATA_W)
+  ) u_fill_enc (
+      .i_data(fill_slot),
+      .o_code(fill_code)
   );
 
   hm_ecc_enc #(
@@ -141,7 +166,7 @@ module hm_gate_window
     end else if (i_push) begin
       ram_we = 1'b1;
       ram_waddr = i_push_gate;
-      ram_wdata = {SLOTS{push_code, push_slot}};
+      ram_wdata = push_row;
       ram_wmask = push_mask;
     end else begin
       ram_we = fix_we;
@@ -410,8 +435,10 @@ module hm_gate_window
       end
     end else if (i_push) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (i_push_flush || (o_push_slot == SLOT_IDX_W'(s))) begin
+        if (o_push_slot == SLOT_IDX_W'(s)) begin
           shadow_r[i_push_gate][s] <= push_slot;
+        end else if (i_push_flush) begin
+          shadow_r[i_push_gate][s] <= fill_slot;
         end
       end
     end
