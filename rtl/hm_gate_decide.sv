@@ -368,7 +368,39 @@ module hm_gate_decide
   // FRESH FLAGS
   // Set when the engine writes a slot and cleared by the first frame counted
   // in it, so a run never inherits the count of the slot's previous run.
-  logic      [  SLOTS-1:0] fresh_r                      [GATES];
+  // A frame sees the window as it stood in its read cycle, so the flags of an
+  // engine write are set for the frames that read in that cycle or later.
+  // Earlier frames keep counting in the old run.
+  localparam int unsigned FRESH_DELAY = S_DEC - S_IN - 1;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  flush;
+    logic [GATE_IDX_W-1:0] gate;
+    logic [SLOT_IDX_W-1:0] slot;
+  } push_t;
+
+  logic [SLOTS-1:0] fresh_r[GATES];
+  push_t push_held_r[1:FRESH_DELAY];
+  push_t push_due;  // flags set at the end of this cycle
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 1; k <= FRESH_DELAY; k++) begin
+        push_held_r[k] <= '0;
+      end
+    end else begin
+      push_held_r[1].valid <= i_push;
+      push_held_r[1].flush <= i_push_flush;
+      push_held_r[1].gate  <= i_push_gate;
+      push_held_r[1].slot  <= i_push_slot;
+      for (int k = 2; k <= FRESH_DELAY; k++) begin
+        push_held_r[k] <= push_held_r[k-1];
+      end
+    end
+  end
+
+  assign push_due = push_held_r[FRESH_DELAY];
 
   // STAGE DEC: count, octet limit, latches
   /* verilator lint_off UNUSEDSIGNAL */
@@ -491,14 +523,16 @@ module hm_gate_decide
         hist_r[k] <= hist_r[k-1];
       end
 
+      // A frame that clears a flag in the cycle of a due set read the row
+      // before the write, so the set wins.
       if (wr_nxt.valid) begin
         fresh_r[wr_nxt.gate][wr_nxt.slot] <= 1'b0;
       end
-      if (i_push) begin
-        fresh_r[i_push_gate][i_push_slot] <= 1'b1;
+      if (push_due.valid) begin
+        fresh_r[push_due.gate][push_due.slot] <= 1'b1;
       end
-      if (i_push && i_push_flush) begin
-        fresh_r[i_push_gate] <= '1;
+      if (push_due.valid && push_due.flush) begin
+        fresh_r[push_due.gate] <= '1;
       end
 
       if (set_inv) begin
@@ -658,12 +692,12 @@ module hm_gate_decide
       if (wr_nxt.valid) begin
         model_count_r[wr_nxt.gate][wr_nxt.slot] <= wr_nxt.count;
       end
-      if (i_push) begin
-        model_count_r[i_push_gate][i_push_slot] <= '0;
+      if (push_due.valid) begin
+        model_count_r[push_due.gate][push_due.slot] <= '0;
       end
-      if (i_push && i_push_flush) begin
+      if (push_due.valid && push_due.flush) begin
         for (int s = 0; s < SLOTS; s++) begin
-          model_count_r[i_push_gate][s] <= '0;
+          model_count_r[push_due.gate][s] <= '0;
         end
       end
     end
@@ -672,6 +706,10 @@ module hm_gate_decide
   initial begin
     assert (S_DEC < S_OUT)
     else $error("hm_gate_decide: decision stage past ST_GATE_OUT");
+    // The window returns the row as the RAM held it in the read cycle, three
+    // cycles before S_WIN, and the fresh flag delay counts from that cycle.
+    assert ((S_WIN - S_IN == 3) && (S_IN + FRESH_DELAY + 1 == S_DEC))
+    else $error("hm_gate_decide: fresh flag delay does not match the window read");
   end
 
   a_count_forwarded :
