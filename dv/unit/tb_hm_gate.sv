@@ -1773,6 +1773,131 @@ module tb_hm_gate;
     end
   endtask
 
+  // Whether the engine rewrites the whole window row of gate g in this cycle
+  function automatic bit row_rewrite(int unsigned g);
+    if (full_size) begin
+      return dut_full.u_window.i_push && dut_full.u_window.i_push_flush
+          && 32'(dut_full.u_window.i_push_gate) == g;
+    end
+    return dut.u_window.i_push && dut.u_window.i_push_flush && 32'(dut.u_window.i_push_gate) == g;
+  endfunction
+
+  // Frames of one run in every cycle around the re-sync rewrite of its gate.
+  // The run is filled to within 63 octets of its maximum before a small
+  // step. A frame that reads the window before the rewrite is dropped for
+  // its octets, and one that reads it in the rewrite cycle or later sees the
+  // closed hold. Up to the rewrite the model is a copy taken before the step.
+  task automatic test_flush_inflight();
+    gate_cfg_t c;
+    gate_entry_t list[];
+    int unsigned g;
+    int unsigned period;
+    g = $urandom_range(gates - 1);
+    period = gates > 16 ? gates : 16;
+
+    // Closed hold, one open entry with a maximum
+    list = new[list_len];
+    foreach (list[i]) list[i] = '0;
+    c = '0;
+    c.enable = 1'b1;
+    c.list_len = 1;
+    c.cycle_time = 100_000;
+    list[0] = '{
+        state: 1'b1,
+        ipv_valid: 1'b1,
+        ipv: 3'd5,
+        interval: 100_000,
+        octet_max: 2_000 + $urandom_range(2_000)
+    };
+    program_gate(g, c, list, BASE_FUTURE, 0);
+    change(g);
+    run_until(model.change_time(g) + 20_000, 0);
+
+    for (int round = 0; round < 4; round++) begin
+      hm_ref_gate         prior;
+      hm_ref_gate         stepped;
+      hm_ref_gate_point_t run;
+      longint signed      delta;
+      longint unsigned    target;
+      longint unsigned    filled;
+      int unsigned        fills;
+      int unsigned        rewrite;  // cycles from the step to the rewrite
+      int unsigned        octets_from;
+      int unsigned        closed_from;
+      int unsigned        passes_from;
+
+      // Fill the run
+      run = model.point(g, op_local() - 1_000);
+      check(run.open && run.limited, $sformatf("gate %0d: no open run with a maximum", g));
+      target = run.octet_max - $urandom_range(63);
+      filled = 0;
+      fills = 0;
+      passes_from = passes;
+      while (filled < target) begin
+        longint unsigned length;
+        length = 64 + $urandom_range(900);
+        if (length > target - filled) length = target - filled;
+        frame(g, op_local() - 1_000, length);
+        filled += length;
+        fills++;
+      end
+      idle(OUT_DELAY + 4);
+      check(passes - passes_from == fills, $sformatf(
+            "%0d of %0d frames passed while the run was filled", passes - passes_from, fills));
+
+      // Step, frames in every cycle until eight have read the rewritten row
+      delta = 1_000 + $urandom_range(3_000);
+      if (round % 2 == 1) delta = -delta;
+      prior = model.copy();
+      step_pending = delta;
+      step_request = 1'b1;
+      next();
+      stepped = model;
+      model = prior;
+      step_quiet = 0;
+      rewrite = 0;
+      octets_from = reason_count[REASON_OCTETS];
+      closed_from = reason_count[REASON_GATE_CLOSED];
+      passes_from = passes;
+      for (int unsigned k = 1; rewrite == 0 ? k <= period + 12 : k < rewrite + 8; k++) begin
+        longint unsigned t;
+        // The window write of this cycle shows once the clock edge has settled
+        #1;
+        if (rewrite == 0 && row_rewrite(g)) begin
+          rewrite = k;
+          model   = stepped;
+        end
+        t = op_local() - 500 - $urandom_range(1_500);
+        check(prior.point(g, t).run_start == run.run_start, $sformatf(
+              "gate %0d: t=%0d outside the filled run", g, t));
+        frame(g, t, 64 + $urandom_range(200));
+      end
+      model = stepped;
+      idle(OUT_DELAY + 4);
+      $display("flush round %0d: step %0d ns, run at %0d of %0d octets, rewrite %0d cycles after",
+               round, delta, filled, run.octet_max, rewrite);
+      // The re-sync visit rewrites the row 10 to max(GATES, 16) + 9 cycles
+      // after the step at the chip input, which the unit sees 3 cycles later.
+      check(rewrite >= 7 && rewrite <= period + 6, $sformatf(
+            "gate %0d: row rewritten %0d cycles after the step", g, rewrite));
+      if (rewrite != 0) begin
+        check(reason_count[REASON_OCTETS] - octets_from == rewrite - 1, $sformatf(
+              "%0d octet drops before the rewrite, expected %0d",
+              reason_count[REASON_OCTETS] - octets_from,
+              rewrite - 1
+              ));
+        check(reason_count[REASON_GATE_CLOSED] - closed_from == 8, $sformatf(
+              "%0d closed drops from the rewrite on, expected 8",
+              reason_count[REASON_GATE_CLOSED] - closed_from
+              ));
+      end
+      check(passes == passes_from, "a frame passed around the rewrite");
+
+      // Next run of the list after the hold
+      run_until(model.next_boundary(g, now_ns) + 20_000, 0);
+    end
+  endtask
+
   // ZERO INTERVALS
   // Lists whose length covers rows never written. The first row of zero
   // interval ends the list, so the entry before it holds to the cycle end,
@@ -3081,6 +3206,7 @@ module tb_hm_gate;
       "step_rewind": test_step_rewind();
       "step_stale": test_step_stale();
       "step_back_near": test_step_back_near();
+      "flush_inflight": test_flush_inflight();
       "zero_interval": test_zero_interval();
       "gate_double_short": test_double_short();
       "scrub_idle": test_scrub_idle();
