@@ -1145,8 +1145,8 @@ ever in the window, so none has to be replaced when the cycle rule cuts the
 cycle.
 
 The ring slot number is the tag of an entry run. Each slot also has a fresh
-flag in flops, set when the engine writes the slot and cleared by the first
-frame counted in it. A frame that finds the flag set starts from a count of
+flag in flops, set when the engine writes the slot, for the frames that read
+the row from then on, and cleared by the first frame counted in it. A frame that finds the flag set starts from a count of
 zero, so a reused slot never inherits the count of its previous run.
 
 Decision pipeline
@@ -1173,8 +1173,8 @@ malformed) and its gate number is below ``GATES``. Every other op passes with
      - Compare mask registered, latest match in ring order selected, room
        left under the octet maximum computed
    * - 21
-     - Counters decoded, count chosen, limit and latch checks, latch and
-       fresh flag updates at the end of the cycle
+     - Counters decoded, count chosen, limit and latch checks, latch updates
+       and fresh flag clear at the end of the cycle
    * - 22
      - Counter write, result register
    * - 23
@@ -1219,8 +1219,20 @@ slot, count) in a history, and the count of a frame is, in this order:
 #. the newest history entry for the same gate and slot,
 #. the counter read from the RAM.
 
-A write in the cycle of the read is covered by the RAM's own forwarding. The
-limit check compares the count against the room (octet maximum less frame
+A write in the cycle of the read is covered by the RAM's own forwarding.
+
+The fresh flags must describe the row that the frame read at stage 16, not
+the row as it stands at stage 21. An engine write therefore sets its fresh
+flags through a delay of four cycles, at the end of the cycle in which the
+first frame that read the row in the write's own cycle reaches stage 20, so
+they are seen by exactly the frames that read the rewritten row. A frame
+that clears a flag in the cycle of such a set read the row before the write,
+and the set wins. A frame that read a row before a flush therefore counts
+against its old run and writes that count back, and the first frame that
+read the flushed row starts every run from zero. The delay costs four
+registers of the write's gate, slot and kind.
+
+The limit check compares the count against the room (octet maximum less frame
 length) worked out at stage 20, which keeps the add off the one-cycle
 recurrence. The latches are flops written at the end of stage 21, so the next
 frame of the gate sees a latch that the frame before it set. A latch clear
@@ -1566,7 +1578,12 @@ of the visit, matters for a backward step that lands less than one round
 before ConfigChangeTime. The visit then comes after that time, and the
 change must still end the hold there and not at the restart boundary. Such
 a change is marked late in the decode stage and completes at its take in
-the same visit, described next.
+the same visit, described next, also when the visit serves a command, which
+is then refused because the change is pending. A restart tests against the
+local time of its visit. When a step and a restart meet in one visit, the
+step's test applies, with the restart reference. A state row rebuilt after
+an uncorrectable error has no change time, so its taken change completes at
+once.
 
 The flush removes the boundary of a rewound change from the window, and the
 change may lie closer than one round after the re-sync visit, or up to one
@@ -1580,10 +1597,15 @@ as its flush in place of the hold boundary, with the hold as the state
 before it. That take writes two boundaries. Every slot but the newest holds
 ConfigChangeTime with entry 0 of the new list, which the first take of the
 change kept in ``copy_buf``, and the newest slot holds the start of entry 1,
-which the visit reads from the new bank. Entry 1 is left out when the list
-has one entry, when entry 0 or entry 1 has an interval of zero, when entry 0
-reaches the cycle end, or when the new configuration is disabled. The next
-visit goes on from entry 2.
+which the visit reads from the new bank. The slots at ConfigChangeTime take
+what a normal take appends there, the admin hold state of the new
+configuration when it is disabled or when entry 0 has an interval of zero.
+Entry 1 is left out, and the next visit goes on as after a normal take,
+when the list has one entry, when entry 0 or entry 1 has an interval of
+zero (the index is parked), when entry 0 reaches the cycle end, when its
+start lies beyond the 2^17 ns reach, or when the new configuration is
+disabled. Otherwise the next visit goes on from entry 2. The last three
+appended times become the start of entry 1 and twice ConfigChangeTime.
 
 One boundary would not do. A change that lies less than one round ahead of
 the visit, or behind it, is followed by the start of entry 1 at least
@@ -1602,7 +1624,9 @@ Divider results carry the epoch of their job, and a result from before the
 step is dropped. A visit that was already in the pipeline when the step came
 makes no schedule step and sets no running flag, because its times were
 worked out against the old local time. A status read in the re-sync visit
-shows the state after the re-sync.
+shows the state after the re-sync, except that a late change, which
+completes only at the take in the visit's last stage, still shows as
+pending.
 
 ECC
 ~~~
@@ -1698,7 +1722,8 @@ boundary is the hold state. The window takes two slots for it, the pushed
 slot at the ring pointer and a fill for every other slot, which are the
 same except when the take of a change also writes the start of entry 1
 into the pushed slot. Every slot then holds that boundary, and
-``hm_gate_decide`` sets every fresh flag of the gate. The append is made in
+``hm_gate_decide`` sets every fresh flag of the gate, four cycles later (see
+Octet counts and forwarding). The append is made in
 the re-sync visit itself, also when that visit serves a command. Only a step
 that overtakes the visit leaves ``flush`` pending, and the step's own re-sync
 visit writes it then.
@@ -1785,7 +1810,8 @@ Assertions
   will, and this time must lie past the local time plus 2^10 ns. An append
   in the same cycle counts. The engine drops the running flags on a step.
 - A running gate has its next boundary ahead of the local time at every visit,
-  and every appended entry or cycle boundary lies ahead of it. Visits that a
+  and every appended entry or cycle boundary lies ahead of it, except the
+  change that a flush takes, which a step may have landed just before. Visits that a
   step overtook are left out of both.
 - After every append, at most six window slots of the gate lie ahead of the
   local time. The slot times are kept beside the RAM for the check, a step

@@ -190,6 +190,34 @@ module fv_hm_gate_octets
     win_bad_r <= hold_bad_r;
   end
 
+  // ENGINE WRITES
+  // A rewrite restarts the counts of the ops that read the window in its
+  // cycle or later. The first of them decides AT_DEC cycles after it, so
+  // the reference applies the rewrite at the end of the cycle before.
+  localparam int unsigned AT_FRESH = AT_DEC - 1;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  flush;
+    logic [GATE_IDX_W-1:0] gate;
+    logic [SLOT_IDX_W-1:0] slot;
+  } push_t;
+
+  push_t push_q[0:AT_FRESH+1];
+
+  always_comb begin
+    push_q[0].valid = rst_n && i_push;
+    push_q[0].flush = i_push_flush;
+    push_q[0].gate  = i_push_gate;
+    push_q[0].slot  = push_slot;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 1; k <= AT_FRESH + 1; k++) begin
+      push_q[k] <= push_q[k-1];
+    end
+  end
+
   // REFERENCE DECISION
   // The count of every gate and slot as a one-op-at-a-time reference holds
   // it after each decision, and the result the reference gives. A slot
@@ -262,12 +290,12 @@ module fv_hm_gate_octets
     end else if (rst_n && want_count_zero) begin
       model[dec_gate][slot_r] <= '0;
     end
-    if (rst_n && i_push) begin
-      model[i_push_gate][push_slot] <= '0;
+    if (rst_n && push_q[AT_FRESH].valid) begin
+      model[push_q[AT_FRESH].gate][push_q[AT_FRESH].slot] <= '0;
     end
-    if (rst_n && i_push && i_push_flush) begin
+    if (rst_n && push_q[AT_FRESH].valid && push_q[AT_FRESH].flush) begin
       for (int s = 0; s < SLOTS; s++) begin
-        model[i_push_gate][s] <= '0;
+        model[push_q[AT_FRESH].gate][s] <= '0;
       end
     end
   end
@@ -283,8 +311,9 @@ module fv_hm_gate_octets
   // What the unit wrote for every gate and slot, taken from the count RAM
   // write port. Each op checks the count it used against this one cycle
   // after its decision, when every older op has written. A slot rewrite
-  // lands between the decisions of its own cycle and the next, so it is
-  // applied here one cycle late, after the write of the op decided with it.
+  // restarts the counts from the first op that read the window in its
+  // cycle, so it is applied here one cycle after the reference above, after
+  // the write of the op decided with that one.
   logic                       cnt_we;
   logic [     GATE_IDX_W-1:0] cnt_waddr;
   logic [(SLOTS*COUNT_W)-1:0] cnt_wdata;
@@ -294,11 +323,7 @@ module fv_hm_gate_octets
   logic [        OCTET_W-1:0] got_count_r;
   logic                       wr_found_r;
   logic [     SLOT_IDX_W-1:0] wr_slot_r;
-  logic                       push_r;
-  logic                       push_flush_r;
   logic                       lost_wr_r;
-  logic [     GATE_IDX_W-1:0] push_gate_r;
-  logic [     SLOT_IDX_W-1:0] push_slot_r;
   logic                       init_wr;
   logic                       own_write;
   logic                       wrote_own_slot;
@@ -389,11 +414,7 @@ module fv_hm_gate_octets
     got_count_r <= used_count;
     wr_found_r <= found_r;
     wr_slot_r <= slot_r;
-    push_r <= rst_n && i_push;
-    push_flush_r <= i_push_flush;
     lost_wr_r <= taken_lost;
-    push_gate_r <= i_push_gate;
-    push_slot_r <= push_slot;
   end
 
   assign own_write = age_decide_r[AT_WR] && wr_found_r;
@@ -460,12 +481,12 @@ module fv_hm_gate_octets
     if (rst_n && age_scrub_r[AT_RAM] && ram_lost[age_scrub_slot_r[AT_RAM]]) begin
       zero_ok[age_scrub_gate_r[AT_RAM]][age_scrub_slot_r[AT_RAM]] <= 1'b1;
     end
-    if (rst_n && push_r) begin
-      left[push_gate_r][push_slot_r] <= '0;
+    if (rst_n && push_q[AT_FRESH+1].valid) begin
+      left[push_q[AT_FRESH+1].gate][push_q[AT_FRESH+1].slot] <= '0;
     end
-    if (rst_n && push_r && push_flush_r) begin
+    if (rst_n && push_q[AT_FRESH+1].valid && push_q[AT_FRESH+1].flush) begin
       for (int s = 0; s < SLOTS; s++) begin
-        left[push_gate_r][s] <= '0;
+        left[push_q[AT_FRESH+1].gate][s] <= '0;
       end
     end
   end

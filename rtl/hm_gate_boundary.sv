@@ -114,7 +114,7 @@ module hm_gate_boundary
   logic                     run_r;
   logic                     hold_r;
   logic                     flush_take_r;  // the flush is the change boundary
-  logic                     take_second_r;  // and entry 1 follows within the first cycle
+  logic                     take_second_r;  // and entry 1 follows within the cycle and the reach
   logic  [      TIME_W-1:0] second_time_r;
   logic  [SLOT_STATE_W-1:0] hold_state_rule_r;
 
@@ -146,7 +146,7 @@ module hm_gate_boundary
     run_r <= mode_run_r;
     hold_r <= hold_change_r;
     flush_take_r <= ws_r.st.flush && chg_in && sums_r.chg_near;
-    take_second_r <= take_second_fit_r;
+    take_second_r <= take_second_fit_r && !not_before(take_second_time_r, i_horizon);
     second_time_r <= take_second_time_r;
     hold_state_rule_r <= hold_state_r;
     next_near_rule_r <= next_near_r;
