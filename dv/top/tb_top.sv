@@ -504,6 +504,11 @@ module tb_top;
   bit              trace;
   int unsigned     stream_kind       [int unsigned];
 
+  // Streams whose results a test checks itself, and those results as seen
+  // at the port, in dispatch order
+  bit              judged_handles    [int unsigned];
+  tb_expect_t      judged_results    [$];
+
   function automatic void fail(string message);
     errors++;
     if (errors <= ERROR_PRINT_LIMIT) $display("ERROR %0t cycle %0d: %s", $time, cycle, message);
@@ -827,7 +832,8 @@ module tb_top;
         if (latency < latency_min) latency_min = latency;
         if (latency > latency_max) latency_max = latency;
         check(latency == LATENCY, $sformatf("latency %0d", latency));
-        compare_result(entry);
+        if (entry.judged) judged_seen(entry);
+        else compare_result(entry);
       end
     end
   endfunction
@@ -942,11 +948,13 @@ module tb_top;
                 longint'(t_local) - longint'(frame.ts)
                 ));
         end
-        open_before = model.gate.open_decisions;
-        entry.res   = model.descriptor(disp_port, frame.desc, t_local, seq_tick);
+        open_before  = model.gate.open_decisions;
+        entry.res    = model.descriptor(disp_port, frame.desc, t_local, seq_tick);
+        entry.judged = entry.res.handle_valid && judged_handles.exists(entry.res.handle);
 
-        // The result of such a frame is not fixed, so no test may send one
-        if (model.gate.open_decisions != open_before) begin
+        // The model does not fix the result of such a frame, so only a test
+        // that checks the result itself may send one
+        if (model.gate.open_decisions != open_before && !entry.judged) begin
           fail($sformatf(
                {
                  "port %0d: frame stamped %0d decided at local time %0d, ",
@@ -1037,6 +1045,20 @@ module tb_top;
            ));
       if (errors <= ERROR_PRINT_LIMIT) describe(entry);
     end
+  endfunction
+
+  function automatic void judged_seen(tb_expect_t entry);
+    entry.res.port = res_port;
+    entry.res.pass = res_pass;
+    entry.res.reason = res_reason;
+    entry.res.ipv = res_ipv;
+    entry.res.de = res_de;
+    entry.res.handle_valid = res_handle_valid;
+    entry.res.handle = res_handle;
+    entry.res.recovered = res_recovered;
+    entry.res.elig_valid = res_elig_valid;
+    entry.res.elig_time = res_elig_time;
+    judged_results.push_back(entry);
   endfunction
 
   // Context of a mismatch: the descriptor and its filter, gate and meter

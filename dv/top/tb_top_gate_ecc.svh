@@ -13,9 +13,10 @@ localparam int unsigned GATE_ENG_SAFE_BIT = 2;  // in copy_buf, unused while no 
 localparam int unsigned GATE_ROW_MAX_W = 2048;
 localparam logic [31:0] ECC_IRQ_BITS = (32'd1 << IRQ_ECC_CORR) | (32'd1 << IRQ_ECC_UNCORR);
 
-// The tiled build holds the gate RAMs in macro models, and the netlist build
-// has no scrub instance, so these paths reach nothing there and the test
-// refuses to run.
+// Rows are reached in the instance that runs the test. The tiled build holds
+// the gate RAMs in macro models, and the netlist build has neither the scrub
+// instance nor the RTL gate, so these paths reach nothing there and the
+// tests refuse to run.
 `ifdef HM_RAM_TILES
   `define TB_NO_GATE_RAMS
 `endif
@@ -25,10 +26,18 @@ localparam logic [31:0] ECC_IRQ_BITS = (32'd1 << IRQ_ECC_CORR) | (32'd1 << IRQ_E
 
 `ifndef TB_NO_GATE_RAMS
 function automatic int unsigned gate_engine_visit();
+  if (!fast_scrub) return int'(u_dut.u_gate.u_engine.visit_r);
   return int'(u_dut_scrub.u_gate.u_engine.visit_r);
 endfunction
 
 function automatic logic [GATE_ROW_MAX_W-1:0] gate_ram_row(table_e tbl, int unsigned g);
+  if (!fast_scrub) begin
+    case (tbl)
+      TBL_GATE_WIN: return GATE_ROW_MAX_W'(u_dut.u_gate.u_window.u_ram.g_array.mem[g]);
+      TBL_GATE_CNT: return GATE_ROW_MAX_W'(u_dut.u_gate.u_decide.u_cnt_ram.g_array.mem[g]);
+      default: return GATE_ROW_MAX_W'(u_dut.u_gate.u_engine.u_state_ram.g_array.mem[g]);
+    endcase
+  end
   case (tbl)
     TBL_GATE_WIN: return GATE_ROW_MAX_W'(u_dut_scrub.u_gate.u_window.u_ram.g_array.mem[g]);
     TBL_GATE_CNT: return GATE_ROW_MAX_W'(u_dut_scrub.u_gate.u_decide.u_cnt_ram.g_array.mem[g]);
@@ -37,6 +46,20 @@ function automatic logic [GATE_ROW_MAX_W-1:0] gate_ram_row(table_e tbl, int unsi
 endfunction
 
 function automatic void gate_ram_put(table_e tbl, int unsigned g, logic [GATE_ROW_MAX_W-1:0] row);
+  if (!fast_scrub) begin
+    case (tbl)
+      TBL_GATE_WIN:
+      u_dut.u_gate.u_window.u_ram.g_array.mem[g] =
+          row[$bits(u_dut.u_gate.u_window.u_ram.g_array.mem[0])-1:0];
+      TBL_GATE_CNT:
+      u_dut.u_gate.u_decide.u_cnt_ram.g_array.mem[g] =
+          row[$bits(u_dut.u_gate.u_decide.u_cnt_ram.g_array.mem[0])-1:0];
+      default:
+      u_dut.u_gate.u_engine.u_state_ram.g_array.mem[g] =
+          row[$bits(u_dut.u_gate.u_engine.u_state_ram.g_array.mem[0])-1:0];
+    endcase
+    return;
+  end
   case (tbl)
     TBL_GATE_WIN:
     u_dut_scrub.u_gate.u_window.u_ram.g_array.mem[g] =

@@ -79,6 +79,7 @@ package tb_top_pkg;
     longint unsigned disp_cycle;
     desc_t           desc;
     longint unsigned t_local;
+    bit              judged;  // the test checks the result, not the scoreboard
   } tb_expect_t;
 
   typedef struct {
