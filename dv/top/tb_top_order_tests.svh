@@ -34,6 +34,12 @@ task automatic order_test(string name);
     `ifdef TB_TEST_gate_step_busy
     "gate_step_busy":        fork test_gate_step_busy(); join
     `endif
+    `ifdef TB_TEST_gate_step_inflight
+    "gate_step_inflight":    fork test_gate_step_inflight(); join
+    `endif
+    `ifdef TB_TEST_gate_restart_inflight
+    "gate_restart_inflight": fork test_gate_restart_inflight(); join
+    `endif
     `ifdef TB_TEST_sid_placement_quarter
     "sid_placement_quarter": fork test_sid_placement(4); join
     `endif
