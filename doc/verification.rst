@@ -81,6 +81,10 @@ The testbench contains the following parts.
 - A scoreboard that compares every field of every result in dispatch order
   and requires exactly one result per descriptor, exactly ``L`` cycles
   after its dispatch (``hm_pkg::LATENCY``, 32).
+- A test can take the results of chosen stream handles out of the
+  comparison and check them itself. The latency is still checked. The
+  frames of a gate decided before its re-sync visit need this, because the
+  model gives only the outcome after that visit.
 
 Host commands are applied to the model when their completion is seen, which
 is when a read of ``DATA[0]`` issued after ``CMD`` returns (the holding
@@ -1323,7 +1327,9 @@ The tests stay clear of the following windows, or accept either outcome.
   sees the admin state and is stamped less than 6 us after such a write is
   not sent, and neither is a frame resolved at a time before a PTP step or
   within 6 us after it. The testbench reads the status of every gate two
-  engine rounds after a step.
+  engine rounds after a step. Only ``gate_step_inflight`` and
+  ``gate_restart_inflight`` send frames of a gate around its re-sync visit,
+  and they check those results themselves.
 - A gate that never had an operational configuration holds the admin
   configuration as written. After a PTP step a gate holds the admin state and
   IPV of its operational configuration.
@@ -1582,6 +1588,28 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - The same, every command and status read, and ``IRQ_GATE_CHANGE``
        within ``GATES + 16`` cycles of a forward step. Fails unless a chosen
        command took effect within ``GATES + 16`` cycles after each strobe
+   * - ``gate_step_inflight``
+     - Gates 17 and 18 hold closed over a list of three open entries of
+       6,000 ns with an octet maximum of 100. In each of eight rounds a
+       64-octet frame per gate fills a run, then 64-octet frames stamped in
+       that run go to both gates from 40 cycles before a step of a few
+       hundred ns to ``max(GATES, 16) + 60`` cycles after it, on every port
+       at line rate. The strobes fall at eight phases of the engine round,
+       16 cycles apart
+     - Every burst frame dropped with ``REASON_OCTETS`` or
+       ``REASON_GATE_CLOSED``, one change between them per gate in dispatch
+       order, no ``REASON_GATE_CLOSED`` before ``n - 6`` and no
+       ``REASON_OCTETS`` after ``n + max(GATES, 16) - 8`` (strobe in cycle
+       ``n``), and the filter counters. Fails unless both reasons were seen,
+       one change had at most 6 cycles between its two sides and one came
+       within 24 cycles of a limit
+   * - ``gate_restart_inflight``
+     - The frames of ``gate_step_inflight`` in four rounds, with a double
+       error planted in the engine state row of each gate in place of the
+       step
+     - The same, with the limits taken 16 cycles before the error and
+       ``max(GATES, 16) + 8`` cycles after it, and one uncorrectable report
+       per row in ``ECC_UNCORR_COUNT``, ``ECC_LAST`` and the interrupt
    * - ``sid_placement_quarter``, ``sid_placement_half``
      - 4,096 identities with one in four and one in two IPv6, placed as a
        driver would (a free row, else a breadth-first search over move
