@@ -9,7 +9,7 @@ localparam int unsigned GATE_ECC_SLOT = 5;
 localparam int unsigned GATE_WIN_DATA_W = TIME_W + 7 + OCTET_W + 7;
 localparam int unsigned GATE_WIN_SLOT_W = GATE_WIN_DATA_W + ecc_code_w(GATE_WIN_DATA_W);
 localparam int unsigned GATE_CNT_SLOT_W = OCTET_W + ecc_code_w(OCTET_W);
-localparam int unsigned GATE_ENG_SAFE_BIT = 2;  // in copy_buf, unused while no copy-back runs
+localparam int unsigned GATE_ENG_SAFE_BIT = 2;  // in copy_buf, rewritten only at a take and by a copy-back
 localparam int unsigned GATE_ROW_MAX_W = 2048;
 localparam logic [31:0] ECC_IRQ_BITS = (32'd1 << IRQ_ECC_CORR) | (32'd1 << IRQ_ECC_UNCORR);
 

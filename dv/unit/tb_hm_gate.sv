@@ -2522,7 +2522,7 @@ module tb_hm_gate;
   localparam int unsigned CNT_SLOT_W = OCTET_W + ecc_code_w(OCTET_W);
   localparam int unsigned ROW_MAX_W = 2048;
   localparam int unsigned WIN_SLOTS = hm_gate_pkg::WIN_SLOTS;
-  localparam int unsigned ENG_SAFE_BIT = 2;  // in copy_buf, unused while no copy-back runs
+  localparam int unsigned ENG_SAFE_BIT = 2;  // in copy_buf, rewritten only at a take and by a copy-back
 
   function automatic table_e ram_table(gate_ram_e ram);
     case (ram)
