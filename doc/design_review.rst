@@ -602,16 +602,16 @@ cases below were shown.
      - The hold ends at a rewound change at or before the step reference
        without waiting for the divider, and when that change lies within
        reach the re-sync visit appends its boundary as the rewrite, with
-       the hold before it. A step that lands less than one round before
-       ``ConfigChangeTime`` still completes the change at the re-sync visit
-       (known issues).
+       the hold before it. The review of the step classification below
+       covers a step that lands less than one round before
+       ``ConfigChangeTime``.
      - ``tb_hm_gate.step_back_near``, ``tb_hm_gate.step_stale``
    * - A frame in flight at the rewrite: it read the window before it and
        is decided after it, when every octet count of the gate starts from
        zero, so it passes where its run's count would drop it.
      - serious
-     - Not mended. Listed in the known issues.
-     - none
+     - See the review of the step classification below.
+     - ``tb_top.gate_step_inflight``
    * - A window error found while the rewrite of a step is pending: the
        restart would be skipped and the gate would hold only to the step's
        first boundary.
@@ -627,3 +627,98 @@ cases below were shown.
        cycles before it. An assertion checks every write-back against a
        copy of the slots.
      - ``tb_hm_gate.scrub_flush``
+
+Review of the step classification and the two-boundary take
+------------------------------------------------------------
+
+Three faults of the step rewrite above were mended in one change, which was
+read the same way before it was laid out. A frame in flight across a
+rewrite is decided wholly on one side of it, because the fresh flags of an
+engine write reach the decision stage with the frames that read the
+rewritten row. A taken change is classed by the local time after the step
+rather than by the local time of the re-sync visit. And the flush that takes
+a rewound change writes the start of entry 1 beside the change, from a copy
+of entry 0 that the engine keeps from the first take. Steps at every
+position around a taken ``ConfigChangeTime``, two steps in one engine round,
+restarts after an uncorrectable window or state row, a copy-back in
+progress, the scrubber's write-back, the fresh flags around a flush and an
+ordinary append, and the figures of the reach (1,323 ns, 2,677 ns and
+2,274 ns) all held. The cases below were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Frames of one run in every cycle around a step's rewrite, the run
+       already holding 64 of its 100 octets: the frames that read the row
+       in the four cycles before it pass, with their count taken as zero.
+     - serious
+     - The fresh flags of an engine write are set four cycles late. The
+       specification says that every frame is decided on one side of the
+       re-sync visit and gives the cycle of the changeover.
+     - ``tb_top.gate_step_inflight``, ``tb_top.gate_restart_inflight``,
+       ``tb_hm_gate.flush_inflight``
+   * - A backward step of 542 ns that lands 780 ns before a taken
+       ``ConfigChangeTime`` C, and a re-sync visit after C: the visit
+       completes the change as after a forward step and holds until 2^18 ns
+       later, so a frame stamped C is dropped closed.
+     - serious
+     - A taken change after the local time after the step is rewound
+       whatever the local time of the visit, and a late one completes at
+       its take by the flush.
+     - ``tb_top.gate_step_late``
+   * - A step that lands 1,364 ns before C, and a re-sync visit 114 ns
+       before C: the flush holds C alone, and a frame stamped C + 2,000
+       979 ns ahead of its ``T_local`` sees entry 0 before the next visit
+       appends entry 1.
+     - serious
+     - The take by the flush writes the start of entry 1 into the newest
+       slot. The reach assertion checks the first boundary not yet appended
+       for every running gate in every cycle.
+     - ``tb_top.gate_step_reach``, ``tb_top.gate_restart_reach``
+   * - A late change whose re-sync visit serves a refused ``CMD_CANCEL``:
+       a visit that serves a command completes no change, so
+       ``IRQ_GATE_CHANGE`` comes one round late.
+     - minor
+     - A late change completes at its take also in a visit that serves a
+       command.
+     - none, no test sends a command in a late re-sync visit
+   * - A host that retries a refused write of a gate with a pending change
+       in every engine round: its visits do no divider work and complete no
+       change, so a recomputed change never becomes known and a taken one
+       stays pending.
+     - serious
+     - Not mended, because the behaviour was there before this change.
+       Listed in the known issues.
+     - none
+   * - A take by the flush of a disabled new configuration, or of a list
+       whose entry 0 or entry 1 has an interval of zero, written as entry 0
+       and entry 1 from the list: the gate opens or runs an entry where the
+       list rules hold the admin state or entry 0.
+     - serious
+     - The slots at C take what a normal take appends there, and entry 1 is
+       left out, with the index parked, where the list rules end the list.
+     - ``tb_hm_gate.step_take_lists``, ``tb_hm_gate.restart_take_lists``
+   * - Entry 0 longer than the reach: the take would put the start of entry
+       1 seconds ahead in the window.
+     - minor
+     - Entry 1 is written only within the 2^17 ns reach.
+     - ``tb_hm_gate.step_take_lists``
+   * - A status read served in the re-sync visit of a late change: the
+       microarchitecture said both that it shows the state after the
+       re-sync and that it shows the change pending.
+     - documentation
+     - It shows the change pending, which the specification's bound for
+       the end of pending allows, and the microarchitecture says so once.
+     - none
+   * - The assertion that every appended boundary lies ahead of the local
+       time fails on the change that a late take appends behind it.
+     - documentation
+     - That change is left out of the assertion, and the start of entry 1
+       after it is checked.
+     - every test, through the assertion
+

@@ -206,11 +206,9 @@ Verification
   exact counts rest on ``tb_hm_ats``.
 - The gate model resumes a schedule on a grid point before
   ``OperBaseTime`` when a backward step puts that base ahead of the local
-  time, where the specification holds until ``OperBaseTime``. It also
-  completes a taken change only when the step jumps past its time, so it
-  differs from the design for a backward step that lands less than one
-  round before that time (see Design). ``tb_hm_gate.step_stale`` keeps
-  its base times two seconds back for this reason.
+  time, where the specification holds until ``OperBaseTime``.
+  ``tb_hm_gate.step_stale`` keeps its base times two seconds back for this
+  reason.
 - ATS range errors for a scheduler or group index beyond the tables cannot
   be reached at the default sizes, where every index of the field exists.
   They are checked by ``tb_hm_ats`` at its reduced sizes only.
@@ -291,27 +289,18 @@ Design
   default size) and longer under load.
 - A gate restarted after one bad window slot holds its admin state for at
   least 2^18 ns, although its schedule could have carried on.
-- A backward PTP step that lands less than one engine round before the
-  ``ConfigChangeTime`` of a taken change, so that the gate's re-sync visit
-  comes after that time, completes the change in that visit as a forward
-  step would. The gate then holds the new admin state up to the first
-  boundary of the new schedule at or after the step reference, where the
-  specification starts the new list at ``ConfigChangeTime``. The visit
-  cannot tell this from a forward step past that time without the local time
-  of the step in its decode stage.
-- A rewound change whose time lies less than 360 ns after the gate's re-sync
-  visit (at the default size) can leave a frame timestamped 600 to 1,024 ns
-  ahead of the local time without the boundary after it for up to one round,
-  because the engine appends one boundary per visit.
-- A frame that reads the window of its gate in the few cycles before the
-  rewrite of a step or restart re-sync, and is decided after it, keeps the
-  state it read but takes its octet count as zero, and writes its count into
-  the rewritten row. Such a frame can pass where the count of its run would
-  have dropped it with ``REASON_OCTETS``, and when the rewrite appends a
-  rewound change its octets can count against the first run of the new
-  list. The specification does not say which frames near the re-sync visit
-  count as decided after it, and no test reaches these frames, because the
-  model leaves every frame decided in the round after a step open.
+- A gate visit that serves a host command does no divider work and
+  completes no change, also when the command is refused, which every write,
+  change and cancel of a gate with a pending change is. A host that retries
+  a refused command on one gate in every engine round therefore keeps a
+  recomputed change from ever becoming known, so no boundary at or after its
+  reference time is appended and a frame at the first boundary of the old
+  schedule after it gets the state before it, and it keeps a taken change
+  pending past ``ConfigChangeTime``. One such command in the first visit
+  after ``ConfigChangeTime`` delays ``IRQ_GATE_CHANGE`` and the end of
+  pending by one round, past the ``GATES + 16`` cycles of the specification.
+  A late change, which a re-sync visit takes by its flush, completes in that
+  visit also when it serves a command. No test sends such commands.
 - A bad octet count read by a frame and by a scrub op within three cycles is
   reported twice.
 - A bad admin configuration half drops the frames of its gate even while the
