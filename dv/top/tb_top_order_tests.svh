@@ -34,6 +34,12 @@ task automatic order_test(string name);
     `ifdef TB_TEST_gate_step_busy
     "gate_step_busy":        fork test_gate_step_busy(); join
     `endif
+    `ifdef TB_TEST_gate_step_late
+    "gate_step_late":        fork test_gate_step_late(); join
+    `endif
+    `ifdef TB_TEST_gate_step_reach
+    "gate_step_reach":       fork test_gate_step_reach(); join
+    `endif
     `ifdef TB_TEST_sid_placement_quarter
     "sid_placement_quarter": fork test_sid_placement(4); join
     `endif
