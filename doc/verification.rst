@@ -1582,6 +1582,22 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - The same, every command and status read, and ``IRQ_GATE_CHANGE``
        within ``GATES + 16`` cycles of a forward step. Fails unless a chosen
        command took effect within ``GATES + 16`` cycles after each strobe
+   * - ``gate_step_late``
+     - Sixteen gates take a change to one ``ConfigChangeTime`` C, and the
+       time then steps back to land between the last cycle before C and
+       1,450 ns before C, one landing per round over eight rounds. Frames
+       stamped from C - 1 to C + 8,000 follow the re-sync round
+     - Each result against the hold before C and the new list from C, and
+       against the model. ``IRQ_GATE_CHANGE`` within ``GATES + 16`` cycles
+       of C and every status read from then on. Fails unless one round has
+       every re-sync visit before C and one every visit after it
+   * - ``gate_step_reach``
+     - The changes of ``gate_step_late`` with landings 30 ns to 1,600 ns
+       before C over ten rounds. Frames at C + 1,999, C + 2,000, C + 7,999
+       and C + 8,000 are dispatched as early as the 2^10 ns reach and the
+       re-sync rule allow, from cycle ``n + max(GATES, 16) - 7`` on
+     - The same. The model's re-sync window is cut to that cycle for these
+       gates
    * - ``sid_placement_quarter``, ``sid_placement_half``
      - 4,096 identities with one in four and one in two IPv6, placed as a
        driver would (a free row, else a breadth-first search over move
