@@ -1150,6 +1150,7 @@ module tb_top;
   `include "tb_top_gate_ecc.svh"
   `include "tb_top_gate_hold.svh"
   `include "tb_top_gate_inflight.svh"
+  `include "tb_top_gate_late.svh"
   `include "tb_top_gate_busy.svh"
   `include "tb_top_ecc_count.svh"
   `include "tb_top_ecc_log.svh"

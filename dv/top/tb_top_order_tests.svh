@@ -40,6 +40,12 @@ task automatic order_test(string name);
     `ifdef TB_TEST_gate_restart_inflight
     "gate_restart_inflight": fork test_gate_restart_inflight(); join
     `endif
+    `ifdef TB_TEST_gate_step_late
+    "gate_step_late":        fork test_gate_step_late(); join
+    `endif
+    `ifdef TB_TEST_gate_step_reach
+    "gate_step_reach":       fork test_gate_step_reach(); join
+    `endif
     `ifdef TB_TEST_sid_placement_quarter
     "sid_placement_quarter": fork test_sid_placement(4); join
     `endif
