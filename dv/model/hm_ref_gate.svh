@@ -718,10 +718,13 @@ class hm_ref_gate;
   // Frames stay open for two rounds, because the rewrite of the window can
   // wait a round for a visit that serves a command and callers give the
   // time the error was planted or seen, up to a round before the visit.
-  function void restart(int unsigned g, longint unsigned t_visit, bit lost);
+  // A caller that gives the local time of the frame that found a window
+  // error can pass the specified rewrite bound as span instead.
+  function void restart(int unsigned g, longint unsigned t_visit, bit lost,
+                        longint unsigned span = 0);
     bit taken;
     taken = pending_q[g] && take_state(g, t_visit) != TAKE_NO;
-    resync_mark(g, t_visit, t_visit, 2 * round_ns);
+    resync_mark(g, t_visit, t_visit, span != 0 ? span : 2 * round_ns);
     if (taken && lost) begin
       complete(g, t_visit);
       taken = 1'b0;
