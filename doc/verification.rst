@@ -1024,13 +1024,14 @@ A step or a restart replaces the whole schedule of a gate. The hold of the
 admin state covers every time before the first boundary of the resumed
 list, so a frame decided after the re-sync visit sees it also when it is
 stamped before the step. The visit can come anywhere in the round after the
-step (two rounds after a restart), and until then the gate may still run its
-prior schedule. The model keeps that schedule for the round, and a frame of
-the top level decided in it is open unless every state the prior schedule
-can show is the one the model gives. The top-level testbench fails on an
-open frame, because its result is not fixed. Before a step the testbench
-brings the model to the local time of the cycle before, which decides the
-takes.
+step (two rounds after a restart, or the specified rewrite bound after the
+frame that found a bad window row when the test gives that frame's local
+time), and until then the gate may still run its prior schedule. The model
+keeps that schedule for the round, and a frame of the top level decided in
+it is open unless every state the prior schedule can show is the one the
+model gives. The top-level testbench fails on an open frame, because its
+result is not fixed. Before a step the testbench brings the model to the
+local time of the cycle before, which decides the takes.
 
 Testbenches
 ~~~~~~~~~~~
@@ -1601,6 +1602,17 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
    * - ``scrub_gate_restart``
      - The engine state row of a running gate lost
      - Hold state, frames 1 ns before and at the resume boundary, one report
+   * - ``gate_restart_reach``
+     - Sixteen gates with a change taken get a bad window row each, found by
+       one frame per gate before ``ConfigChangeTime`` C, spread over 1.5 us
+       in the first two rounds and back to back in the other 32. The last
+       comes as late as the rewrite bound allows, and C moves by four cycles
+       against the engine round from one round to the next. After each
+       rewrite, frames stamped C - 1, C, C + 1,999, C + 2,000 and C + 8,000
+       at the earliest ``T_local`` that the range allows
+     - Each result against the model and the rule of its case, one
+       uncorrectable report per gate and round, ``ECC_LAST``, the interrupt
+       and the status after C. Fails unless every case had frames
    * - ``ecc_log``
      - Single and double errors, one table at a time and with no traffic, in
        the meter configuration and state, a filter and a meter counter row,

@@ -1127,6 +1127,7 @@ module tb_top;
   `include "tb_top_order_tests.svh"
   `include "tb_top_gate_ecc.svh"
   `include "tb_top_gate_hold.svh"
+  `include "tb_top_gate_restart.svh"
   `include "tb_top_gate_busy.svh"
   `include "tb_top_ecc_count.svh"
   `include "tb_top_ecc_log.svh"

@@ -34,6 +34,9 @@ task automatic order_test(string name);
     `ifdef TB_TEST_gate_step_busy
     "gate_step_busy":        fork test_gate_step_busy(); join
     `endif
+    `ifdef TB_TEST_gate_restart_reach
+    "gate_restart_reach":    fork test_gate_restart_reach(); join
+    `endif
     `ifdef TB_TEST_sid_placement_quarter
     "sid_placement_quarter": fork test_sid_placement(4); join
     `endif

@@ -48,6 +48,7 @@
 `define TB_TEST_gate_step_rewind
 `define TB_TEST_gate_step_hold
 `define TB_TEST_gate_step_busy
+`define TB_TEST_gate_restart_reach
 `define TB_TEST_sid_placement_quarter
 `define TB_TEST_sid_placement_half
 `define TB_TEST_seq_commands
