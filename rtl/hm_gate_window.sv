@@ -110,6 +110,7 @@ module hm_gate_window
   logic  [ GATE_IDX_W-1:0] ram_waddr;
   logic  [      ROW_W-1:0] ram_wdata;
   logic  [      ROW_W-1:0] ram_wmask;
+  logic  [      ROW_W-1:0] ram_array;
   logic  [      ROW_W-1:0] ram_rdata;
 
   always_comb begin
@@ -180,19 +181,73 @@ module hm_gate_window
   assign ram_raddr = i_read ? i_read_gate : i_scrub_gate;
 
   hm_ram_2p #(
-      .DEPTH(GATES),
-      .WIDTH(ROW_W)
+      .DEPTH  (GATES),
+      .WIDTH  (ROW_W),
+      .FORWARD(1'b0)
   ) u_ram (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata),
+      .o_rdata(ram_array),
       .i_we   (ram_we),
       .i_waddr(ram_waddr),
       .i_wdata(ram_wdata),
       .i_wmask(ram_wmask)
   );
+
+  // WRITE FORWARDING
+  // A write in the cycle of a read is merged into the read's row here, not
+  // in the RAM wrapper, which would carry a whole row. A write holds one
+  // value for one slot and, when it writes the whole row, one other value for
+  // every other slot.
+  typedef struct packed {
+    logic                  hit;
+    logic                  row;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [SLOT_W-1:0]     first;
+    logic [SLOT_W-1:0]     other;
+  } fwd_t;
+
+  fwd_t fwd;
+  fwd_t fwd_r[1:2];
+
+  always_comb begin
+    fwd.hit = ram_we && (ram_waddr == ram_raddr);
+    if (i_init_busy) begin
+      fwd.row = 1'b1;
+      fwd.slot = '0;
+      fwd.first = '0;
+      fwd.other = '0;
+    end else if (i_push) begin
+      fwd.row = i_push_flush;
+      fwd.slot = o_push_slot;
+      fwd.first = {push_code, push_slot};
+      fwd.other = {fill_code, fill_slot};
+    end else begin
+      fwd.row = 1'b0;
+      fwd.slot = fix_index;
+      fwd.first = {fix_code, fix_slot};
+      fwd.other = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ram_re) begin
+      fwd_r[1] <= fwd;
+    end
+    fwd_r[2] <= fwd_r[1];
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      ram_rdata[s*SLOT_W+:SLOT_W] = ram_array[s*SLOT_W+:SLOT_W];
+      if (fwd_r[2].hit && (fwd_r[2].row || (fwd_r[2].slot == SLOT_IDX_W'(s)))) begin
+        ram_rdata[s*SLOT_W+:SLOT_W] = (fwd_r[2].slot == SLOT_IDX_W'(s)) ? fwd_r[2].first
+                                                                        : fwd_r[2].other;
+      end
+    end
+  end
 
   // DECODE
   slot_t [SLOTS-1:0] dec_slot;

@@ -2,6 +2,7 @@
 module hm_ram_2p #(
     parameter  int unsigned DEPTH  = 1024,
     parameter  int unsigned WIDTH  = 32,
+    parameter  bit          FORWARD = 1'b1,  // merge a write of the read's cycle into its data
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -80,7 +81,9 @@ module hm_ram_2p #(
   // WRITE FORWARDING
   // The macros have no collision logic. A write to the row being read in the
   // same cycle is carried beside the read and merged after the output
-  // register.
+  // register. A user whose rows hold few distinct values can forward in
+  // fewer flops itself and clears FORWARD, which leaves these registers
+  // without a load.
   logic             collide;
   logic             fwd_d1_r;
   logic             fwd_d2_r;
@@ -103,8 +106,8 @@ module hm_ram_2p #(
     fwd_mask_d2_r <= fwd_mask_d1_r;
   end
 
-  assign o_rdata = fwd_d2_r ? ((array_q & ~fwd_mask_d2_r) | (fwd_data_d2_r & fwd_mask_d2_r))
-                            : array_q;
+  assign o_rdata = (FORWARD && fwd_d2_r) ?
+      ((array_q & ~fwd_mask_d2_r) | (fwd_data_d2_r & fwd_mask_d2_r)) : array_q;
 
   // STORAGE
   generate
