@@ -367,7 +367,10 @@ The behaviour at the ports is the same in every build:
 - In ``hm_ram_2p``, a read of the row written in the same cycle returns the
   new data on the mask bits and the old row on the others. The macros have no
   collision logic, so the wrapper carries a collision flag, the write data and
-  the mask beside the read and merges them after the output register.
+  the mask beside the read and merges them after the output register. The
+  gate window, whose writes hold at most two distinct slot values, clears
+  the parameter ``FORWARD`` and does this merge itself with two slots in
+  place of the row.
 - Arrays are never initialized. The init engine writes every row after reset.
 
 In simulation the array is behavioral. In synthesis (``SYNTHESIS`` defined) an
@@ -1096,7 +1099,10 @@ holds the state before the boundary, which is used when a frame is older than
 every slot. The engine appends one slot per write at the gate's ring pointer
 and moves the pointer on, from slot 9 back to slot 0. The pointer lives in
 flops beside the RAM, and a read in the cycle of an append sees the new
-pointer together with the slot that the RAM forwards.
+pointer together with the slot that the window forwards. The window, not
+the RAM wrapper, forwards a write of the read's cycle: it keeps the written
+slot, its index and, for a write of the whole row, the value of the other
+slots, two slots in place of the ten that the wrapper would carry.
 
 The engine appends the next boundary of a gate when it lies less than 2^17 ns
 ahead of the local time and one of these holds:

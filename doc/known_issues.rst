@@ -89,9 +89,6 @@ Layout and sign-off
   it missed setup by 0.711 ns (``make pnr-block-hm_gate`` with
   ``CORE_UTIL_hm_gate`` at 30), on the wires of the engine state row from the
   macro output register through the decoder to ``st_d_r``.
-- ``hm_gate`` meets hold at the fast corner by only +0.007 ns (``make
-  pnr-block-hm_gate``), from the state row write-back ``st_wb_r[298]`` into
-  a data input of a state macro.
 - The equivalence checks of ``hm_gate`` and ``hm_csr`` count an x of the RTL
   as a don't care. In both it is the no-match value of a ``unique case``.
 - Only the router's DRC was run. KLayout DRC and LVS on the GDS, IR drop
