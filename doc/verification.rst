@@ -1707,6 +1707,16 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - Every decision against the model, the new list from each
        ConfigChangeTime. With the hold as the only append of a re-sync
        visit, the gates whose change comes within a round fail
+   * - ``tb_hm_gate.flush_inflight``
+     - One gate with a closed admin state and one open entry with an octet
+       maximum, in four rounds of forward and backward steps of 1 to 4 us.
+       Each round fills the run to within 63 octets of its maximum, then
+       sends a frame of that run in every cycle from the step until eight
+       frames have read the rewritten row
+     - The rewrite within the bound of the specification, every frame before
+       it dropped with ``REASON_OCTETS``, every frame from it on dropped
+       closed, none passed. With the fresh flags set in the cycle of the
+       rewrite, the four frames that read the row just before it pass
    * - ``tb_hm_gate.div_handover``
      - 128 gates. Refused configuration writes in the visits of four gates
        with pending changes keep their results in the divider's result
