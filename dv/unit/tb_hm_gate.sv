@@ -34,6 +34,11 @@ module tb_hm_gate;
     bit        host;
     bit        probe;
     gate_res_t want;
+    int        rule;  // case of a frame also checked against the rules, -1 for none
+    int        rule_slot;
+    bit        rule_open;
+    bit        rule_ipv_valid;
+    logic [2:0] rule_ipv;
   } slot_t;
 
   // CLOCK AND DUT
@@ -137,6 +142,7 @@ module tb_hm_gate;
   longint unsigned phase_ps;
   longint signed step_pending;  // step applied at the next falling edge
   bit step_request;
+  longint unsigned step_landing;  // local time after the next step, 0 to use step_pending
 
   slot_t pend;
   slot_t ring[RING];
@@ -185,6 +191,11 @@ module tb_hm_gate;
     s.host = 1'b0;
     s.probe = 1'b0;
     s.want = '0;
+    s.rule = -1;
+    s.rule_slot = 0;
+    s.rule_open = 1'b0;
+    s.rule_ipv_valid = 1'b0;
+    s.rule_ipv = '0;
     return s;
   endfunction
 
@@ -588,6 +599,7 @@ module tb_hm_gate;
         end
         check(gate_out.ecc_err == (done.want.reason == REASON_ECC), $sformatf(
               "%s: ecc_err %0b with reason %s", what, gate_out.ecc_err, done.want.reason.name()));
+        if (done.rule >= 0) take_check(done);
       end
       ring[out_slot].valid = 1'b0;
       if (ecc_rep.corr != '0 || ecc_rep.uncorr != '0) begin
@@ -630,10 +642,18 @@ module tb_hm_gate;
       phase_ps = phase_ps % 1000;
       ptp_step = 1'b0;
       if (step_request) begin
-        now_ns = longint'(now_ns) + step_pending;
+        // The unit never sees the time the clock would have reached without
+        // a landing step, so the model stays at the last time it was shown.
+        if (step_landing != 0) begin
+          step_pending = longint'(step_landing) - longint'(now_ns);
+          now_ns = step_landing;
+          step_landing = 0;
+        end else begin
+          now_ns = longint'(now_ns) + step_pending;
+          model.advance(now_ns - longint'(step_pending));
+        end
         ptp_step = 1'b1;
         step_request = 1'b0;
-        model.advance(now_ns - longint'(step_pending));
         model.step(now_ns);
         step_quiet = now_ns + ADMIN_SETTLE;
       end
@@ -3110,12 +3130,569 @@ module tb_hm_gate;
     scrub_period = 0;
   endtask
 
+  // HOLD ENDING AT A TAKEN CHANGE
+  // Fourteen gates, a slot each, spread over the engine round. Slot k runs
+  // list shape k % 7, and the two slots of a shape have opposite polarity.
+  // Rows of zero interval are never written, and the copy-back after every
+  // change leaves them zero.
+  localparam int unsigned TAKE_SHAPES = 7;
+  localparam int unsigned TAKE_SLOTS = 2 * TAKE_SHAPES;
+  localparam int unsigned TAKE_SPREAD = 9;  // gate of slot k is k x TAKE_SPREAD
+  localparam int unsigned TAKE_POINTS = 6;
+  localparam int unsigned TAKE_CASES = TAKE_SHAPES * TAKE_POINTS * 2;
+  localparam int unsigned TAKE_ROUNDS = 5;
+  localparam longint unsigned TAKE_GAP = 6_000;  // between the restarts of two slots
+  localparam int unsigned TAKE_LEAD_CYCLES = 60;  // error frame to the restart visit
+
+  typedef struct {
+    int unsigned     slot;
+    int unsigned     point;
+    longint unsigned t;
+    bit              ahead;
+    longint unsigned behind;
+  } take_frame_t;
+
+  gate_cfg_t take_old[];  // its admin state is the hold
+  gate_cfg_t take_new[];
+  gate_entry_t take_list[][];
+  longint unsigned take_change[];
+  bit take_armed[];  // the next rewrite of the row is the re-sync
+  bit take_ready[];
+  bit take_restart;  // that rewrite restarts the gate in the model
+  longint unsigned take_flush_cyc[];
+  longint unsigned take_flush_ns[];
+  longint unsigned take_visit[];  // cycle of the restart visit aimed at
+  int take_slot_of[];
+  longint unsigned take_step_cyc;
+  longint unsigned take_landing;
+  int unsigned take_counts[TAKE_CASES];
+  int unsigned take_early;  // frames at C - 1 and C dispatched ahead of their time
+  int unsigned take_after;  // slots whose re-sync visit came at or after C
+  int unsigned take_before;
+  int unsigned take_near;  // restart visits within 20 ns of C
+  take_frame_t take_todo[$];
+
+  function automatic int unsigned take_gate(int unsigned k);
+    return k * TAKE_SPREAD;
+  endfunction
+
+  function automatic string take_shape_name(int unsigned shape);
+    case (shape)
+      0: return "plain";
+      1: return "disabled";
+      2: return "zero entry 0";
+      3: return "zero entry 1";
+      4: return "one entry";
+      5: return "entry 0 cut";
+      default: return "entry 0 long";
+    endcase
+  endfunction
+
+  // E is the end of entry 0 and S2 the start of entry 2 as written
+  function automatic string take_point_name(int unsigned point);
+    case (point)
+      0: return "C-1";
+      1: return "C";
+      2: return "E-1";
+      3: return "E";
+      4: return "S2-1";
+      default: return "S2";
+    endcase
+  endfunction
+
+  function automatic string take_case_name(int unsigned index);
+    return $sformatf("%s %s %s", take_shape_name(index / (2 * TAKE_POINTS)),
+                     take_point_name((index / 2) % TAKE_POINTS), index % 2 ? "ahead" : "behind");
+  endfunction
+
+  // Shape of slot k in round r. The polarity flips every round, so entry 0
+  // and the admin state of the new configuration differ from the hold.
+  task automatic take_shape(int unsigned k, int unsigned round, output gate_cfg_t c,
+                            output gate_entry_t list[]);
+    int unsigned shape;
+    bit polarity;
+    longint unsigned interval[3];
+    shape = k % TAKE_SHAPES;
+    polarity = (round + k / TAKE_SHAPES) % 2;
+    list = new[list_len];
+    foreach (list[i]) list[i] = '0;
+    c = '0;
+    c.enable = 1'b1;
+    c.admin_state = polarity;
+    c.admin_ipv_valid = 1'b1;
+    c.admin_ipv = 3'(3 * round + k);
+    c.list_len = 3;
+    c.cycle_time = 16_000;
+    case (shape)
+      0: begin
+        interval = '{2_000, 6_000, 10_000};
+        c.cycle_time = 18_000 + 1_000 * (round % 3);
+      end
+      1: begin
+        interval = '{3_000, 4_000, 5_000};
+        c.enable = 1'b0;
+        c.admin_state = 1'b1;
+      end
+      2: interval = '{0, 3_000, 4_000};
+      3: interval = '{5_000, 0, 4_000};
+      4: begin
+        interval = '{5_000, 3_000, 4_000};
+        c.list_len = 1;
+      end
+      5: interval = '{20_000, 3_000, 3_000};
+      default: begin
+        interval = '{140_000, 6_000, 10_000};
+        c.cycle_time = 160_000;
+      end
+    endcase
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (interval[i] == 0) continue;
+      list[i].state = polarity ^ (i % 2);
+      list[i].ipv_valid = 1'b1;
+      list[i].ipv = 3'(3 * round + k + 4 + i);
+      list[i].interval = interval[i];
+    end
+    // a maximum of less than two frames shows where the run restarts
+    if (shape == 5) list[0].octet_max = 1_000;
+  endtask
+
+  function automatic int unsigned take_runs(int unsigned k);
+    for (int unsigned i = 0; i < take_new[k].list_len; i++) begin
+      if (take_list[k][i].interval == 0) return i;
+    end
+    return take_new[k].list_len;
+  endfunction
+
+  // State at t by the rules alone
+  function automatic void take_rule(int unsigned k, longint unsigned t, output bit open,
+                                    output bit ipv_valid, output logic [2:0] ipv);
+    gate_cfg_t c;
+    longint unsigned offset;
+    longint unsigned start;
+    int unsigned runs;
+    c = t < take_change[k] ? take_old[k] : take_new[k];
+    runs = take_runs(k);
+    open = c.admin_state;
+    ipv_valid = c.admin_ipv_valid;
+    ipv = c.admin_ipv;
+    if (t < take_change[k] || !c.enable || runs == 0) return;
+    offset = (t - take_change[k]) % c.cycle_time;
+    start = 0;
+    for (int unsigned i = 0; i < runs; i++) begin
+      if (offset < start + take_list[k][i].interval || i + 1 == runs) begin
+        open = take_list[k][i].state;
+        ipv_valid = take_list[k][i].ipv_valid;
+        ipv = take_list[k][i].ipv;
+        return;
+      end
+      start += take_list[k][i].interval;
+    end
+  endfunction
+
+  // End of the first run of entry 0. Entry 0 holds to the cycle end when
+  // no other entry runs, and a disabled gate takes the written interval.
+  function automatic longint unsigned take_end(int unsigned k);
+    if (!take_new[k].enable) return take_list[k][0].interval;
+    if (take_runs(k) >= 2 && take_list[k][0].interval < take_new[k].cycle_time) begin
+      return take_list[k][0].interval;
+    end
+    return take_new[k].cycle_time;
+  endfunction
+
+  function automatic longint unsigned take_local_at(longint unsigned at_cycle);
+    return now_ns + (phase_ps + (at_cycle - cyc) * PS_PER_CYCLE) / 1000;
+  endfunction
+
+  function automatic int flush_gate();
+    if (full_size) begin
+      if (dut_full.u_window.i_push && dut_full.u_window.i_push_flush) begin
+        return int'(dut_full.u_window.i_push_gate);
+      end
+      return -1;
+    end
+    if (dut.u_window.i_push && dut.u_window.i_push_flush) return int'(dut.u_window.i_push_gate);
+    return -1;
+  endfunction
+
+  // The rewrite of the row shows once the clock edge has settled. A
+  // restart is applied to the model in that cycle, before the local time
+  // passes a change just after it.
+  always @(posedge clk) begin
+    int g;
+    int k;
+    #1;
+    if (ptp_step) take_step_cyc = cyc;
+    g = flush_gate();
+    if (g >= 0 && g < take_slot_of.size() && take_slot_of[g] >= 0) begin
+      k = take_slot_of[g];
+      if (take_armed[k]) begin
+        take_armed[k] = 1'b0;
+        take_ready[k] = 1'b1;
+        take_flush_cyc[k] = cyc;
+        take_flush_ns[k] = now_ns;
+        if (take_restart) model.restart(g, now_ns, 1'b0);
+      end
+    end
+  end
+
+  // Result against the rules
+  function automatic string take_rel(longint unsigned t, longint unsigned c);
+    return t >= c ? $sformatf("C+%0d", t - c) : $sformatf("C-%0d", c - t);
+  endfunction
+
+  function automatic void take_check(slot_t done);
+    int unsigned k;
+    longint unsigned c;
+    string what;
+    k = done.rule_slot;
+    c = take_change[k];
+    what = $sformatf(
+        "gate %0d %s: t=%s T_local=%s, re-sync visit at %s, step landing %s",
+        take_gate(k),
+        take_case_name(done.rule),
+        take_rel(done.op.time_ns, c),
+        take_rel(done.op.local_ns, c),
+        take_rel(take_flush_ns[k], c),
+        take_restart ? "none" : take_rel(take_landing, c)
+    );
+    if (!done.rule_open) begin
+      check(gate_out.reason == REASON_GATE_CLOSED, $sformatf(
+            "%s: %s, rule closed", what, gate_out.reason.name()));
+    end else begin
+      check(gate_out.pass || gate_out.reason == REASON_OCTETS, $sformatf(
+            "%s: %s, rule open", what, gate_out.reason.name()));
+      if (gate_out.pass) begin
+        check(gate_out.ipv_valid == done.rule_ipv_valid &&
+                (!done.rule_ipv_valid || gate_out.ipv == done.rule_ipv), $sformatf(
+              "%s: ipv %0b/%0d, rule %0b/%0d", what, gate_out.ipv_valid, gate_out.ipv,
+              done.rule_ipv_valid, done.rule_ipv));
+      end
+    end
+    take_counts[done.rule]++;
+  endfunction
+
+  // New admin lists, zero rows left unwritten
+  task automatic take_lists(int unsigned round);
+    gate_cfg_t c;
+    gate_entry_t list[];
+    for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+      int unsigned g;
+      g = take_gate(k);
+      take_shape(k, round, c, list);
+      for (int unsigned i = 0; i < 3; i++) begin
+        if (list[i].interval == 0) continue;
+        write_entry(g, i, list[i]);
+        while (last_err == CERR_PENDING && model.copy_may_run(g, now_ns, copy_span)) begin
+          idle(500);
+          write_entry(g, i, list[i]);
+        end
+        check(last_err == CERR_NONE, $sformatf("gate %0d: entry %0d refused", g, i));
+      end
+      take_old[k]  = take_new[k];
+      take_new[k]  = c;
+      take_list[k] = list;
+    end
+  endtask
+
+  task automatic take_issue(int unsigned k, longint unsigned change_time);
+    int unsigned g;
+    g = take_gate(k);
+    take_new[k].base_time = change_time;
+    write_cfg(g, take_new[k]);
+    check(last_err == CERR_NONE, $sformatf("gate %0d: configuration refused", g));
+    change(g);
+    take_change[k] = change_time;
+    check(last_err == CERR_NONE && model.pending(g) && model.change_time(g) == change_time,
+          $sformatf("gate %0d: ConfigChangeTime %0d, expected the base %0d", g,
+                    model.change_time(g), change_time));
+  endtask
+
+  task automatic take_setup();
+    take_old = new[TAKE_SLOTS];
+    take_new = new[TAKE_SLOTS];
+    take_list = new[TAKE_SLOTS];
+    take_change = new[TAKE_SLOTS];
+    take_armed = new[TAKE_SLOTS];
+    take_ready = new[TAKE_SLOTS];
+    take_flush_cyc = new[TAKE_SLOTS];
+    take_flush_ns = new[TAKE_SLOTS];
+    take_visit = new[TAKE_SLOTS];
+    take_slot_of = new[gates];
+    foreach (take_slot_of[g]) take_slot_of[g] = -1;
+    for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+      take_slot_of[take_gate(k)] = k;
+      take_new[k] = '0;
+    end
+    foreach (take_counts[i]) take_counts[i] = 0;
+    take_early = 0;
+    take_after = 0;
+    take_before = 0;
+    take_near = 0;
+    take_restart = 1'b0;
+
+    take_lists(0);
+    for (int unsigned k = 0; k < TAKE_SLOTS; k++) take_issue(k, base_future(20_000));
+    run_until(take_change[TAKE_SLOTS-1] + 1_000, 0);
+  endtask
+
+  // Frames of one slot, each as far ahead as the range allows and 3 to 5 us behind
+  task automatic take_queue(int unsigned k);
+    longint unsigned c;
+    longint unsigned times[TAKE_POINTS];
+    c = take_change[k];
+    times[0] = c - 1;
+    times[1] = c;
+    times[2] = c + take_end(k) - 1;
+    times[3] = c + take_end(k);
+    times[4] = c + take_list[k][0].interval + take_list[k][1].interval - 1;
+    times[5] = times[4] + 1;
+    for (int unsigned p = 0; p < TAKE_POINTS; p++) begin
+      take_todo.push_back('{k, p, times[p], 1'b1, 0});
+      take_todo.push_back('{k, p, times[p], 1'b0, 3_000 + $urandom_range(2_000)});
+    end
+  endtask
+
+  task automatic take_send(take_frame_t f);
+    slot_t s;
+    int unsigned g;
+    int unsigned shape;
+    g = take_gate(f.slot);
+    shape = f.slot % TAKE_SHAPES;
+    s = frame_slot(g, f.t, shape == 5 ? 600 : 64 + $urandom_range(200));
+    s.rule = (shape * TAKE_POINTS + f.point) * 2 + f.ahead;
+    s.rule_slot = f.slot;
+    take_rule(f.slot, f.t, s.rule_open, s.rule_ipv_valid, s.rule_ipv);
+    check(s.op.in_range && frame_clear(g, f.t) && !muted[g], $sformatf(
+          "gate %0d: frame at %0d with T_local %0d cannot be sent", g, f.t, s.op.local_ns));
+    if (f.point < 2 && f.t > s.op.local_ns) take_early++;
+    pend = s;
+    next();
+  endtask
+
+  // Earliest frame due
+  function automatic int take_due();
+    int best;
+    longint unsigned best_due;
+    best = -1;
+    best_due = 0;
+    foreach (take_todo[i]) begin
+      longint unsigned due;
+      if (!take_ready[take_todo[i].slot]) continue;
+      due = take_todo[i].ahead ? take_todo[i].t - AHEAD : take_todo[i].t + take_todo[i].behind;
+      if (due > op_local()) continue;
+      if (best < 0 || due < best_due) begin
+        best = i;
+        best_due = due;
+      end
+    end
+    return best;
+  endfunction
+
+  // Window error ahead of the aimed visit
+  task automatic take_error(int unsigned k);
+    int unsigned g;
+    slot_t s;
+    g = take_gate(k);
+    check(model.take_state(g, now_ns) == hm_ref_gate::TAKE_YES, $sformatf(
+          "gate %0d: change at %0d not taken before the error", g, take_change[k]));
+    ram_inject(RAM_WIN, g, (3 * k + 1) % WIN_SLOTS, 5 + k, 2);
+    model.window_error(g);
+    take_armed[k] = 1'b1;
+    s = frame_slot(g, op_local() - 200, 64);
+    check(frame_clear(g, op_local() - 200) && !muted[g], $sformatf(
+          "gate %0d: error frame cannot be sent", g));
+    pend = s;
+    next();
+  endtask
+
+  // Frame pump. An error frame goes out in its own cycle whatever else is due.
+  task automatic take_pump(longint unsigned give_up_cyc);
+    while (take_todo.size() > 0) begin
+      int best;
+      int error_slot;
+      error_slot = -1;
+      if (take_restart) begin
+        for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+          if (!take_ready[k] && !take_armed[k] && take_visit[k] == cyc + TAKE_LEAD_CYCLES + 1) begin
+            error_slot = k;
+          end
+        end
+      end
+      if (error_slot >= 0) begin
+        take_error(error_slot);
+        continue;
+      end
+      if (cyc == give_up_cyc) begin
+        for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+          if (take_ready[k]) continue;
+          fail($sformatf("gate %0d: row never rewritten, its frames are not sent", take_gate(k)));
+          take_todo = take_todo.find(f) with (f.slot != k);
+        end
+        if (take_todo.size() == 0) break;
+      end
+      best = take_due();
+      if (best >= 0) begin
+        take_frame_t f;
+        f = take_todo[best];
+        take_todo.delete(best);
+        take_send(f);
+      end else begin
+        next();
+      end
+    end
+    idle(OUT_DELAY + 4);
+  endtask
+
+  // Case counts
+  task automatic take_totals(bit both_sides);
+    for (int unsigned i = 0; i < TAKE_CASES; i++) begin
+      check(take_counts[i] > 0, {"no frame checked for ", take_case_name(i)});
+    end
+    check(take_early > 0, "no frame at C - 1 or C dispatched ahead of its time");
+    if (both_sides) begin
+      check(take_before > 0 && take_after > 0, $sformatf(
+            "re-sync visits before C %0d, at or after C %0d", take_before, take_after));
+    end
+    for (int unsigned s = 0; s < TAKE_SHAPES; s++) begin
+      string counts;
+      counts = "";
+      for (int unsigned i = 2 * TAKE_POINTS * s; i < 2 * TAKE_POINTS * (s + 1); i++) begin
+        counts = {counts, $sformatf(" %0d", take_counts[i])};
+      end
+      $display("MEASURE take frames %s:%s", take_shape_name(s), counts);
+    end
+    $display("MEASURE take early %0d visits before C %0d after C %0d near %0d", take_early,
+             take_before, take_after, take_near);
+  endtask
+
+  // Backward steps onto a point from about 1.6 us to 1 ns before the
+  // change of slot 0, with every change taken and those of the other slots
+  // 10 ns apart. The local time shown before the step lies 1 to 11 ns
+  // before that change, so for landings within 11 ns of it the time shown
+  // does not go back, while the clock still steps back against its own
+  // advance. The re-sync visits are spread over the round, so some come
+  // before C and some after it.
+  task automatic test_step_take_lists();
+    longint unsigned lowest[TAKE_ROUNDS];
+    longint unsigned highest[TAKE_ROUNDS];
+    int unsigned period;
+    lowest = '{1_430, 900, 400, 100, 1};
+    highest = '{1_470, 1_100, 600, 250, 1};
+    period = gates > 16 ? gates : 16;
+    take_setup();
+    for (int unsigned round = 1; round <= TAKE_ROUNDS; round++) begin
+      longint unsigned first;
+      int unsigned visits_early;
+      int unsigned visits_late;
+      take_lists(round);
+      first = now_ns + REF_ALLOW + TAKE_SLOTS * 4 * model.round_ns + 20_000;
+      for (int unsigned k = 0; k < TAKE_SLOTS; k++) take_issue(k, first + 10 * k);
+      while (now_ns + 11 < first) next();
+      for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+        check(model.take_state(take_gate(k), now_ns) == hm_ref_gate::TAKE_YES, $sformatf(
+              "gate %0d: change at %0d not taken before the step", take_gate(k), take_change[k]));
+        take_armed[k] = 1'b1;
+        take_ready[k] = 1'b0;
+        take_queue(k);
+      end
+      take_landing = first - lowest[round-1] - $urandom_range(highest[round-1] - lowest[round-1]);
+      step_landing = take_landing;
+      step_request = 1'b1;
+      next();
+      step_quiet = 0;
+      take_pump(cyc + period + 40);
+
+      visits_early = 0;
+      visits_late = 0;
+      for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+        longint unsigned offset;
+        offset = take_flush_cyc[k] - take_step_cyc;
+        check(offset >= 7 && offset <= period + 6, $sformatf(
+              "gate %0d: row rewritten %0d cycles after the step", take_gate(k), offset));
+        if (take_flush_ns[k] < take_change[k]) visits_early++;
+        else visits_late++;
+        read_status(take_gate(k));
+      end
+      take_before += visits_early;
+      take_after += visits_late;
+      $display("take round %0d: landing %s, visits before C %0d, at or after C %0d", round,
+               take_rel(take_landing, first), visits_early, visits_late);
+    end
+    take_totals(1'b1);
+  endtask
+
+  // The same shapes, with the hold started by a window row found bad by a
+  // frame. The visits of a gate come every max(GATES, 16) cycles, whose
+  // phase a first step shows, so the restart visit of each slot is known
+  // ahead and C is set from 1.5 us down to 1 ns after its local time.
+  task automatic test_restart_take_lists();
+    longint unsigned lowest[TAKE_ROUNDS];
+    longint unsigned highest[TAKE_ROUNDS];
+    int unsigned period;
+    lowest = '{1_300, 800, 300, 30, 1};
+    highest = '{1_500, 1_000, 500, 100, 10};
+    period = gates > 16 ? gates : 16;
+    take_setup();
+    for (int unsigned k = 0; k < TAKE_SLOTS; k++) take_armed[k] = 1'b1;
+    ptp_step_now(longint'(SEC));
+    for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+      check(take_ready[k], $sformatf("gate %0d: no rewrite after the first step", take_gate(k)));
+    end
+    step_quiet = 0;
+    take_restart = 1'b1;
+
+    for (int unsigned round = 1; round <= TAKE_ROUNDS; round++) begin
+      longint unsigned start;
+      longint unsigned last;
+      longint unsigned spread;
+      take_lists(round);
+      start = now_ns + REF_ALLOW + TAKE_SLOTS * 4 * model.round_ns + 20_000;
+      for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+        longint unsigned visit;
+        visit = take_flush_cyc[k];
+        while (visit <= cyc || take_local_at(visit) < start + k * TAKE_GAP) visit += period;
+        take_visit[k] = visit;
+        spread = highest[round-1] - lowest[round-1];
+        take_issue(k, take_local_at(visit) + lowest[round-1] +
+                   (round == TAKE_ROUNDS ? k % (spread + 1) : $urandom_range(spread)));
+      end
+      for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+        take_ready[k] = 1'b0;
+        take_armed[k] = 1'b0;
+        take_queue(k);
+      end
+      last = take_visit[TAKE_SLOTS-1];
+      take_pump(last + period + 40);
+
+      for (int unsigned k = 0; k < TAKE_SLOTS; k++) begin
+        int unsigned g;
+        g = take_gate(k);
+        check(take_flush_cyc[k] == take_visit[k], $sformatf(
+              "gate %0d: restart rewrite in cycle %0d, the visit aimed at is %0d", g,
+              take_flush_cyc[k], take_visit[k]));
+        check(take_flush_ns[k] < take_change[k], $sformatf(
+              "gate %0d: restart visit at %0d, not before C %0d", g, take_flush_ns[k],
+              take_change[k]));
+        check(seen_count(RAM_WIN, g) == round, $sformatf(
+              "gate %0d: %0d window reports after %0d errors", g, seen_count(RAM_WIN, g), round));
+        if (take_change[k] - take_flush_ns[k] <= 20) take_near++;
+        take_before++;
+        read_status(g);
+      end
+      $display("take round %0d: C from %0d to %0d ns after the restart visits", round,
+               lowest[round-1], highest[round-1]);
+    end
+    take_totals(1'b0);
+    check(take_near > 0, "no restart visit within 20 ns of C");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "transitions";
     full_size = test_name inside {
       "full_size", "change_all_step", "zero_interval", "gate_double_short", "copy_back",
-      "div_handover", "slow_division", "zero_take", "step_back_near"
+      "div_handover", "slow_division", "zero_take", "step_back_near", "step_take_lists",
+      "restart_take_lists"
     };
     gates = full_size ? FULL_GATES : GATES;
     list_len = full_size ? FULL_LIST_LEN : LIST_LEN;
@@ -3131,6 +3708,7 @@ module tb_hm_gate;
     phase_ps = 0;
     step_request = 1'b0;
     step_pending = 0;
+    step_landing = 0;
     pend = empty_slot();
     foreach (ring[i]) ring[i] = empty_slot();
     last_op_cyc = 0;
@@ -3221,6 +3799,8 @@ module tb_hm_gate;
       "div_handover": test_div_handover();
       "slow_division": test_slow_division();
       "zero_take": test_zero_take();
+      "step_take_lists": test_step_take_lists();
+      "restart_take_lists": test_restart_take_lists();
       default: fail({"unknown test ", test_name});
     endcase
 
