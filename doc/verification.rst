@@ -1700,6 +1700,24 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
        and one engine round later, two after a zero entry or when the lead
        decides, and at least one take in that second round (7 of 12 at
        seed 1, ``make test``)
+   * - ``tb_hm_gate.step_take_lists``
+     - 128 gates, fourteen of them on seven list shapes (three entries,
+       disabled with an open admin state, entry 0 or entry 1 of zero
+       interval, one entry, entry 0 cut at the cycle end, entry 0 longer
+       than 2^17 ns), each with a change taken. Five backward steps land
+       from 1.45 us to 1 ns before the first change, so some re-sync visits
+       come before C and some after it
+     - Frames at C - 1, C, the end of entry 0 less 1 ns and at it, and the
+       written start of entry 2 less 1 ns and at it, each 2^10 ns ahead of
+       its local time where the visit allows and 3 to 5 us behind, against
+       the model and against the rules computed in the test. Every case
+       seen, visits on both sides of C (28 before and 42 after at seed 1)
+   * - ``tb_hm_gate.restart_take_lists``
+     - The same gates, with the hold started by a window row found bad by
+       a frame. The restart visit of each gate is aimed from the phase of
+       its visits, with C from 1.5 us down to 1 ns after its local time
+     - The frames of ``step_take_lists``, the rewrite in the visit aimed at,
+       one report per error
    * - ``tb_hm_gate.scrub_idle``, ``scrub_busy``, ``scrub_race``
      - Single and double flips in the window, octet count and engine state of
        idle and running gates, and repeated flips under 70% traffic
