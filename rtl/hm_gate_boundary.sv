@@ -510,11 +510,7 @@ module hm_gate_boundary
           // A change already due completes here, so the hold ends at its time
           if (wv.chg_late) begin
             late_done = 1'b1;
-            st_new.chg = CHG_NONE;
-            st_new.copying = 1'b1;
-            st_new.copy_idx = '0;
-            st_new.copy_full = 1'b0;
-            st_new.copy_yielded = 1'b0;
+            st_new = completed(st_new);
           end
         end
       end

@@ -115,4 +115,16 @@ package hm_gate_pkg;
     return slot_state(cfg, cfg.admin_state, cfg.admin_ipv_valid, cfg.admin_ipv);
   endfunction
 
+  // A completed change leaves pending, and its list is copied back from entry 0
+  function automatic eng_state_t completed(eng_state_t st);
+    eng_state_t done;
+    done = st;
+    done.chg = CHG_NONE;
+    done.copying = 1'b1;
+    done.copy_idx = '0;
+    done.copy_full = 1'b0;
+    done.copy_yielded = 1'b0;
+    return done;
+  endfunction
+
 endpackage

@@ -250,11 +250,7 @@ module hm_gate_sequence
         && reached && !late;
     if (complete) begin
       wd.flip_done = 1'b1;
-      st.chg = CHG_NONE;
-      st.copying = 1'b1;
-      st.copy_idx = '0;
-      st.copy_full = 1'b0;
-      st.copy_yielded = 1'b0;
+      st = completed(st);
     end
 
     // Step: hold the admin state and recompute every change not yet taken.
