@@ -140,7 +140,8 @@ Checks
        no step in between)
      - monitor, every test
    * - No frame reaches a gate before the visit that re-synchronizes it
-       after a step or restart, unless the outcome is the same either way
+       after a step or restart, unless the outcome is the same either way or
+       the test checks that frame's result itself
      - scoreboard, every test
    * - Ready never low after initialization for a port keeping its line rate
      - monitor, every test
@@ -1017,8 +1018,9 @@ a step inside that round has two correct outcomes. The model answers
 - Reads of the operational list and configuration return the new ones once
   the take is certain, and either in the open round.
 - A step recomputes every change not yet taken from the step reference time.
-  A taken change keeps its time, and after a forward step it completes at
-  once and the gate resynchronizes on the new schedule. For a gate whose
+  A taken change keeps its time, and when the step lands at or past that
+  time it completes at once and the gate resynchronizes on the new
+  schedule. Otherwise the hold ends at that time. For a gate whose
   take was open at the step, the testbench reads the status and calls
   ``resolve_step``, which redoes that gate's step with the unit's outcome
   (no pending change after a forward step, or the old ``ConfigChangeTime``
