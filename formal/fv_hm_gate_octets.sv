@@ -203,17 +203,19 @@ module fv_hm_gate_octets
     logic [SLOT_IDX_W-1:0] slot;
   } push_t;
 
-  push_t push_q[0:AT_FRESH+1];
+  push_t push_in;
+  push_t push_q[1:AT_FRESH+1];
 
   always_comb begin
-    push_q[0].valid = rst_n && i_push;
-    push_q[0].flush = i_push_flush;
-    push_q[0].gate  = i_push_gate;
-    push_q[0].slot  = push_slot;
+    push_in.valid = rst_n && i_push;
+    push_in.flush = i_push_flush;
+    push_in.gate  = i_push_gate;
+    push_in.slot  = push_slot;
   end
 
   always_ff @(posedge i_clk) begin
-    for (int k = 1; k <= AT_FRESH + 1; k++) begin
+    push_q[1] <= push_in;
+    for (int k = 2; k <= AT_FRESH + 1; k++) begin
       push_q[k] <= push_q[k-1];
     end
   end
