@@ -217,13 +217,6 @@ Verification
   assertion that all unit copies of the reset are equal. Whether the port
   checks of the reset tests alone catch a copy one register shorter was not
   tried.
-- The two-core time of CI on the design with the envelopes (47.8 minutes,
-  ``make ci`` pinned to two cores) comes from a run that failed on one RTL
-  cover property and on the planted fault m46. The current tree, with the
-  new command and step tests, passed a full run on six cores in 33.4
-  minutes beside two layouts, where its 10,297 s of CPU were inflated by
-  the shared cores. A two-core run of it was started and stopped before its
-  end, so it was not timed on two cores.
 - The envelope forwarding proofs (``hm_envelope.fwd_time``, ``fwd_c4`` to
   ``fwd_e1``, ``make formal``) are bounded, at depths 22 and 27 to 34, with
   the bucket results and time steps cut free, two envelopes, and no code bits

@@ -2939,8 +2939,15 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 10,297 s
      - exit 0, ``388 passed, 0 failed``, every formal task passed, mutants
        58 caught, 4 proved, 2 waived, 5 listed survivors
+   * - the tree with the step classification and the two-boundary take
+       (``d1b6f46``), pinned to two cores (``taskset -c 0,1``), the other
+       six cores idle but for a few short runs
+     - 42.2 min
+     - 5,064 s
+     - exit 0, ``399 passed, 0 failed``, every formal task passed, mutants
+       58 caught, 4 proved, 2 waived, 5 listed survivors
 
-The runs of the last three rows kept both cores busy, and no process of them
+The runs of the last four rows kept both cores busy, and no process of them
 held more than 2.5 GB. The CPU time of the run of ``893cb03`` went to the
 following steps, as the logs of the run give them:
 
