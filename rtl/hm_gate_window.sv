@@ -98,7 +98,6 @@ module hm_gate_window
   logic  [SLOT_CODE_W-1:0] push_code;
   slot_t                   fill_slot;
   logic  [SLOT_CODE_W-1:0] fill_code;
-  logic  [      ROW_W-1:0] push_row;
   slot_t                   fix_slot;
   logic  [SLOT_CODE_W-1:0] fix_code;
   logic                    fix_we;
@@ -124,18 +123,6 @@ module hm_gate_window
     fill_slot.prior = i_fill_before;
   end
 
-  // A flush writes the fill into every other slot of the row
-  logic [ROW_W-1:0] push_mask;
-
-  assign push_mask = i_push_flush ? '1 : ROW_W'({SLOT_W{1'b1}}) << (SLOT_W * o_push_slot);
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      push_row[s*SLOT_W+:SLOT_W] = (o_push_slot == SLOT_IDX_W'(s)) ? {push_code, push_slot}
-                                                                   : {fill_code, fill_slot};
-    end
-  end
-
   hm_ecc_enc #(
       .DATA_W(SLOT_DATA_W)
   ) u_enc (
@@ -157,23 +144,49 @@ module hm_gate_window
       .o_code(fix_code)
   );
 
+  // A write holds one value for one slot and, when it writes the whole row,
+  // one other value for every other slot. A flush writes the fill beside the
+  // pushed slot. The RAM write and the forwarding below both come from it.
+  typedef struct packed {
+    logic                  row;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [SLOT_W-1:0]     first;
+    logic [SLOT_W-1:0]     other;
+  } write_t;
+
+  write_t wr;
+
   // An all-zero row has an all-zero code, so init writes plain zeros.
   always_comb begin
     if (i_init_busy) begin
       ram_we = 32'(i_init_idx) < GATES;
       ram_waddr = GATE_IDX_W'(i_init_idx);
-      ram_wdata = '0;
-      ram_wmask = '1;
+      wr.row = 1'b1;
+      wr.slot = '0;
+      wr.first = '0;
+      wr.other = '0;
     end else if (i_push) begin
       ram_we = 1'b1;
       ram_waddr = i_push_gate;
-      ram_wdata = push_row;
-      ram_wmask = push_mask;
+      wr.row = i_push_flush;
+      wr.slot = o_push_slot;
+      wr.first = {push_code, push_slot};
+      wr.other = {fill_code, fill_slot};
     end else begin
       ram_we = fix_we;
       ram_waddr = fix_gate;
-      ram_wdata = {SLOTS{fix_code, fix_slot}};
-      ram_wmask = ROW_W'({SLOT_W{1'b1}}) << (SLOT_W * fix_index);
+      wr.row = 1'b0;
+      wr.slot = fix_index;
+      wr.first = {fix_code, fix_slot};
+      wr.other = {fix_code, fix_slot};
+    end
+  end
+
+  assign ram_wmask = wr.row ? '1 : ROW_W'({SLOT_W{1'b1}}) << (SLOT_W * wr.slot);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      ram_wdata[s*SLOT_W+:SLOT_W] = (wr.slot == SLOT_IDX_W'(s)) ? wr.first : wr.other;
     end
   end
 
@@ -198,39 +211,17 @@ module hm_gate_window
 
   // WRITE FORWARDING
   // A write in the cycle of a read is merged into the read's row here, not
-  // in the RAM wrapper, which would carry a whole row. A write holds one
-  // value for one slot and, when it writes the whole row, one other value for
-  // every other slot.
+  // in the RAM wrapper, which would carry a whole row.
   typedef struct packed {
-    logic                  hit;
-    logic                  row;
-    logic [SLOT_IDX_W-1:0] slot;
-    logic [SLOT_W-1:0]     first;
-    logic [SLOT_W-1:0]     other;
+    logic   hit;
+    write_t wr;
   } fwd_t;
 
   fwd_t fwd;
   fwd_t fwd_r[1:2];
 
-  always_comb begin
-    fwd.hit = ram_we && (ram_waddr == ram_raddr);
-    if (i_init_busy) begin
-      fwd.row = 1'b1;
-      fwd.slot = '0;
-      fwd.first = '0;
-      fwd.other = '0;
-    end else if (i_push) begin
-      fwd.row = i_push_flush;
-      fwd.slot = o_push_slot;
-      fwd.first = {push_code, push_slot};
-      fwd.other = {fill_code, fill_slot};
-    end else begin
-      fwd.row = 1'b0;
-      fwd.slot = fix_index;
-      fwd.first = {fix_code, fix_slot};
-      fwd.other = '0;
-    end
-  end
+  assign fwd.hit = ram_we && (ram_waddr == ram_raddr);
+  assign fwd.wr  = wr;
 
   always_ff @(posedge i_clk) begin
     if (ram_re) begin
@@ -242,9 +233,9 @@ module hm_gate_window
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       ram_rdata[s*SLOT_W+:SLOT_W] = ram_array[s*SLOT_W+:SLOT_W];
-      if (fwd_r[2].hit && (fwd_r[2].row || (fwd_r[2].slot == SLOT_IDX_W'(s)))) begin
-        ram_rdata[s*SLOT_W+:SLOT_W] = (fwd_r[2].slot == SLOT_IDX_W'(s)) ? fwd_r[2].first
-                                                                        : fwd_r[2].other;
+      if (fwd_r[2].hit && (fwd_r[2].wr.row || (fwd_r[2].wr.slot == SLOT_IDX_W'(s)))) begin
+        ram_rdata[s*SLOT_W+:SLOT_W] = (fwd_r[2].wr.slot == SLOT_IDX_W'(s)) ? fwd_r[2].wr.first
+                                                                           : fwd_r[2].wr.other;
       end
     end
   end
