@@ -403,19 +403,22 @@ module hm_gate_boundary
   logic                          list_end;
   logic                          take_flush;  // the flush takes the change
   logic                          take_second;  // and appends entry 1 after it
-  gate_entry_t                   first_entry;
-  logic       [SLOT_STATE_W-1:0] first_state;
-  logic       [     OCTET_W-1:0] first_octet;
+  gate_entry_t                   entry;  // entry of the boundary appended first
 
   assign wv = wl_r[V_LIST];
   // A visit that a step overtook makes no schedule step, because its times
   // were worked out against the local time before the step
   assign kv = (wv.epoch == i_epoch) ? kind_r[V_LIST] : B_NONE;
+  // The take by a flush starts from entry 0 as held since the first take,
+  // and the entry read in its visit is entry 1
+  assign take_flush = (kv == B_END) && flush_take_l_r[V_LIST];
+  assign take_second = take_flush && second_l_r[V_LIST] && (entry_r.interval != '0);
+  assign entry = take_flush ? wv.st.copy_buf : entry_r;
   assign entry_state = slot_state(
       (kv == B_END && end_change_l_r[V_LIST]) ? wv.admin : wv.oper,
-      entry_r.state,
-      entry_r.ipv_valid,
-      entry_r.ipv
+      entry.state,
+      entry.ipv_valid,
+      entry.ipv
   );
   assign admin_hold = hold_of(wv.admin);
   assign new_enabled = wv.admin.enable;
@@ -424,31 +427,15 @@ module hm_gate_boundary
   // An entry of zero interval (a row never written) ends the list for this
   // cycle. The index is parked past every list length, so the cycle end is
   // the next boundary and the zero entry is not fetched again this cycle.
-  assign list_end = ((kv == B_ENTRY) || ((kv == B_END) && !take_flush))
-      && (entry_r.interval == '0);
+  assign list_end = (kv inside {B_ENTRY, B_END}) && (entry.interval == '0);
   assign cycle_hold = (kv == B_END && end_change_l_r[V_LIST]) ? admin_hold : hold_of(wv.oper);
-
-  // Entry 0 of a change taken by the flush, held since its first take
-  assign take_flush = (kv == B_END) && flush_take_l_r[V_LIST];
-  assign take_second = take_flush && second_l_r[V_LIST] && (entry_r.interval != '0);
-  assign first_entry = wv.st.copy_buf;
-
-  always_comb begin
-    if (!new_enabled || (first_entry.interval == '0)) begin
-      first_state = admin_hold;
-      first_octet = '0;
-    end else begin
-      first_state = slot_state(wv.admin, first_entry.state, first_entry.ipv_valid, first_entry.ipv);
-      first_octet = first_entry.octet_max;
-    end
-  end
 
   always_comb begin
     st_new = wv.st;
     push_nxt = 1'b0;
     push_time_nxt = run_start;
     push_state_nxt = entry_state;
-    push_octet_nxt = entry_r.octet_max;
+    push_octet_nxt = entry.octet_max;
     flip_nxt = 1'b0;
     late_done = 1'b0;
     unique case (kv)
@@ -460,13 +447,13 @@ module hm_gate_boundary
       end
       B_ENTRY: begin
         push_nxt = !list_end;
-        st_new.next_start = run_start + TIME_W'(entry_r.interval);
+        st_new.next_start = run_start + TIME_W'(entry.interval);
         st_new.idx = list_end ? '1 : wv.st.idx + 1'b1;
       end
       B_END: begin
         push_nxt = 1'b1;
         st_new.cycle_start = run_start;
-        st_new.next_start = run_start + TIME_W'(entry_r.interval);
+        st_new.next_start = run_start + TIME_W'(entry.interval);
         st_new.idx = 1;
         st_new.sync = SYNC_NONE;
         // Entry 0 of interval zero: the cycle runs on the hold state
@@ -482,30 +469,17 @@ module hm_gate_boundary
             push_state_nxt = admin_hold;
             push_octet_nxt = '0;
           end
-          if (!take_flush) begin
-            st_new.copy_buf = entry_r;
-          end
+          st_new.copy_buf = entry;
         end
-        // The change taken by a flush starts from the held entry 0, and
-        // entry 1, read in this visit, is appended after it when it starts
-        // within the first cycle. An entry 1 of interval zero ends the list.
+        // Entry 1, read by the take of a flush, follows entry 0 when it
+        // starts within the first cycle. An entry 1 of interval zero ends
+        // the list.
         if (take_flush) begin
-          st_new.next_start = second_time_l_r[V_LIST];
-          st_new.idx = 1;
-          push_time_nxt = run_start;
-          push_state_nxt = first_state;
-          push_octet_nxt = first_octet;
-          if (first_entry.interval == '0) begin
-            st_new.idx = '1;
-          end else if (second_l_r[V_LIST] && !take_second) begin
-            st_new.idx = '1;
-          end
           if (take_second) begin
             st_new.next_start = second_time_l_r[V_LIST] + TIME_W'(entry_r.interval);
             st_new.idx = 2;
-            push_time_nxt = second_time_l_r[V_LIST];
-            push_state_nxt = slot_state(wv.admin, entry_r.state, entry_r.ipv_valid, entry_r.ipv);
-            push_octet_nxt = entry_r.octet_max;
+          end else if (second_l_r[V_LIST]) begin
+            st_new.idx = '1;
           end
           // A change already due completes here, so the hold ends at its time
           if (wv.chg_late) begin
@@ -529,10 +503,10 @@ module hm_gate_boundary
     fill_octet_nxt = push_octet_nxt;
     fill_before_nxt = push_before_nxt;
     if (take_second) begin
-      push_before_nxt = first_state;
-      fill_time_nxt   = run_start;
-      fill_state_nxt  = first_state;
-      fill_octet_nxt  = first_octet;
+      push_time_nxt   = second_time_l_r[V_LIST];
+      push_state_nxt  = slot_state(wv.admin, entry_r.state, entry_r.ipv_valid, entry_r.ipv);
+      push_octet_nxt  = entry_r.octet_max;
+      push_before_nxt = fill_state_nxt;
     end
 
     if (push_nxt) begin
