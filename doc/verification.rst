@@ -2946,8 +2946,13 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 5,064 s
      - exit 0, ``399 passed, 0 failed``, every formal task passed, mutants
        58 caught, 4 proved, 2 waived, 5 listed survivors
+   * - the same tests on the current gate RTL (``7736faa``), pinned to two
+       cores (``taskset -c 0,1``), the other six cores idle
+     - 53.9 min
+     - 6,458 s
+     - the same
 
-The runs of the last four rows kept both cores busy, and no process of them
+The runs of the last five rows kept both cores busy, and no process of them
 held more than 2.5 GB. The CPU time of the run of ``893cb03`` went to the
 following steps, as the logs of the run give them:
 
