@@ -246,8 +246,9 @@ module hm_gate_sequence
 
     // Switch-over time reached: the change is complete, copy the list back.
     // A forward step past the change completes it in the re-sync visit.
-    complete = i_visit_valid && !wd.host_mod && (i_state.chg inside {CHG_TAKEN, CHG_REWOUND})
-        && reached && !late;
+    // Every command but a read is refused while a change is taken, so a
+    // visit that serves one completes the change as well.
+    complete = i_visit_valid && (i_state.chg inside {CHG_TAKEN, CHG_REWOUND}) && reached && !late;
     if (complete) begin
       wd.flip_done = 1'b1;
       st = completed(st);
@@ -296,7 +297,10 @@ module hm_gate_sequence
       end
     end
 
-    if (i_visit_valid && !wd.host_mod) begin
+    // The divider work follows the command, so a host that reaches the gate
+    // in every visit cannot hold it up. A result of a change that the
+    // command cancelled is dropped, and a change it issued starts its job.
+    if (i_visit_valid) begin
       // Divider results of this gate; one from before a step is dropped.
       // A gate has at most one re-sync and one change job in flight.
       for (int r = 0; r < RESULTS; r++) begin
@@ -419,7 +423,9 @@ module hm_gate_sequence
         !not_before(i_state.chg_time, i_horizon);
     sums.start_near = start_from_result ? !not_before(start_result_r, i_horizon) :
         !not_before(i_state.cycle_start, i_horizon);
-    if (chg_issued) begin
+    if (chg_issued && start_from_result) begin
+      sums.start_at_ref = not_before(start_result_r, i_cmd_ref);
+    end else if (chg_issued) begin
       sums.start_at_ref = not_before(i_state.cycle_start, i_cmd_ref);
     end else if (start_from_result) begin
       sums.start_at_ref = not_before(start_result_r, i_state.chg_time);
@@ -472,6 +478,9 @@ module hm_gate_sequence
   a_resync_flushes :
   assert property (@(posedge i_clk)
     (i_visit_valid && (i_sync_req || i_restart)) |-> (o_work.st.force_hold && o_work.st.flush));
+  // A write is refused while a change is taken, so it never meets a completion
+  a_write_not_completing :
+  assert property (@(posedge i_clk) !(o_work.admin_write && o_work.flip_done));
   // A late change waits rewound for its take, which ends the hold
   a_late_rewound :
   assert property (@(posedge i_clk) late |-> (o_work.st.chg == CHG_REWOUND));
