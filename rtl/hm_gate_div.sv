@@ -54,6 +54,7 @@ module hm_gate_div
   logic       [    STEP_W-1:0] step_r;
   logic       [INTERVAL_W-1:0] gap_r;
   logic       [    TIME_W-1:0] time_r;
+  logic                        at_base_r;  // base at or after the reference: no division
 
   logic       [    TIME_W-1:0] diff;
   logic       [     REM_W-1:0] rem_shift;
@@ -95,9 +96,11 @@ module hm_gate_div
             state_r <= DS_CHECK;
           end
         end
+        // Every job runs the full iteration, also one that needs no division,
+        // so that results come at most one per job length and the result
+        // buffer never fills
         DS_CHECK: begin
-          // Base at or after the reference: no division
-          state_r <= diff[TIME_W-1] || (diff == '0) ? DS_DONE : DS_ITER;
+          state_r <= DS_ITER;
         end
         DS_ITER: begin
           if (step_r == STEP_W'(DIGITS - 1)) begin
@@ -137,7 +140,7 @@ module hm_gate_div
         rem_r <= '0;
         step_r <= '0;
         cycle_x3_r <= REM_W'(cycle_r) + REM_W'({cycle_r, 1'b0});
-        time_r <= (diff[TIME_W-1] || (diff == '0)) ? base_r : ref_r;
+        at_base_r <= diff[TIME_W-1] || (diff == '0);
       end
       DS_ITER: begin
         diff_r <= {diff_r[TIME_W-3:0], 2'b00};
@@ -148,7 +151,7 @@ module hm_gate_div
         gap_r <= (rem_r == '0) ? '0 : cycle_r - rem_r;
       end
       DS_SUM: begin
-        time_r <= ref_r + TIME_W'(gap_r);
+        time_r <= at_base_r ? base_r : ref_r + TIME_W'(gap_r);
       end
       default: begin
       end
@@ -182,17 +185,17 @@ module hm_gate_div
 
   a_cycle_nonzero :
   assert property (@(posedge i_clk)
-    (state_r == DS_ITER) |-> (cycle_r != '0));
+    (state_r == DS_ITER && !at_base_r) |-> (cycle_r != '0));
   a_rem_below_cycle :
   assert property (@(posedge i_clk)
-    (state_r == DS_ITER) |-> (rem_next < cycle_r));
+    (state_r == DS_ITER && !at_base_r) |-> (rem_next < cycle_r));
   a_result_not_early :
   assert property (@(posedge i_clk) o_valid |-> !early[TIME_W-1]);
   a_take_only_valid :
   assert property (@(posedge i_clk) i_take |-> o_valid);
-  a_bounded :
+  a_fixed_length :
   assert property (@(posedge i_clk)
-    (state_r == DS_CHECK) |-> ##[1:DIGITS + 4] (state_r == DS_DONE));
+    (state_r == DS_CHECK) |-> ##(DIGITS + 3) (state_r == DS_DONE));
 `endif
 
 endmodule

@@ -51,7 +51,11 @@ module hm_gate_sequence
 
   localparam int unsigned CFG_DATA_W = $bits(gate_cfg_t);
   localparam logic [INTERVAL_W-1:0] MIN_CYCLE_NS = INTERVAL_W'(16_000);
-  localparam int unsigned RESULTS = 4;
+  localparam int unsigned PERIOD = (GATES > 16) ? GATES : 16;
+  localparam int unsigned JOB_CYCLES = TIME_W / 2 + 5;  // divider start to idle
+  // A result waits at most PERIOD - JOB_CYCLES + 1 cycles for its visit, and
+  // results come at least JOB_CYCLES apart, so the buffer never fills
+  localparam int unsigned RESULTS = (PERIOD / JOB_CYCLES + 1 > 4) ? PERIOD / JOB_CYCLES + 1 : 4;
 
   // DIVIDER
   logic                  div_start;
@@ -68,8 +72,7 @@ module hm_gate_sequence
   logic [    TIME_W-1:0] job_ref;
 
   // Results wait here for the visit of their gate, so the divider can run
-  // the next jobs meanwhile. Four entries cover the 128-cycle visit round
-  // at one result every 36 cycles.
+  // the next jobs meanwhile
   typedef struct packed {
     logic [GATE_IDX_W-1:0] gate;
     logic                  sync;
@@ -81,6 +84,13 @@ module hm_gate_sequence
   result_t [RESULTS-1:0] res_r;
   logic    [RESULTS-1:0] res_pick;
   logic    [RESULTS-1:0] res_fill;
+
+  // Divider order, see below
+  logic    [  GATES-1:0] waiting_r;
+  logic    [  GATES-1:0] old_r;
+  logic    [  GATES-1:0] waiting_next;
+  logic    [  GATES-1:0] old_next;
+  logic                  start_allowed_r;  // for the visit of the next cycle
 
   hm_gate_div #(
       .GATES  (GATES),
@@ -106,7 +116,7 @@ module hm_gate_sequence
 
   // Lowest free entry takes the result
   assign res_fill = ~res_valid_r & (res_valid_r + 1'b1);
-  assign div_take = div_valid && (res_valid_r != '1);
+  assign div_take = div_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -146,6 +156,7 @@ module hm_gate_sequence
   logic      [TIME_W-1:0] sync_ref;
   logic                   chg_issued;  // a change command taken in this visit
   logic                   chg_requeued;  // a change recomputed by a re-sync
+  logic                   job_waits;  // a job of the gate still waits after the visit
 
   assign cmd_cfg = i_cmd.tbl == TBL_GATE_CFG;
   assign cmd_st = i_cmd.tbl == TBL_GATE_ST;
@@ -319,7 +330,7 @@ module hm_gate_sequence
       end
 
       // Divider job, re-sync first
-      if (!div_busy) begin
+      if (!div_busy && start_allowed_r) begin
         if (st.sync == SYNC_REQ) begin
           div_start = 1'b1;
           job_sync  = 1'b1;
@@ -335,6 +346,7 @@ module hm_gate_sequence
       end
     end
 
+    job_waits = i_visit_valid && ((st.sync == SYNC_REQ) || (st.chg == CHG_REQ));
     wd.st = st;
 
     // Status after the visit's own updates, so a read in the re-sync visit
@@ -352,6 +364,37 @@ module hm_gate_sequence
   end
 
   assign o_work = wd;
+
+  // DIVIDER ORDER
+  // A job starts only in the visit of its gate, so a host that keeps the
+  // neighbours of a gate dividing could hold off its job for good. A gate
+  // whose job finds the divider busy waits, and the gates waiting when no
+  // older one is left become the old generation. While any old gate waits,
+  // only old gates start, each at most its re-sync and its change job, so
+  // a job waits for at most two generations whatever the host does.
+  always_comb begin
+    waiting_next = waiting_r;
+    old_next = old_r;
+    if (i_visit_valid) begin
+      waiting_next[i_visit_gate] = job_waits;
+      old_next[i_visit_gate] = old_r[i_visit_gate] && job_waits;
+    end
+    if (old_next == '0) begin
+      old_next = waiting_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= '0;
+      old_r <= '0;
+      start_allowed_r <= 1'b1;
+    end else begin
+      waiting_r <= waiting_next;
+      old_r <= old_next;
+      start_allowed_r <= old_next[i_next_gate] || (old_next == '0);
+    end
+  end
 
   // SUMS AND COMPARES
   // Worked out from the decoded row and the divider results, because after
@@ -460,6 +503,35 @@ module hm_gate_sequence
 
   a_div_start_idle :
   assert property (@(posedge i_clk) div_start |-> !div_busy);
+  a_result_room :
+  assert property (@(posedge i_clk) div_valid |-> (res_valid_r != '1));
+  a_old_waits :
+  assert property (@(posedge i_clk) (old_r & ~waiting_r) == '0);
+  // Visits of a waiting gate: a generation ends once each of its gates has
+  // started its jobs. Jobs of old gates visited up to JOB_CYCLES - 1 cycles
+  // before a visit block it, and one job may have started before the flip.
+  localparam int unsigned COVER_VISITS = (PERIOD >= JOB_CYCLES) ?
+      2 * ((GATES - 1 < JOB_CYCLES - 1) ? GATES - 1 : JOB_CYCLES - 1) :
+      2 * GATES * ((JOB_CYCLES - 1 + PERIOD - 1) / PERIOD);
+  localparam int unsigned WAIT_VISITS_MAX = 2 * (COVER_VISITS + 3);
+
+  int unsigned wait_visits[GATES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int g = 0; g < GATES; g++) wait_visits[g] <= 0;
+    end else if (i_visit_valid) begin
+      if (!job_waits || i_sync_req || i_restart) begin
+        wait_visits[i_visit_gate] <= 0;
+      end else begin
+        wait_visits[i_visit_gate] <= wait_visits[i_visit_gate] + 1;
+      end
+    end
+  end
+
+  a_job_wait_bounded :
+  assert property (@(posedge i_clk)
+    i_visit_valid |-> (wait_visits[i_visit_gate] <= WAIT_VISITS_MAX));
   // At most one result of each kind per gate, which the early pick relies on
   logic [RESULTS-1:0] same_kind;
 
