@@ -1591,6 +1591,21 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - The same, every command and status read, and ``IRQ_GATE_CHANGE``
        within ``GATES + 16`` cycles of a forward step. Fails unless a chosen
        command took effect within ``GATES + 16`` cycles after each strobe
+   * - ``gate_cmd_step``
+     - Gates 35, 77 and 120 run four entries of 4,000 ns in a 16,000 ns
+       cycle and hold closed, open with IPV 6 and open without an IPV. The
+       host writes each of them its own admin configuration in every engine
+       visit, from 5 us before the step or from the step on, until 40 us past
+       the step reference. Gate 99 runs the same list, holds closed and takes
+       no writes. Four steps of +1, -2, +3 and -3 us, each followed by one
+       frame per gate every 40 cycles and probes 1 ns before and at ``B``, the
+       first cycle boundary at or after the step reference, and at each entry
+       start after it
+     - Every result against the hold before ``B``, the list from entry 0 at
+       ``B`` and the model. Every write accepted, and no visit of a written
+       gate without a write from the one after its re-sync visit to the end
+       of the first cycle after ``B``. Fails unless every gate showed the
+       hold and every entry and the frame at ``B`` saw entry 0
    * - ``gate_step_inflight``
      - Gates 17 and 18 hold closed over a list of three open entries of
        6,000 ns with an octet maximum of 100. In each of eight rounds a
