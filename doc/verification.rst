@@ -1659,6 +1659,19 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - Each result against the model and the rule of its case, one
        uncorrectable report per gate and round, ``ECC_LAST``, the interrupt
        and the status after C. Fails unless every case had frames
+   * - ``gate_cmd_irq``
+     - Eight gates take a change from two closed entries to an open list,
+       each at its own ``ConfigChangeTime`` C and place in the engine round,
+       in two passes. From C - 4 us to C + 4 us the host sends the gate one
+       command after the other, so that every engine visit serves a
+       configuration write or a cancel, with list writes between them in a
+       third of the windows. A status read replaces the first command after
+       ``GATES + 16`` cycles. Frames stamped from C - 1 to C + 18,000
+     - Every write refused with ``CERR_PENDING`` and every cancel with
+       ``CERR_TOO_LATE``, ``IRQ_GATE_CHANGE`` within ``GATES + 16`` cycles
+       of C and not before it, both status reads with the change complete,
+       and the frames against the model. Fails unless the commands covered
+       every visit from before C to two rounds after it
    * - ``ecc_log``
      - Single and double errors, one table at a time and with no traffic, in
        the meter configuration and state, a filter and a meter counter row,
