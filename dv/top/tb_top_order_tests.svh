@@ -52,6 +52,9 @@ task automatic order_test(string name);
     `ifdef TB_TEST_gate_cmd_step
     "gate_cmd_step":         fork test_gate_cmd_step(); join
     `endif
+    `ifdef TB_TEST_gate_cmd_irq
+    "gate_cmd_irq":          fork test_gate_cmd_irq(); join
+    `endif
     `ifdef TB_TEST_sid_placement_quarter
     "sid_placement_quarter": fork test_sid_placement(4); join
     `endif
