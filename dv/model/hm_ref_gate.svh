@@ -85,6 +85,7 @@ class hm_ref_gate;
   bit take_lead_q[];  // the earliest take comes from the append lead
   bit kept_q[];  // taken before a backward step, which it stays
   longint unsigned applied_time_q[];
+  longint unsigned copy_sure_q[];  // admin writes surely refused before this time, 0 when none
   bit inv_latch_q[];
   bit oct_latch_q[];
   bit admin_bad_q[];  // configuration half with an uncorrectable error
@@ -94,6 +95,7 @@ class hm_ref_gate;
   int unsigned changes_applied;
   longint unsigned round_ns;  // one engine round, GATES + 16 cycles
   longint unsigned lead_ns;  // append lead of the engine
+  longint unsigned copy_min_ns;  // shortest copy-back less one visit
   longint unsigned t_now_q;  // local time of the last advance
 
   // PTP step outcome, open where the take falls within a round of the step
@@ -143,6 +145,7 @@ class hm_ref_gate;
     aged_q = new[gates];
     open_decisions = 0;
     applied_time_q = new[gates];
+    copy_sure_q = new[gates];
     inv_latch_q = new[gates];
     oct_latch_q = new[gates];
     admin_bad_q = new[gates];
@@ -152,6 +155,7 @@ class hm_ref_gate;
     changes_applied = 0;
     round_ns = ((gates + 16) * PS_PER_CYCLE + 999) / 1000;
     lead_ns = 1024 + ((3 * (gates > 16 ? gates : 16) + 16) * PS_PER_CYCLE + 999) / 1000;
+    copy_min_ns = (list_len - 1) * (gates > 16 ? gates : 16) * PS_PER_CYCLE / 1000;
     t_now_q = 0;
     step_after_q = 0;
     step_forward_q = 1'b1;
@@ -179,6 +183,7 @@ class hm_ref_gate;
       listed_after_q[g] = 0;
       aged_q[g] = 0;
       applied_time_q[g] = NEVER;
+      copy_sure_q[g] = 0;
       inv_latch_q[g] = 1'b0;
       oct_latch_q[g] = 1'b0;
       admin_bad_q[g] = 1'b0;
@@ -411,9 +416,11 @@ class hm_ref_gate;
     admin_bad_q[g] = 1'b0;
   endfunction
 
-  // Error of an admin list or configuration write, CERR_NONE when it takes effect
+  // Error of an admin list or configuration write, CERR_NONE when it takes
+  // effect. Of the copy-back only the part that surely runs is refused here,
+  // and a caller decides the rest with copy_may_run.
   function cmd_err_e admin_write_err(int unsigned g);
-    if (pending_q[g]) return CERR_PENDING;
+    if (pending_q[g] || t_now_q < copy_sure_q[g]) return CERR_PENDING;
     return CERR_NONE;
   endfunction
 
@@ -568,11 +575,19 @@ class hm_ref_gate;
     changes_applied++;
   endfunction
 
-  // Changes whose time has come become operational
+  // Changes whose time has come become operational. The copy-back starts at
+  // the visit that completes the change, at the change time or later, and
+  // writes its last entry GATE_LIST_LEN visits after that visit at the
+  // earliest, so a write served a visit before that is surely refused. A
+  // step moves the local time against the visits, so this is kept only for
+  // a change completed by the time alone and dropped at the next step.
   function void advance(longint unsigned t_now);
     if (t_now > t_now_q) t_now_q = t_now;
     for (int unsigned g = 0; g < num_gates; g++) begin
-      if (pending_q[g] && t_now >= change_time_q[g]) complete(g, change_time_q[g]);
+      if (pending_q[g] && t_now >= change_time_q[g]) begin
+        complete(g, change_time_q[g]);
+        copy_sure_q[g] = change_time_q[g] + copy_min_ns;
+      end
       while (sched[g].epochs.size() > 2 && sched[g].epochs[1].start + 64'd2_000_000 < t_now) begin
         void'(sched[g].epochs.pop_front());
       end
@@ -593,6 +608,7 @@ class hm_ref_gate;
     for (int unsigned g = 0; g < num_gates; g++) begin
       take_e state;
       bit taken;
+      copy_sure_q[g] = 0;
       state = take_state(g, t_before);
       taken = state == TAKE_YES || (state == TAKE_OPEN && t_before >= take_time(g));
       step_open_q[g] = state == TAKE_OPEN;
