@@ -1152,6 +1152,7 @@ module tb_top;
   `include "tb_top_gate_inflight.svh"
   `include "tb_top_gate_late.svh"
   `include "tb_top_gate_restart.svh"
+  `include "tb_top_gate_cmd_retry.svh"
   `include "tb_top_gate_busy.svh"
   `include "tb_top_ecc_count.svh"
   `include "tb_top_ecc_log.svh"
