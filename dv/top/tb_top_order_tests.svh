@@ -55,6 +55,9 @@ task automatic order_test(string name);
     `ifdef TB_TEST_gate_cmd_irq
     "gate_cmd_irq":          fork test_gate_cmd_irq(); join
     `endif
+    `ifdef TB_TEST_gate_cmd_retry
+    "gate_cmd_retry":        fork test_gate_cmd_retry(); join
+    `endif
     `ifdef TB_TEST_sid_placement_quarter
     "sid_placement_quarter": fork test_sid_placement(4); join
     `endif
