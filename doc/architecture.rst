@@ -1451,13 +1451,17 @@ change is pending or its copy-back runs.
 
 Configuration and status commands (``TBL_GATE_CFG`` read, write, change and
 cancel, ``TBL_GATE_ST`` read) are served in the engine's visit of the
-addressed gate, so they see and change the engine state in one place. A visit
-that serves a write, change or cancel picks no divider result, starts no
-divider job and completes no change, but it appends the next boundary from
-the state after the command. A cancel leaves no change to take and a change
-leaves it unknown, so a command and the taking of ConfigChangeTime into the
-window can never happen in the same visit. Such a command completes within
-``max(GATES, 16) + 10`` cycles.
+addressed gate, so they see and change the engine state in one place. The
+visit then does all the work of any other visit, from the state after the
+command: it picks the gate's divider results, starts a divider job, completes
+a change whose time is reached and appends the next boundary. Commands to a
+gate in every visit therefore delay none of these. A result of a change that
+the command cancelled is dropped, and a change that the command issued can
+start its job in the same visit. A cancel leaves no change to take and an
+issued change is not yet known, so neither meets the take of ConfigChangeTime
+in the same visit. A completion never meets an accepted command, because
+every write, change and cancel is refused while a change is taken. Such a
+command completes within ``max(GATES, 16) + 10`` cycles.
 
 Config change
 ~~~~~~~~~~~~~
@@ -1475,12 +1479,12 @@ a whole cycle depending on the gate's place in the round. A PTP step while the
 command waits replaces the sampled value with the step reference, which is
 what the re-sync visit gives every change that is already pending. The change then goes through these steps:
 
-#. A later visit hands the job to the divider when it is free. The divider
-   finds the remainder of ``ref - AdminBaseTime`` by ``AdminCycleTime``, two
-   dividend bits per cycle with the largest of one, two or three cycles
-   subtracted, and returns ``ref + (cycle - rem)``, or ``ref`` when the
-   remainder is zero, or ``AdminBaseTime`` when that is not before ``ref``. A
-   job takes 36 cycles.
+#. That visit, or a later one, hands the job to the divider when it is
+   free. The divider finds the remainder of ``ref - AdminBaseTime`` by
+   ``AdminCycleTime``, two dividend bits per cycle with the largest of one,
+   two or three cycles subtracted, and returns ``ref + (cycle - rem)``, or
+   ``ref`` when the remainder is zero, or ``AdminBaseTime`` when that is not
+   before ``ref``. A job takes 36 cycles.
 #. The result waits in a four-entry buffer for the visit of its gate, so the
    divider starts the next job meanwhile. A visit picks every entry of its
    gate. 256 jobs (a change on every gate followed by a step) finish in about
