@@ -685,16 +685,21 @@ ordinary append, and the figures of the reach (1,323 ns, 2,677 ns and
        ``IRQ_GATE_CHANGE`` comes one round late.
      - minor
      - A late change completes at its take also in a visit that serves a
-       command.
+       command. Every other due change now completes in such a visit as
+       well (see the review of the divider work and completion in command
+       visits below).
      - none, no test sends a command in a late re-sync visit
    * - A host that retries a refused write of a gate with a pending change
        in every engine round: its visits do no divider work and complete no
        change, so a recomputed change never becomes known and a taken one
        stays pending.
      - serious
-     - Not mended, because the behaviour was there before this change.
-       Listed in the known issues.
-     - none
+     - Mended later. Every visit picks the gate's divider results, starts
+       its divider job and completes a due change, whatever command it
+       serves (see the review of the divider work and completion in
+       command visits below).
+     - ``tb_top.gate_cmd_retry``, ``tb_top.gate_cmd_irq``,
+       ``tb_hm_gate.change_under_writes``
    * - A take by the flush of a disabled new configuration, or of a list
        whose entry 0 or entry 1 has an interval of zero, written as entry 0
        and entry 1 from the list: the gate opens or runs an entry where the
@@ -722,3 +727,118 @@ ordinary append, and the figures of the reach (1,323 ns, 2,677 ns and
        after it is checked.
      - every test, through the assertion
 
+Review of the divider work and completion in command visits
+-----------------------------------------------------------
+
+One RTL change was read against the rest of the gate engine after it was
+written. A visit that serves a configuration write, change or cancel,
+accepted or refused, now picks the gate's divider results, starts its divider
+job and completes a due change, as every other visit does. The sum of
+``CycleStart`` against the reference takes the re-sync result when such a
+visit serves a change command and picks that result. We read
+``hm_gate_sequence`` in full and the parts of ``hm_gate_boundary``,
+``hm_gate_engine``, ``hm_gate_host`` and ``hm_gate`` that use the visit's
+record and sums, and ran directed cases in a scratch copy of the unit
+testbench. A change result dropped by the cancel served in its visit, a
+change job started in the visit of its own command (admin base and cycle,
+the command's reference), a re-sync in that visit leaving the change alone,
+the other visit sums in every new state, and a completion in a visit that
+serves a refused write, change or cancel (operational half written from the
+unchanged admin row, refusal answered, admin list locked, copy-back started,
+``IRQ_GATE_CHANGE`` within ``GATES + 16`` cycles) all held. The window, the
+decision stage and the formal wrapper of the octet counts see only the
+appends and the bank flags, which the change leaves alone. The cases below
+were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A taken change, and a refused ``TBL_GATE_CFG`` write of the gate in
+       every visit from 4 us before ``ConfigChangeTime`` to 4 us after it:
+       the change completes at the first visit that serves no command, and
+       ``IRQ_GATE_CHANGE`` and the end of pending come rounds later than
+       ``GATES + 16`` cycles.
+     - serious
+     - Every visit completes a due change, whatever command it serves.
+       Every write, change and cancel is refused while a change is taken,
+       so no accepted command meets a completion, which an assertion
+       checks.
+     - ``tb_top.gate_cmd_irq``
+   * - A ``CMD_CHANGE``, then a refused write of the gate in every visit:
+       the change never becomes known, the gate appends no boundary at or
+       after the reference time, and frames past it get the state before
+       the old schedule's next boundary.
+     - serious
+     - Every visit picks the gate's results and starts its divider job,
+       and a change command starts its own job in its visit when the
+       divider is free. A result of a change that the command cancelled is
+       dropped.
+     - ``tb_top.gate_cmd_retry``, ``tb_hm_gate.change_under_writes``
+   * - A PTP step, then an accepted write of a running gate in every
+       visit: the restart job never starts, and the gate holds past the
+       first cycle boundary after the step reference.
+     - serious
+     - As above, the restart job starts in the first visit that finds the
+       divider free.
+     - ``tb_top.gate_cmd_step``
+   * - A ``CMD_CHANGE`` served in the visit that picks the gate's restart
+       result: the sum of ``CycleStart`` against the reference used the
+       step reference held in the row, and ``a_start_at_ref`` fails. No
+       boundary comes out wrong while the result comes within 2^17 ns of
+       the step, because the restart time then lies beyond the reach.
+     - minor
+     - The sum compares the restart result with the command's reference in
+       that visit. Without it, in a scratch copy, ``a_start_at_ref`` fails
+       in a directed run that issues the change just after the re-sync
+       visit.
+     - none, no committed test serves a change in that visit
+   * - Gates visited 32 and 18 cycles before a gate with a pending change,
+       and a host that issues ``CMD_CHANGE`` on one of them and
+       ``CMD_CANCEL`` on the other in every round: each change starts its job in its own
+       visit and keeps the divider busy through the third gate's visit, so
+       that gate's job never starts, and frames past its reference time get
+       the old state. Three such gates did the same before the change, with
+       each job started one round after its command.
+     - serious
+     - Not mended. The shared divider needs a bound on the wait of a job,
+       for instance a reservation that a gate takes once its job has waited
+       a round. The 100 us for 256 jobs in the microarchitecture holds only
+       without such traffic.
+     - none, shown by a scratch test that was not kept
+   * - ``a_next_ahead`` still leaves out the visits that serve a write,
+       change or cancel, which was needed while such visits left part of
+       their work undone. The microarchitecture states the check for every
+       visit.
+     - minor
+     - Not changed. With the exclusion removed in a scratch copy, the unit
+       and top-level gate tests give the same results, so the exclusion and
+       ``host_mod`` can be dropped.
+     - none while the exclusion stands
+   * - ``a_write_not_completing`` checks the decode stage's record, while a
+       late change completes at its take three stages later, and the
+       write-back gives an admin write priority over the completion's
+       write of the operational half.
+     - minor
+     - A late change is taken, so every write of its visit is refused and
+       the case cannot arise. The check on the write-back record would
+       cover both completions.
+     - every test, through the assertion
+   * - The microarchitecture said that a visit serving a write, change or
+       cancel does no divider work and completes no change, and that a
+       change waits for a later visit for its job.
+     - documentation
+     - Both passages describe the visit as it is now.
+     - none
+   * - The microarchitecture and the verification notes say that the
+       handover of a result in the cycle of the early pick, and a division
+       held past 2^17 ns, are reached by refused writes that hold results
+       in the buffer. Refused writes no longer hold them.
+     - documentation
+     - Not yet rewritten. The two tests need another way to fill the
+       buffer, and the passages must follow them.
+     - ``tb_hm_gate.div_handover``, ``tb_hm_gate.slow_division``
