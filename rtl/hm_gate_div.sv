@@ -19,13 +19,12 @@ module hm_gate_div
     input  logic [    TIME_W-1:0] i_ref,
     output logic                  o_busy,
 
-    // Result, held until i_take
+    // Result, valid for one cycle
     output logic                  o_valid,
     output logic [GATE_IDX_W-1:0] o_gate,
     output logic                  o_sync,
     output logic [   EPOCH_W-1:0] o_epoch,
-    output logic [    TIME_W-1:0] o_time,
-    input  logic                  i_take
+    output logic [    TIME_W-1:0] o_time
 );
 
   localparam int unsigned DIGITS = TIME_W / 2;
@@ -114,9 +113,7 @@ module hm_gate_div
           state_r <= DS_DONE;
         end
         DS_DONE: begin
-          if (i_take) begin
-            state_r <= DS_IDLE;
-          end
+          state_r <= DS_IDLE;
         end
         default: begin
           state_r <= DS_IDLE;
@@ -191,8 +188,6 @@ module hm_gate_div
     (state_r == DS_ITER && !at_base_r) |-> (rem_next < cycle_r));
   a_result_not_early :
   assert property (@(posedge i_clk) o_valid |-> !early[TIME_W-1]);
-  a_take_only_valid :
-  assert property (@(posedge i_clk) i_take |-> o_valid);
   a_fixed_length :
   assert property (@(posedge i_clk)
     (state_r == DS_CHECK) |-> ##(DIGITS + 3) (state_r == DS_DONE));

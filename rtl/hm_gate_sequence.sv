@@ -110,8 +110,7 @@ module hm_gate_sequence
       .o_gate (div_gate),
       .o_sync (div_sync),
       .o_epoch(div_epoch),
-      .o_time (div_time),
-      .i_take (div_take)
+      .o_time (div_time)
   );
 
   // Lowest free entry takes the result
