@@ -24,14 +24,22 @@ def read_list(path):
     return rows
 
 
-# A testbench name ending in this suffix is the same testbench built with the
-# RAM wrappers tiled from the PDK's SRAM macro models.
+# A testbench name that ends in the suffix of a variant is the same
+# testbench built from a file list of its own, with defines. The tiled
+# variant tiles the RAM wrappers from the PDK's SRAM macro models, and only
+# it reads them as libraries. A round variant sizes the reduced unit so that
+# its engine round takes the given number of cycles.
 TILED_SUFFIX = "_tiles"
+VARIANT_SUFFIX = re.compile(r"_(tiles|round\d+)$")
 SRAM_MODEL_GLOB = "RM_IHPSG13_*bm_bist*.v"
 
 
 def top_of(tb):
-    return tb[:-len(TILED_SUFFIX)] if tb.endswith(TILED_SUFFIX) else tb
+    return VARIANT_SUFFIX.sub("", tb)
+
+
+def tiled(tb):
+    return tb.endswith(TILED_SUFFIX)
 
 
 def tb_file_list(tb):
@@ -53,7 +61,7 @@ def dut_of(tb):
 
 def library_files(tb, sram_models):
     """Macro models a tiled build reads as libraries; an empty list is an error for it."""
-    if not tb.endswith(TILED_SUFFIX):
+    if not tiled(tb):
         return []
     if not sram_models:
         return []
@@ -65,7 +73,7 @@ def library_options(files):
 
 
 def missing_models(tb, sram_models):
-    if tb.endswith(TILED_SUFFIX) and not library_files(tb, sram_models):
+    if tiled(tb) and not library_files(tb, sram_models):
         return f"no SRAM macro models ({SRAM_MODEL_GLOB}) in '{sram_models or ''}'; is PDK_ROOT set?"
     return ""
 
