@@ -2,7 +2,15 @@ module tb_hm_gate;
   import hm_pkg::*;
   import hm_ref_pkg::*;
 
+  localparam int unsigned DIV_CYCLES = TIME_W / 2 + 4;  // start to result of a long division
+
+  // The round variant gives the reduced unit an engine round one cycle
+  // longer than a long division
+`ifdef GATE_TB_ROUND37
+  parameter int unsigned GATES = DIV_CYCLES + 1;
+`else
   parameter int unsigned GATES = 16;
+`endif
   parameter int unsigned LIST_LEN = 16;
   parameter int unsigned FULL_GATES = NUM_GATES;
   parameter int unsigned FULL_LIST_LEN = hm_pkg::LIST_LEN;
@@ -165,6 +173,7 @@ module tb_hm_gate;
   int unsigned latch_expected;
   int unsigned latch_seen;
   int unsigned change_seen;
+  longint unsigned change_evt_ns[$];
   int unsigned frames;
   int unsigned passes;
   int unsigned reason_count[16];
@@ -608,7 +617,10 @@ module tb_hm_gate;
         ecc_event();
       end
       if (evt_latch) latch_seen++;
-      if (evt_change) change_seen++;
+      if (evt_change) begin
+        change_seen++;
+        change_evt_ns.push_back(now_ns);
+      end
 
       // The host interface changes the bus at the edge that ends the
       // response cycle, so the unit still samples the old command there.
@@ -2238,66 +2250,144 @@ module tb_hm_gate;
     read_back(g);
   endtask
 
-  // DIVIDER HANDOVER AND HELD RESULTS
-  // A visit that serves a configuration write picks no divider result, so
-  // a refused write in every visit of a gate keeps that gate's result in
-  // the four-entry result buffer. With four results held, the divider keeps
-  // the next result until one of them is picked, and hands it over in the
-  // cycle after that pick. The commands below are served in the visit of
-  // their gate, one after another, so the gate numbers set the cycles.
-  int unsigned handover_hits;
-  longint unsigned div_start_cyc[int unsigned];
-  longint unsigned div_span_cyc[int unsigned];  // start of the last job to its handover
-
+  // DIVIDER AND VISIT PROBES
+  // Every input of these signals is a register, so they are read mid-cycle
   logic seq_div_start;
   logic seq_div_take;
+  logic seq_div_valid;
+  logic seq_div_sync;
+  logic seq_job_sync;
   int unsigned seq_div_gate;
   int unsigned seq_next_gate;
   int unsigned seq_visit_gate;
+  logic seq_visit_valid;
+  logic seq_visit_host;
+  cmd_op_e seq_cmd_op;
+  logic seq_sync_req;
+  logic seq_flip_done;
+  hm_gate_pkg::chg_e seq_chg_in;
+  hm_gate_pkg::chg_e seq_chg_out;
   bit seq_epoch_same;
 
   always_comb begin
     if (full_size) begin
       seq_div_start = dut_full.u_engine.u_sequence.div_start;
       seq_div_take = dut_full.u_engine.u_sequence.div_take;
+      seq_div_valid = dut_full.u_engine.u_sequence.div_valid;
+      seq_div_sync = dut_full.u_engine.u_sequence.div_sync;
+      seq_job_sync = dut_full.u_engine.u_sequence.job_sync;
       seq_div_gate = dut_full.u_engine.u_sequence.div_gate;
       seq_next_gate = dut_full.u_engine.u_sequence.i_next_gate;
       seq_visit_gate = dut_full.u_engine.u_sequence.i_visit_gate;
+      seq_visit_valid = dut_full.u_engine.u_sequence.i_visit_valid;
+      seq_visit_host = dut_full.u_engine.u_sequence.i_visit_host;
+      seq_cmd_op = dut_full.u_engine.u_sequence.i_cmd.op;
+      seq_sync_req = dut_full.u_engine.u_sequence.i_sync_req;
+      seq_flip_done = dut_full.u_engine.u_sequence.o_work.flip_done;
+      seq_chg_in = dut_full.u_engine.u_sequence.i_state.chg;
+      seq_chg_out = dut_full.u_engine.u_sequence.o_work.st.chg;
       seq_epoch_same = dut_full.u_engine.u_sequence.div_epoch == dut_full.u_engine.u_sequence.i_epoch;
     end else begin
-      seq_div_start  = dut.u_engine.u_sequence.div_start;
-      seq_div_take   = dut.u_engine.u_sequence.div_take;
-      seq_div_gate   = dut.u_engine.u_sequence.div_gate;
-      seq_next_gate  = dut.u_engine.u_sequence.i_next_gate;
-      seq_visit_gate = dut.u_engine.u_sequence.i_visit_gate;
-      seq_epoch_same = dut.u_engine.u_sequence.div_epoch == dut.u_engine.u_sequence.i_epoch;
+      seq_div_start   = dut.u_engine.u_sequence.div_start;
+      seq_div_take    = dut.u_engine.u_sequence.div_take;
+      seq_div_valid   = dut.u_engine.u_sequence.div_valid;
+      seq_div_sync    = dut.u_engine.u_sequence.div_sync;
+      seq_job_sync    = dut.u_engine.u_sequence.job_sync;
+      seq_div_gate    = dut.u_engine.u_sequence.div_gate;
+      seq_next_gate   = dut.u_engine.u_sequence.i_next_gate;
+      seq_visit_gate  = dut.u_engine.u_sequence.i_visit_gate;
+      seq_visit_valid = dut.u_engine.u_sequence.i_visit_valid;
+      seq_visit_host  = dut.u_engine.u_sequence.i_visit_host;
+      seq_cmd_op      = dut.u_engine.u_sequence.i_cmd.op;
+      seq_sync_req    = dut.u_engine.u_sequence.i_sync_req;
+      seq_flip_done   = dut.u_engine.u_sequence.o_work.flip_done;
+      seq_chg_in      = dut.u_engine.u_sequence.i_state.chg;
+      seq_chg_out     = dut.u_engine.u_sequence.o_work.st.chg;
+      seq_epoch_same  = dut.u_engine.u_sequence.div_epoch == dut.u_engine.u_sequence.i_epoch;
     end
   end
 
-  // Every input of these signals is a register, so they are read mid-cycle
+  // Latest visit of a gate with an event, and whether it served a
+  // configuration write
+  typedef struct {
+    longint unsigned cyc;
+    bit write;
+  } visit_mark_t;
+
+  int unsigned handover_changes;
+  int unsigned handover_resyncs;
+  int handover_sync_gate = -1;  // gate of a re-sync result handed over in the cycle before
+  int unsigned handover_commands;  // change commands in the visit after such a handover
+  int unsigned held_cycles;  // a result waits in the divider for a free buffer entry
+  visit_mark_t known_mark[int unsigned];  // change result picked
+  visit_mark_t done_mark[int unsigned];  // change completed
+  visit_mark_t sync_mark[int unsigned];  // re-sync visit
+  visit_mark_t sync_job_mark[int unsigned];  // re-sync job started
+  bit watch_on;
+  bit watched[int unsigned];
+  int unsigned visits_seen[int unsigned];
+  int unsigned visits_served[int unsigned];
+
   always @(negedge clk) begin
     if (rst_n && init_done) begin
-      if (seq_div_start) div_start_cyc[seq_visit_gate] = cyc;
-      if (seq_div_take) begin
-        if (div_start_cyc.exists(seq_div_gate)) begin
-          div_span_cyc[seq_div_gate] = cyc - div_start_cyc[seq_div_gate];
+      if (seq_visit_valid && int'(seq_visit_gate) == handover_sync_gate && seq_visit_host
+          && seq_cmd_op == CMD_CHANGE) begin
+        handover_commands++;
+      end
+      handover_sync_gate = -1;
+      if (seq_div_valid && !seq_div_take) held_cycles++;
+      if (seq_div_take && seq_div_gate == seq_next_gate && seq_epoch_same) begin
+        if (seq_div_sync) begin
+          handover_resyncs++;
+          handover_sync_gate = seq_div_gate;
+        end else begin
+          handover_changes++;
         end
-        if (seq_div_gate == seq_next_gate && seq_epoch_same) begin
-          handover_hits++;
-          cover_hit("divider handover in the cycle of the early pick");
+        cover_hit("divider handover in the cycle of the early pick");
+      end
+      if (seq_visit_valid) begin
+        visit_mark_t mark;
+        mark = '{cyc: cyc, write: seq_visit_host && seq_cmd_op == CMD_WRITE};
+        if (seq_chg_in == hm_gate_pkg::CHG_DIV && seq_chg_out == hm_gate_pkg::CHG_KNOWN) begin
+          known_mark[seq_visit_gate] = mark;
+        end
+        if (seq_flip_done) done_mark[seq_visit_gate] = mark;
+        if (seq_sync_req) sync_mark[seq_visit_gate] = mark;
+        if (seq_div_start && seq_job_sync) sync_job_mark[seq_visit_gate] = mark;
+        if (watch_on && watched.exists(seq_visit_gate)) begin
+          visits_seen[seq_visit_gate]++;
+          if (seq_visit_host) visits_served[seq_visit_gate]++;
         end
       end
     end
   end
 
-  // Refused configuration write in the gate's next visit
-  task automatic hold_result(int unsigned g);
+  function automatic void watch_visits(int unsigned list[]);
+    watched.delete();
+    visits_seen.delete();
+    visits_served.delete();
+    foreach (list[i]) begin
+      watched[list[i]] = 1'b1;
+      visits_seen[list[i]] = 0;
+      visits_served[list[i]] = 0;
+    end
+  endfunction
+
+  function automatic void check_visits_served(string phase);
+    foreach (visits_seen[g]) begin
+      check(visits_seen[g] > 2 && visits_served[g] == visits_seen[g], $sformatf(
+            "gate %0d %s: %0d of %0d visits served a command", g, phase, visits_served[g],
+            visits_seen[g]));
+    end
+  endfunction
+
+  task automatic refused_write(int unsigned g);
     write_cfg(g, model.admin_config(g));
     check(last_err == CERR_PENDING, $sformatf(
           "gate %0d: configuration write during a change answered %s", g, last_err.name()));
   endtask
 
-  // One entry, a base far enough ahead that every job is a short one
+  // One entry, with the base ahead so that every job of the gate is short
   task automatic program_idle_gate(int unsigned g, longint unsigned ahead);
     gate_cfg_t   c;
     gate_entry_t list[];
@@ -2305,115 +2395,265 @@ module tb_hm_gate;
     program_gate(g, c, list, BASE_FUTURE, ahead);
   endtask
 
-  // Gate TARGET runs a schedule, and its new base lies ahead, so the result
-  // handed over differs from the reference time that its state row holds.
-  // The changes of gates 0, 32, 62 and 96 are served in one round and
-  // their jobs run in the next one. Refused writes then hold those results
-  // while TARGET's job finishes, until the visit of gate 62 picks its
-  // result and the divider hands TARGET's over in the cycle before TARGET's
-  // own visit.
-  localparam int unsigned HANDOVER_TARGET = 64;
-
+  // DIVIDER HANDOVER
+  // A division of a base in the past has its result DIV_CYCLES after it
+  // starts in a visit of its gate. With an engine round one cycle longer
+  // the result comes in the cycle of that gate's early pick, and the pick
+  // takes it from the divider's output. Three running gates divide in this
+  // way for a change and for the re-sync after a step. Only the round
+  // variant of the testbench has that round.
   task automatic test_div_handover();
-    int unsigned held[ 4];
-    gate_cfg_t   c;
+    int unsigned targets[3];
+    gate_cfg_t c;
     gate_entry_t list[];
-    held = '{0, 32, HANDOVER_TARGET - 2, 96};
+    longint unsigned last_change;
+    targets = '{3, 17, 30};
+    if ((gates > 16 ? gates : 16) != DIV_CYCLES + 1) begin
+      fail($sformatf("div_handover needs an engine round of %0d cycles and %0d gates give %0d, %s",
+                     DIV_CYCLES + 1, gates, gates > 16 ? gates : 16,
+                     "so it runs on tb_hm_gate_round37 only"));
+      return;
+    end
 
-    rand_list(c, list, 3, 1'b0);
-    program_gate(HANDOVER_TARGET, c, list, BASE_FUTURE, 0);
-    change(HANDOVER_TARGET);
-    run_until(model.change_time(HANDOVER_TARGET) + 10_000, 0);
-    foreach (held[i]) program_idle_gate(held[i], 100_000);
-    rand_list(c, list, 4, 1'b0);
-    program_gate(HANDOVER_TARGET, c, list, BASE_FUTURE, 50_000 + $urandom_range(50_000));
-    probe_start(HANDOVER_TARGET, now_ns);
+    last_change = 0;
+    foreach (targets[i]) begin
+      rand_list(c, list, 3, 1'b0);
+      program_gate(targets[i], c, list, BASE_FUTURE, $urandom_range(20_000));
+      change(targets[i]);
+      if (model.change_time(targets[i]) > last_change) last_change = model.change_time(targets[i]);
+    end
+    run_until(last_change + 10_000, 0);
 
-    // Changes, then held results for two rounds
-    foreach (held[i]) change(held[i]);
-    change(HANDOVER_TARGET);
-    foreach (held[i]) hold_result(held[i]);
-    hold_result(held[0]);
-    hold_result(held[1]);
-
-    run_until(model.change_time(held[0]) + 20_000, 10);
+    // Each result lies past its reference time, so a sum taken from the
+    // reference fails a_chg_rel
+    foreach (targets[i]) begin
+      rand_list(c, list, 4, 1'b0);
+      program_gate(targets[i], c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
+      change(targets[i]);
+      check(model.change_time(targets[i]) > cmd_issue_ns + REF_ALLOW, $sformatf(
+            "gate %0d: ConfigChangeTime %0d is its reference time", targets[i],
+            model.change_time(targets[i])));
+      if (model.change_time(targets[i]) > last_change) last_change = model.change_time(targets[i]);
+    end
+    foreach (targets[i]) probe_start(targets[i], now_ns);
+    run_until(last_change + 20_000, 10);
     probe_stop_all();
-    check(handover_hits > 0, "no divider result handed over in the cycle of the early pick");
-    foreach (held[i]) read_back(held[i]);
-    read_back(HANDOVER_TARGET);
-    $display("MEASURE div_handover hits=%0d", handover_hits);
+
+    // Re-sync of every running gate after a forward step. The step lands
+    // just past a cycle start of the first gate, so its re-sync result lies
+    // a whole cycle past the step reference. A change command on that gate
+    // issued once its re-sync job has started is served in the visit that
+    // picks the result, and a_start_at_ref compares the result with the
+    // command's reference.
+    wait_cmd();
+    c = model.oper_config(targets[0]);
+    step_landing = hm_ref_gate::grid_at_or_after(c.base_time, c.cycle_time,
+                                                 now_ns + SEC + REF_ALLOW) - REF_ALLOW + 1;
+    sync_job_mark.delete();
+    step_request = 1'b1;
+    next();
+    next();
+    for (int unsigned n = 0; n < 4 * gates && !sync_job_mark.exists(targets[0]); n++) next();
+    check(sync_job_mark.exists(targets[0]), $sformatf(
+          "gate %0d: no re-sync job within four rounds of the step", targets[0]));
+    change(targets[0]);
+    idle(2 * (gates + 16) + OUT_DELAY + 2);
+    for (int unsigned g = 0; g < gates; g++) read_status(g);
+    foreach (targets[i]) probe_start(targets[i], now_ns);
+    run_until(model.change_time(targets[0]) + 20_000, 10);
+    probe_stop_all();
+
+    check(handover_changes > 0, "no change result handed over in the cycle of the early pick");
+    check(handover_resyncs > 0, "no re-sync result handed over in the cycle of the early pick");
+    check(handover_commands > 0,
+          "no change command in the visit that picks a re-sync result handed over before it");
+    foreach (targets[i]) read_back(targets[i]);
+    $display("MEASURE div_handover changes=%0d resyncs=%0d commands=%0d", handover_changes,
+             handover_resyncs, handover_commands);
   endtask
 
-  // SLOW DIVISION
-  // The results of four gates are held as above while TARGET's job runs,
-  // so the divider keeps TARGET's result for longer than 2^17 ns. Its base
-  // lies in the past, so the job divides. The held gates sit 24 cycles
-  // apart and leave room in every round for a status read of TARGET.
-  localparam int unsigned SLOW_TARGET = 100;
-  localparam longint unsigned SLOW_SPAN = (64'd1 << 17) + 8_000;
+  // CHANGE UNDER REFUSED WRITES
+  // Five gates get a refused configuration write in every engine visit.
+  // They lie far enough apart that each write is answered before the visit
+  // of the next gate, so one pass over them reaches every visit of a round.
+  // Four hold a change far ahead, WRITE_RESYNC under a running schedule,
+  // and the target divides a base in the past. WRITE_EXTRA also holds a
+  // change far ahead, and its result finds the buffer full of those of the
+  // first four, which wait for their next visits. The divider holds it
+  // until the visit of gate 0, so the target's command finds the divider
+  // busy and its job starts a round later. The bound on a known change
+  // allows that round, the division and a round to the next visit.
+  localparam int unsigned WRITE_TARGET = 100;
+  localparam int unsigned WRITE_RESYNC = 24;
+  localparam int unsigned WRITE_EXTRA = 84;
+  localparam longint unsigned WRITE_FAR = 64'd4 * SEC;  // held changes outlast a step of 2 s
 
-  task automatic test_slow_division();
+  task automatic test_change_under_writes();
+    int unsigned written[5];
     int unsigned held[4];
     gate_cfg_t c;
     gate_entry_t list[];
-    longint unsigned issued;
+    longint unsigned round;
+    longint unsigned known_bound;
+    longint unsigned rsp_cyc;
     longint unsigned change_at;
-    bit unknown_seen;
-    held = '{0, 24, 48, 72};
+    longint unsigned phase_end;
+    longint unsigned step_cyc;
+    longint unsigned hold_end;
+    bit known_read;
+    bit done_read;
+    bit resync_done;
+    gate_status_t known_status;
+    gate_status_t done_status;
+    written = '{0, WRITE_RESYNC, 48, 72, WRITE_TARGET};
+    held = '{0, WRITE_RESYNC, 48, 72};
+    round = gates > 16 ? gates : 16;
+    known_bound = 2 * round + DIV_CYCLES;
 
+    // Running schedules on the target and on WRITE_RESYNC, whose hold state
+    // is closed and whose entry 0 is open
     rand_list(c, list, 3, 1'b0);
-    program_gate(SLOW_TARGET, c, list, BASE_FUTURE, 0);
-    change(SLOW_TARGET);
-    run_until(model.change_time(SLOW_TARGET) + 10_000, 0);
-    foreach (held[i]) program_idle_gate(held[i], 100_000);
+    program_gate(WRITE_TARGET, c, list, BASE_FUTURE, 0);
+    change(WRITE_TARGET);
+    list = new[list_len];
+    foreach (list[i]) list[i] = '0;
+    list[0] = '{state: 1'b1, ipv_valid: 1'b1, ipv: 3'd5, interval: 20_000, octet_max: 0};
+    list[1] = '{state: 1'b0, ipv_valid: 1'b0, ipv: 3'd0, interval: 20_000, octet_max: 0};
+    c = '0;
+    c.enable = 1'b1;
+    c.list_len = 2;
+    c.cycle_time = 40_000;
+    program_gate(WRITE_RESYNC, c, list, BASE_PAST, $urandom_range(50_000_000));
+    change(WRITE_RESYNC);
+    change_at = model.change_time(WRITE_TARGET);
+    if (model.change_time(WRITE_RESYNC) > change_at) change_at = model.change_time(WRITE_RESYNC);
+    run_until(change_at + 10_000, 0);
+
+    foreach (held[i]) program_idle_gate(held[i], WRITE_FAR);
+    program_idle_gate(WRITE_EXTRA, WRITE_FAR);
     rand_list(c, list, 2 + $urandom_range(3), 1'b0);
-    program_gate(SLOW_TARGET, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
-    probe_start(SLOW_TARGET, now_ns);
-
+    program_gate(WRITE_TARGET, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
+    probe_start(WRITE_TARGET, now_ns);
+    probe_start(WRITE_RESYNC, now_ns);
+    held_cycles = 0;
     foreach (held[i]) change(held[i]);
-    change(SLOW_TARGET);
-    issued = cmd_issue_ns;
-    change_at = model.change_time(SLOW_TARGET);
+    change(WRITE_EXTRA);
+    change(WRITE_TARGET);
+    rsp_cyc = cyc;
+    change_at = model.change_time(WRITE_TARGET);
+    check(model.admin_config(WRITE_TARGET).base_time < cmd_issue_ns + REF_ALLOW,
+          "the target's base time is not in the past");
 
-    // The first held write must miss gate 0's visit of this round, in which
-    // that gate still starts its job.
-    idle(40);
-    unknown_seen = 1'b0;
-    while (now_ns < issued + SLOW_SPAN) begin
-      foreach (held[i]) hold_result(held[i]);
-      if (now_ns > issued + (64'd1 << 17) && !unknown_seen) begin
-        read_status(SLOW_TARGET);
-        check(last_status.pending && !last_status.change_known, $sformatf(
-              "gate %0d: change known %0d ns after its command, the division was not held",
-              SLOW_TARGET,
-              now_ns - issued
-              ));
-        unknown_seen = 1'b1;
+    // Writes through the change
+    phase_end = change_at + cycles_ns(gates + 16 + 2 * round);
+    known_read = 1'b0;
+    done_read = 1'b0;
+    change_evt_ns.delete();
+    known_mark.delete();
+    done_mark.delete();
+    watch_visits(written);
+    watch_on = 1'b1;
+    fork
+      run_until(phase_end, 10);
+      begin
+        while (now_ns < phase_end) begin
+          foreach (written[i]) begin
+            if (written[i] == WRITE_TARGET && !known_read && cyc >= rsp_cyc + known_bound) begin
+              direct(CMD_READ, TBL_GATE_ST, WRITE_TARGET);
+              known_status = last_status;
+              known_read = 1'b1;
+            end else if (written[i] == WRITE_TARGET && !done_read
+                         && now_ns >= change_at + cycles_ns(gates + 16)) begin
+              direct(CMD_READ, TBL_GATE_ST, WRITE_TARGET);
+              done_status = last_status;
+              done_read = 1'b1;
+            end else begin
+              refused_write(written[i]);
+            end
+          end
+        end
+        watch_on = 1'b0;
       end
-    end
-    check(unknown_seen, "status of the held division never read");
-
-    // Released: the time is the one of the command's reference
-    run_for(4 * cycles_ns(gates), 10);
-    read_status(SLOW_TARGET);
-    check(last_status.pending && last_status.change_known && last_status.change_time == change_at,
-          $sformatf(
-          "gate %0d: after the slow division pending %0b known %0b time %0d, expected %0d",
-          SLOW_TARGET,
-          last_status.pending,
-          last_status.change_known,
-          last_status.change_time,
-          change_at
-          ));
-    check(div_span_cyc.exists(SLOW_TARGET) && cycles_ns(div_span_cyc[SLOW_TARGET]) > (64'd1 << 17),
-          "the division did not take longer than 2^17 ns");
-    $display("MEASURE slow_division span_ns=%0d change_ahead_ns=%0d", div_span_cyc.exists(
-             SLOW_TARGET) ? cycles_ns(div_span_cyc[SLOW_TARGET]) : 0, change_at - now_ns);
-
-    run_until(change_at + 40_000, 10);
+    join
     probe_stop_all();
-    read_back(SLOW_TARGET);
-    foreach (held[i]) read_status(held[i]);
+    check_visits_served("during the change");
+    check(held_cycles > 0, "no divider result waited for a free buffer entry");
+
+    check(known_mark.exists(WRITE_TARGET) && known_mark[WRITE_TARGET].write
+          && known_mark[WRITE_TARGET].cyc <= rsp_cyc + known_bound, $sformatf(
+          "gate %0d: change not known within %0d cycles in a visit that serves a write",
+          WRITE_TARGET, known_bound));
+    check(known_read && known_status.pending && known_status.change_known
+          && known_status.change_time == change_at, $sformatf(
+          "gate %0d: after %0d cycles pending %0b known %0b time %0d, expected %0d", WRITE_TARGET,
+          known_bound, known_status.pending, known_status.change_known, known_status.change_time,
+          change_at));
+    check(done_mark.exists(WRITE_TARGET) && done_mark[WRITE_TARGET].write, $sformatf(
+          "gate %0d: change not completed in a visit that serves a write", WRITE_TARGET));
+    check(change_evt_ns.size() == 1 && change_evt_ns[0] >= change_at
+          && change_evt_ns[0] <= change_at + cycles_ns(gates + 16), $sformatf(
+          "gate %0d: %0d change events, the first at C + %0d ns, expected one by C + %0d ns",
+          WRITE_TARGET, change_evt_ns.size(), change_evt_ns.size() > 0 ?
+          longint'(change_evt_ns[0]) - longint'(change_at) : 0, cycles_ns(gates + 16)));
+    check(done_read && !done_status.pending && done_status.oper_valid, $sformatf(
+          "gate %0d: still pending %0d cycles after ConfigChangeTime", WRITE_TARGET, gates + 16));
+    $display("MEASURE change_under_writes held_cycles=%0d known_cycles=%0d change_event_ns=%0d",
+             held_cycles,
+             known_mark.exists(WRITE_TARGET) ? known_mark[WRITE_TARGET].cyc - rsp_cyc : 0,
+             change_evt_ns.size() > 0 ? longint'(change_evt_ns[0]) - longint'(change_at) : -1);
+
+    // Step while the held gates are written in every visit. WRITE_RESYNC
+    // must start its re-sync job in such a visit and end its hold at the
+    // first boundary of its schedule at or after the step reference time.
+    resync_done = 1'b0;
+    sync_mark.delete();
+    sync_job_mark.delete();
+    watch_visits(held);
+    watch_on = 1'b1;
+    fork
+      begin
+        run_for(cycles_ns(2 * round), 10);
+        step_pending = longint'(SEC + $urandom_range(SEC));
+        step_request = 1'b1;
+        next();
+        next();
+        step_cyc = cyc;
+        c = model.oper_config(WRITE_RESYNC);
+        hold_end = hm_ref_gate::grid_at_or_after(c.base_time, c.cycle_time,
+                                                 model.step_after_q + REF_ALLOW);
+        probe_start(WRITE_TARGET, now_ns);
+        probe_start(WRITE_RESYNC, now_ns);
+        run_until(hold_end + 3_000, 10);
+        check(!model.point(WRITE_RESYNC, hold_end - 1).open && model.point(
+              WRITE_RESYNC, hold_end).open, "the hold end of the re-synced gate opens no entry");
+        frame(WRITE_RESYNC, hold_end - 1);
+        frame(WRITE_RESYNC, hold_end);
+        run_for(20_000, 10);
+        probe_stop_all();
+        resync_done = 1'b1;
+      end
+      begin
+        while (!resync_done) foreach (held[i]) refused_write(held[i]);
+        watch_on = 1'b0;
+      end
+    join
+    check_visits_served("during the re-sync");
+
+    check(sync_mark.exists(WRITE_RESYNC) && sync_mark[WRITE_RESYNC].write, $sformatf(
+          "gate %0d: no re-sync visit that serves a write after the step", WRITE_RESYNC));
+    check(sync_job_mark.exists(WRITE_RESYNC) && sync_job_mark[WRITE_RESYNC].write, $sformatf(
+          "gate %0d: no re-sync job started in a visit that serves a write", WRITE_RESYNC));
+    $display("MEASURE change_under_writes resync_job_cycles=%0d hold_ns=%0d",
+             sync_job_mark.exists(WRITE_RESYNC) ? sync_job_mark[WRITE_RESYNC].cyc - step_cyc : 0,
+             hold_end - model.step_after_q);
+
+    foreach (held[i]) begin
+      read_status(held[i]);
+      check(last_status.pending && last_status.change_known, $sformatf(
+            "gate %0d: held change not known after the step", held[i]));
+    end
+    read_back(WRITE_TARGET);
+    read_back(WRITE_RESYNC);
   endtask
 
   // TAKE AFTER A ZERO-INTERVAL ENTRY
@@ -3691,7 +3931,7 @@ module tb_hm_gate;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "transitions";
     full_size = test_name inside {
       "full_size", "change_all_step", "zero_interval", "gate_double_short", "copy_back",
-      "div_handover", "slow_division", "zero_take", "step_back_near", "step_take_lists",
+      "change_under_writes", "zero_take", "step_back_near", "step_take_lists",
       "restart_take_lists"
     };
     gates = full_size ? FULL_GATES : GATES;
@@ -3760,7 +4000,11 @@ module tb_hm_gate;
     wait (init_done);
     next();
 
+    // The round variant holds only the test that needs its size, which
+    // saves most of its Verilator build
     case (test_name)
+      "div_handover": test_div_handover();
+`ifndef GATE_TB_ROUND37
       "transitions": test_transitions();
       "cycle_cut": test_cycle_cut();
       "octets": test_octets();
@@ -3796,11 +4040,11 @@ module tb_hm_gate;
       "ecc_count": test_ecc_count();
       "ecc_config": test_ecc_config();
       "copy_back": test_copy_back();
-      "div_handover": test_div_handover();
-      "slow_division": test_slow_division();
+      "change_under_writes": test_change_under_writes();
       "zero_take": test_zero_take();
       "step_take_lists": test_step_take_lists();
       "restart_take_lists": test_restart_take_lists();
+`endif
       default: fail({"unknown test ", test_name});
     endcase
 
