@@ -1389,10 +1389,12 @@ that no gate has two results of one kind. At full size the four latest
 register paths of the synthesis estimate are then all in the meter (+0.074
 to +0.174 ns in the last run), where the latest were
 ``CycleStart + OperCycleTime`` (+0.079 ns) and ConfigChangeTime less
-``CycleStart`` (+0.127 ns) before. The case of a result handed over in
-the cycle of the early pick is reached only while refused configuration
-writes hold other results in the divider's buffer, and
-``tb_hm_gate.div_handover`` does that.
+``CycleStart`` (+0.127 ns) before. Every job starts in a visit of its gate
+and every visit picks the results of its gate, so a result is handed over in
+the cycle of the early pick only when the engine round is one cycle longer
+than the job. A division of a base in the past takes 36 cycles, so that
+needs 37 gates, and ``tb_hm_gate_round37.div_handover`` runs the unit at
+that size.
 
 Entries of zero interval
 ~~~~~~~~~~~~~~~~~~~~~~~~

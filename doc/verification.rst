@@ -1063,10 +1063,12 @@ exactly. Meter time is free in this testbench, so tests move the local time by
 anything from nanoseconds to seconds between ops.
 
 ``tb_hm_gate`` uses ``GATES = 16`` and ``LIST_LEN = 16``, and 128 gates of
-64 entries for ``full_size`` and ``change_all_step``. ``i_local_ns``
-advances by 10.417 ns per cycle in whole nanoseconds, and a descriptor carries
-the local time of its dispatch 16 cycles earlier. The result is checked seven
-cycles after the inputs. Probes send a frame 1 ns before and one exactly at
+64 entries for ``full_size`` and ``change_all_step``. ``tb_hm_gate_round37``
+is the same testbench with 37 gates at the reduced size, whose engine round
+is one cycle longer than a division of a base in the past, and it holds only
+``div_handover``. ``i_local_ns`` advances by 10.417 ns per cycle in whole
+nanoseconds, and a descriptor carries the local time of its dispatch 16
+cycles earlier. The result is checked seven cycles after the inputs. Probes send a frame 1 ns before and one exactly at
 every boundary of the gates under test, with a port lag drawn from 0 to 4 us,
 and filler frames go to random gates in between.
 
@@ -1719,20 +1721,38 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
        it dropped with ``REASON_OCTETS``, every frame from it on dropped
        closed, none passed. With the fresh flags set in the cycle of the
        rewrite, the four frames that read the row just before it pass
-   * - ``tb_hm_gate.div_handover``
-     - 128 gates. Refused configuration writes in the visits of four gates
-       with pending changes keep their results in the divider's result
-       buffer, so the divider hands over the change result of a running gate
-       in the cycle of its early pick, a cycle ahead of its visit
-     - The handover seen in that cycle (a bench count of the unit's divider
-       signals), the visit sum assertions, probes and status reads. With the
-       handover left out of a scratch copy of the RTL the test fails on
-       ``a_chg_rel``
-   * - ``tb_hm_gate.slow_division``
-     - 128 gates. Four results held as above while a running gate divides a
-       base time in the past, for 139 us of local time (seed 1, ``make test``)
-     - The change still unknown after 2^17 ns, then ConfigChangeTime equal to
-       the model's and probes through the change
+   * - ``tb_hm_gate_round37.div_handover``
+     - 37 gates, so that the engine round is one cycle longer than a
+       division of a base in the past. Three running gates divide such a
+       base for a change and for the re-sync after a forward step, and a
+       change command on one of them is served in the visit that picks its
+       re-sync result
+     - The handover in the cycle of the early pick for both kinds of result
+       (a bench count of the unit's divider signals), each ConfigChangeTime
+       past its reference time, the visit sum assertions, probes and
+       read-back. With the handover left out of a scratch copy of the RTL
+       the test fails on ``a_chg_rel`` and ``a_start_at_ref``. In
+       ``tb_hm_gate`` the test fails at once, because its round is 16
+       cycles
+   * - ``tb_hm_gate.change_under_writes``
+     - 128 gates. Five gates get a refused configuration write in every
+       engine visit: four with a change 4 s ahead, one of them running a
+       schedule, and a running gate whose change divides a base in the
+       past. The result of a sixth change finds the divider's buffer full,
+       so the divider is busy at the visit of the last command. A forward
+       step then comes while the four are written
+     - Every write refused with ``CERR_PENDING`` and every visit of the
+       five serving a command. The change known within 2 x 128 + 36
+       cycles of its command (a round for a busy divider, the division and
+       a round to the next visit, 250 cycles at seed 1) with
+       ConfigChangeTime equal to the model's, one ``o_evt_change`` within
+       ``GATES + 16`` cycles of that time (692 ns at seed 1) and the change
+       no longer pending then, probes through the change. The re-sync job
+       started in a visit that serves a write, and frames 1 ns before and
+       at the end of the hold, the first boundary at or after the step
+       reference. With visits that serve a command left without divider
+       work and completion, the change never becomes known and the hold
+       never ends
    * - ``tb_hm_gate.zero_take``
      - 128 gates, twelve of sixteen on short cycles whose lists end at an
        unwritten row, then a change on each
