@@ -2254,7 +2254,6 @@ module tb_hm_gate;
   // Every input of these signals is a register, so they are read mid-cycle
   logic seq_div_start;
   logic seq_div_take;
-  logic seq_div_valid;
   logic seq_div_sync;
   logic seq_job_sync;
   int unsigned seq_div_gate;
@@ -2273,7 +2272,6 @@ module tb_hm_gate;
     if (full_size) begin
       seq_div_start = dut_full.u_engine.u_sequence.div_start;
       seq_div_take = dut_full.u_engine.u_sequence.div_take;
-      seq_div_valid = dut_full.u_engine.u_sequence.div_valid;
       seq_div_sync = dut_full.u_engine.u_sequence.div_sync;
       seq_job_sync = dut_full.u_engine.u_sequence.job_sync;
       seq_div_gate = dut_full.u_engine.u_sequence.div_gate;
@@ -2290,7 +2288,6 @@ module tb_hm_gate;
     end else begin
       seq_div_start   = dut.u_engine.u_sequence.div_start;
       seq_div_take    = dut.u_engine.u_sequence.div_take;
-      seq_div_valid   = dut.u_engine.u_sequence.div_valid;
       seq_div_sync    = dut.u_engine.u_sequence.div_sync;
       seq_job_sync    = dut.u_engine.u_sequence.job_sync;
       seq_div_gate    = dut.u_engine.u_sequence.div_gate;
@@ -2318,7 +2315,6 @@ module tb_hm_gate;
   int unsigned handover_resyncs;
   int handover_sync_gate = -1;  // gate of a re-sync result handed over in the cycle before
   int unsigned handover_commands;  // change commands in the visit after such a handover
-  int unsigned held_cycles;  // a result waits in the divider for a free buffer entry
   visit_mark_t known_mark[int unsigned];  // change result picked
   visit_mark_t done_mark[int unsigned];  // change completed
   visit_mark_t sync_mark[int unsigned];  // re-sync visit
@@ -2335,7 +2331,6 @@ module tb_hm_gate;
         handover_commands++;
       end
       handover_sync_gate = -1;
-      if (seq_div_valid && !seq_div_take) held_cycles++;
       if (seq_div_take && seq_div_gate == seq_next_gate && seq_epoch_same) begin
         if (seq_div_sync) begin
           handover_resyncs++;
@@ -2477,16 +2472,28 @@ module tb_hm_gate;
   // They lie far enough apart that each write is answered before the visit
   // of the next gate, so one pass over them reaches every visit of a round.
   // Four hold a change far ahead, WRITE_RESYNC under a running schedule,
-  // and the target divides a base in the past. WRITE_EXTRA also holds a
-  // change far ahead, and its result finds the buffer full of those of the
-  // first four, which wait for their next visits. The divider holds it
-  // until the visit of gate 0, so the target's command finds the divider
-  // busy and its job starts a round later. The bound on a known change
-  // allows that round, the division and a round to the next visit.
+  // and the target divides a base in the past. The jobs of the four change
+  // commands keep the divider busy, so the target's job waits in the order
+  // of the divider. The bound on a known change is that order's bound on
+  // the visits a job waits, then the division and a round to the next visit.
   localparam int unsigned WRITE_TARGET = 100;
   localparam int unsigned WRITE_RESYNC = 24;
-  localparam int unsigned WRITE_EXTRA = 84;
   localparam longint unsigned WRITE_FAR = 64'd4 * SEC;  // held changes outlast a step of 2 s
+
+  // Visits a divider job of a gate may wait: two generations, each ended
+  // once every gate in it has started its re-sync and its change job, and
+  // a visit blocked only by a job started up to DIV_CYCLES cycles before it
+  function automatic longint unsigned job_wait_visits();
+    longint unsigned round;
+    longint unsigned covers;
+    round = gates > 16 ? gates : 16;
+    if (round > DIV_CYCLES) begin
+      covers = 2 * ((gates - 1 < DIV_CYCLES) ? gates - 1 : DIV_CYCLES);
+    end else begin
+      covers = 2 * gates * ((DIV_CYCLES + round - 1) / round);
+    end
+    return 2 * (covers + 3);
+  endfunction
 
   task automatic test_change_under_writes();
     int unsigned written[5];
@@ -2508,7 +2515,7 @@ module tb_hm_gate;
     written = '{0, WRITE_RESYNC, 48, 72, WRITE_TARGET};
     held = '{0, WRITE_RESYNC, 48, 72};
     round = gates > 16 ? gates : 16;
-    known_bound = 2 * round + DIV_CYCLES;
+    known_bound = (job_wait_visits() + 1) * round + DIV_CYCLES;
 
     // Running schedules on the target and on WRITE_RESYNC, whose hold state
     // is closed and whose entry 0 is open
@@ -2530,14 +2537,11 @@ module tb_hm_gate;
     run_until(change_at + 10_000, 0);
 
     foreach (held[i]) program_idle_gate(held[i], WRITE_FAR);
-    program_idle_gate(WRITE_EXTRA, WRITE_FAR);
     rand_list(c, list, 2 + $urandom_range(3), 1'b0);
     program_gate(WRITE_TARGET, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
     probe_start(WRITE_TARGET, now_ns);
     probe_start(WRITE_RESYNC, now_ns);
-    held_cycles = 0;
     foreach (held[i]) change(held[i]);
-    change(WRITE_EXTRA);
     change(WRITE_TARGET);
     rsp_cyc = cyc;
     change_at = model.change_time(WRITE_TARGET);
@@ -2577,7 +2581,6 @@ module tb_hm_gate;
     join
     probe_stop_all();
     check_visits_served("during the change");
-    check(held_cycles > 0, "no divider result waited for a free buffer entry");
 
     check(known_mark.exists(WRITE_TARGET) && known_mark[WRITE_TARGET].write
           && known_mark[WRITE_TARGET].cyc <= rsp_cyc + known_bound, $sformatf(
@@ -2597,8 +2600,7 @@ module tb_hm_gate;
           longint'(change_evt_ns[0]) - longint'(change_at) : 0, cycles_ns(gates + 16)));
     check(done_read && !done_status.pending && done_status.oper_valid, $sformatf(
           "gate %0d: still pending %0d cycles after ConfigChangeTime", WRITE_TARGET, gates + 16));
-    $display("MEASURE change_under_writes held_cycles=%0d known_cycles=%0d change_event_ns=%0d",
-             held_cycles,
+    $display("MEASURE change_under_writes known_cycles=%0d change_event_ns=%0d",
              known_mark.exists(WRITE_TARGET) ? known_mark[WRITE_TARGET].cyc - rsp_cyc : 0,
              change_evt_ns.size() > 0 ? longint'(change_evt_ns[0]) - longint'(change_at) : -1);
 
