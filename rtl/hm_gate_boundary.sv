@@ -671,8 +671,7 @@ module hm_gate_boundary
   // A running gate has its next boundary ahead of the local time at every visit
   a_next_ahead :
   assert property (@(posedge i_clk)
-    (i_act_valid && run_r && (wr_r.st.chg == CHG_NONE) && !wr_r.host_mod
-        && (wr_r.epoch == i_epoch))
+    (i_act_valid && run_r && (wr_r.st.chg == CHG_NONE) && (wr_r.epoch == i_epoch))
         |-> (entry_open_r ? !not_before(
       i_local, wr_r.st.next_start
   ) : !not_before(

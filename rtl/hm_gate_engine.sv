@@ -723,6 +723,10 @@ module hm_gate_engine
   a_flags_one_gate :
   assert property (@(posedge i_clk)
     (vd.valid && vw.valid) |-> (vd.gate != vw.gate));
+  // A write is refused while a change is taken, so it never meets a
+  // completion, also one at the take of a late change
+  a_write_not_completing :
+  assert property (@(posedge i_clk) vw.valid |-> !(ww_r.admin_write && ww_r.flip_done));
   a_one_host_visit :
   assert property (@(posedge i_clk)
     visit_in.host |=> !visit_in.host [* V_WB]);

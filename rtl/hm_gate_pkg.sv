@@ -69,7 +69,6 @@ package hm_gate_pkg;
     gate_cfg_t          oper;
     logic               oper_valid;   // schedule runs on oper (completed or taken)
     logic               bank;
-    logic               host_mod;     // visit serves a write, change or cancel
     logic               sync_taken;
     logic [EPOCH_W-1:0] epoch;
     logic               flip_done;    // switch-over time reached

@@ -184,7 +184,6 @@ module hm_gate_sequence
     wd = '0;
     wd.admin = i_admin;
     wd.epoch = i_epoch;
-    wd.host_mod = i_visit_host && !(i_cmd.op == CMD_READ);
     div_start = 1'b0;
     job_sync = 1'b0;
     job_base = i_admin.base_time;
@@ -549,9 +548,6 @@ module hm_gate_sequence
   a_resync_flushes :
   assert property (@(posedge i_clk)
     (i_visit_valid && (i_sync_req || i_restart)) |-> (o_work.st.force_hold && o_work.st.flush));
-  // A write is refused while a change is taken, so it never meets a completion
-  a_write_not_completing :
-  assert property (@(posedge i_clk) !(o_work.admin_write && o_work.flip_done));
   // A late change waits rewound for its take, which ends the hold
   a_late_rewound :
   assert property (@(posedge i_clk) late |-> (o_work.st.chg == CHG_REWOUND));
