@@ -793,10 +793,8 @@ were shown.
        the step, because the restart time then lies beyond the reach.
      - minor
      - The sum compares the restart result with the command's reference in
-       that visit. Without it, in a scratch copy, ``a_start_at_ref`` fails
-       in a directed run that issues the change just after the re-sync
-       visit.
-     - none, no committed test serves a change in that visit
+       that visit. Without it, in a scratch copy, ``a_start_at_ref`` fails.
+     - ``tb_hm_gate_round37.div_handover``
    * - Gates visited 32 and 18 cycles before a gate with a pending change,
        and a host that issues ``CMD_CHANGE`` on one of them and
        ``CMD_CANCEL`` on the other in every round: each change starts its job in its own
@@ -805,28 +803,26 @@ were shown.
        the old state. Three such gates did the same before the change, with
        each job started one round after its command.
      - serious
-     - Not mended. The shared divider needs a bound on the wait of a job,
-       for instance a reservation that a gate takes once its job has waited
-       a round. The 100 us for 256 jobs in the microarchitecture holds only
-       without such traffic.
-     - none, shown by a scratch test that was not kept
+     - Every job runs its full length, so the result buffer never fills,
+       and waiting gates start in generations: while a gate of the old
+       generation waits, only old gates start. A job then waits at most two
+       generations, which ``a_job_wait_bounded`` checks in every test.
+     - ``tb_top.gate_cmd_churn``
    * - ``a_next_ahead`` still leaves out the visits that serve a write,
        change or cancel, which was needed while such visits left part of
        their work undone. The microarchitecture states the check for every
        visit.
      - minor
-     - Not changed. With the exclusion removed in a scratch copy, the unit
-       and top-level gate tests give the same results, so the exclusion and
-       ``host_mod`` can be dropped.
-     - none while the exclusion stands
+     - The exclusion and ``host_mod`` are dropped, so the check covers every
+       visit.
+     - every test, through the assertion
    * - ``a_write_not_completing`` checks the decode stage's record, while a
        late change completes at its take three stages later, and the
        write-back gives an admin write priority over the completion's
        write of the operational half.
      - minor
-     - A late change is taken, so every write of its visit is refused and
-       the case cannot arise. The check on the write-back record would
-       cover both completions.
+     - The check moved to the write-back record, where it covers both
+       completions.
      - every test, through the assertion
    * - The microarchitecture said that a visit serving a write, change or
        cancel does no divider work and completes no change, and that a
@@ -839,6 +835,9 @@ were shown.
        held past 2^17 ns, are reached by refused writes that hold results
        in the buffer. Refused writes no longer hold them.
      - documentation
-     - Not yet rewritten. The two tests need another way to fill the
-       buffer, and the passages must follow them.
-     - ``tb_hm_gate.div_handover``, ``tb_hm_gate.slow_division``
+     - The handover at the early pick comes only with an engine round of
+       37 cycles, one more than a job, and ``div_handover`` runs on a build
+       of 37 gates. A held division cannot occur any more, and
+       ``slow_division`` became ``change_under_writes``. Both passages say
+       so.
+     - ``tb_hm_gate_round37.div_handover``, ``tb_hm_gate.change_under_writes``

@@ -206,6 +206,12 @@ Verification
   time, where the specification holds until ``OperBaseTime``.
   ``tb_hm_gate.step_stale`` keeps its base times two seconds back for this
   reason.
+- The gate model ends a pending change at ``ConfigChangeTime`` exactly and
+  refuses admin writes for ``GATE_LIST_LEN - 1`` engine rounds after it, the
+  shortest copy-back. The specification allows the end of pending up to
+  ``GATES + 16`` cycles later and a longer copy-back, so ``tb_top.gate_cmd_irq``
+  checks the responses and status around ``ConfigChangeTime`` against those
+  bounds itself.
 - ATS range errors for a scheduler or group index beyond the tables cannot
   be reached at the default sizes, where every index of the field exists.
   They are checked by ``tb_hm_ats`` at its reduced sizes only.
@@ -279,18 +285,6 @@ Design
   default size) and longer under load.
 - A gate restarted after one bad window slot holds its admin state for at
   least 2^18 ns, although its schedule could have carried on.
-- A gate visit that serves a host command does no divider work and
-  completes no change, also when the command is refused, which every write,
-  change and cancel of a gate with a pending change is. A host that retries
-  a refused command on one gate in every engine round therefore keeps a
-  recomputed change from ever becoming known, so no boundary at or after its
-  reference time is appended and a frame at the first boundary of the old
-  schedule after it gets the state before it, and it keeps a taken change
-  pending past ``ConfigChangeTime``. One such command in the first visit
-  after ``ConfigChangeTime`` delays ``IRQ_GATE_CHANGE`` and the end of
-  pending by one round, past the ``GATES + 16`` cycles of the specification.
-  A late change, which a re-sync visit takes by its flush, completes in that
-  visit also when it serves a command. No test sends such commands.
 - A bad octet count read by a frame and by a scrub op within three cycles is
   reported twice.
 - A bad admin configuration half drops the frames of its gate even while the
