@@ -1659,6 +1659,26 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - Each result against the model and the rule of its case, one
        uncorrectable report per gate and round, ``ECC_LAST``, the interrupt
        and the status after C. Fails unless every case had frames
+   * - ``gate_cmd_churn``
+     - Five or seven neighbours of a target gate, visited 2 to 6 and 32 to
+       34 cycles before it, take one ``CMD_CHANGE`` and one ``CMD_CANCEL``
+       per engine round, each change cancelled within 60 rounds. The plan
+       keeps a neighbour's divider job running at every visit of the target
+       whether a job starts only in a visit without a command or also in the
+       visit that serves the change. Under this churn gates 64 and 100 take
+       a change with their admin base time far back, and frames run from 20 us
+       before the reference time to 50 us after C. The time then steps by
+       -3 us under the churn around gate 20, with frames around B
+     - Each result against the old schedule before C and the new list from
+       C (or the hold before B and the list from B) and the model, the
+       status read 12 us before the reference time (C known and equal to the
+       model's), ``IRQ_GATE_CHANGE`` within ``GATES + 16`` cycles of C and
+       the status after it. Every churn command accepted and answered in the
+       planned visit. The host needs 25 cycles from one answer to the visit
+       that serves its next command, so one early and one late neighbour
+       command fit in a round, and the target's commands take the late
+       slot. Fails unless every case had frames on both sides of C or B and
+       at it
    * - ``ecc_log``
      - Single and double errors, one table at a time and with no traffic, in
        the meter configuration and state, a filter and a meter counter row,

@@ -1153,6 +1153,7 @@ module tb_top;
   `include "tb_top_gate_late.svh"
   `include "tb_top_gate_restart.svh"
   `include "tb_top_gate_busy.svh"
+  `include "tb_top_gate_cmd_churn.svh"
   `include "tb_top_ecc_count.svh"
   `include "tb_top_ecc_log.svh"
   `include "tb_top_seqrec_tests.svh"

@@ -49,6 +49,9 @@ task automatic order_test(string name);
     `ifdef TB_TEST_gate_restart_reach
     "gate_restart_reach":    fork test_gate_restart_reach(); join
     `endif
+    `ifdef TB_TEST_gate_cmd_churn
+    "gate_cmd_churn":        fork test_gate_cmd_churn(); join
+    `endif
     `ifdef TB_TEST_sid_placement_quarter
     "sid_placement_quarter": fork test_sid_placement(4); join
     `endif

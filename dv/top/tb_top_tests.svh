@@ -53,6 +53,7 @@
 `define TB_TEST_gate_step_late
 `define TB_TEST_gate_step_reach
 `define TB_TEST_gate_restart_reach
+`define TB_TEST_gate_cmd_churn
 `define TB_TEST_sid_placement_quarter
 `define TB_TEST_sid_placement_half
 `define TB_TEST_seq_commands
