@@ -1156,6 +1156,7 @@ module tb_top;
   `include "tb_top_gate_busy.svh"
   `include "tb_top_gate_cmd_step.svh"
   `include "tb_top_gate_cmd_irq.svh"
+  `include "tb_top_gate_cmd_churn.svh"
   `include "tb_top_ecc_count.svh"
   `include "tb_top_ecc_log.svh"
   `include "tb_top_seqrec_tests.svh"

@@ -56,6 +56,7 @@
 `define TB_TEST_gate_cmd_step
 `define TB_TEST_gate_cmd_irq
 `define TB_TEST_gate_cmd_retry
+`define TB_TEST_gate_cmd_churn
 `define TB_TEST_sid_placement_quarter
 `define TB_TEST_sid_placement_half
 `define TB_TEST_seq_commands
