@@ -369,17 +369,39 @@ module hm_gate_sequence
   // whose job finds the divider busy waits, and the gates waiting when no
   // older one is left become the old generation. While any old gate waits,
   // only old gates start, each at most its re-sync and its change job, so
-  // a job waits for at most two generations whatever the host does.
+  // a job waits for at most two generations whatever the host does. A
+  // restart leaves the old generation, so a state row that fails in every
+  // visit holds up no other gate.
+  logic [GATES-1:0] visit_mask;
+  logic             others_old;
+  logic             others_waiting;
+  logic             keep_old;
+  logic             flip;
+  logic             allowed_next;
+
+  // The late job_waits enters each term last, because the OR over every
+  // gate and the mux of the next gate would otherwise follow the visit decode
   always_comb begin
+    visit_mask = '0;
+    if (i_visit_valid) begin
+      visit_mask[i_visit_gate] = 1'b1;
+    end
+    others_old = (old_r & ~visit_mask) != '0;
+    others_waiting = (waiting_r & ~visit_mask) != '0;
+    keep_old = i_visit_valid && old_r[i_visit_gate] && !i_restart;
+    flip = !others_old && !(keep_old && job_waits);
     waiting_next = waiting_r;
     old_next = old_r;
     if (i_visit_valid) begin
       waiting_next[i_visit_gate] = job_waits;
-      old_next[i_visit_gate] = old_r[i_visit_gate] && job_waits;
+      old_next[i_visit_gate] = keep_old && job_waits;
     end
-    if (old_next == '0) begin
+    if (flip) begin
       old_next = waiting_next;
     end
+    // The next visit is of another gate, so its own bits are the registered ones
+    allowed_next = flip ? (waiting_r[i_next_gate] || (!others_waiting && !job_waits))
+        : old_r[i_next_gate];
   end
 
   always_ff @(posedge i_clk) begin
@@ -390,7 +412,7 @@ module hm_gate_sequence
     end else begin
       waiting_r <= waiting_next;
       old_r <= old_next;
-      start_allowed_r <= old_next[i_next_gate] || (old_next == '0);
+      start_allowed_r <= allowed_next;
     end
   end
 
@@ -507,11 +529,12 @@ module hm_gate_sequence
   assert property (@(posedge i_clk) (old_r & ~waiting_r) == '0);
   // Visits of a waiting gate: a generation ends once each of its gates has
   // started its jobs. Jobs of old gates visited up to JOB_CYCLES - 1 cycles
-  // before a visit block it, and one job may have started before the flip.
-  localparam int unsigned COVER_VISITS = (PERIOD >= JOB_CYCLES) ?
-      2 * ((GATES - 1 < JOB_CYCLES - 1) ? GATES - 1 : JOB_CYCLES - 1) :
-      2 * GATES * ((JOB_CYCLES - 1 + PERIOD - 1) / PERIOD);
-  localparam int unsigned WAIT_VISITS_MAX = 2 * (COVER_VISITS + 3);
+  // before a visit block it, and a job that started before the flip blocks
+  // the visits within its length.
+  localparam int unsigned SPAN_VISITS = (JOB_CYCLES - 1 + PERIOD - 1) / PERIOD;
+  localparam int unsigned COVER_VISITS = (PERIOD >= JOB_CYCLES) ? 2 * (JOB_CYCLES - 1) :
+      2 * GATES * SPAN_VISITS;
+  localparam int unsigned WAIT_VISITS_MAX = 2 * (COVER_VISITS + SPAN_VISITS + 2);
 
   int unsigned wait_visits[GATES];
 
@@ -527,6 +550,9 @@ module hm_gate_sequence
     end
   end
 
+  a_start_allowed :
+  assert property (@(posedge i_clk)
+    i_visit_valid |-> (start_allowed_r == (old_r[i_visit_gate] || (old_r == '0))));
   a_job_wait_bounded :
   assert property (@(posedge i_clk)
     i_visit_valid |-> (wait_visits[i_visit_gate] <= WAIT_VISITS_MAX));
