@@ -1389,10 +1389,10 @@ that no gate has two results of one kind. At full size the four latest
 register paths of the synthesis estimate are then all in the meter (+0.074
 to +0.174 ns in the last run), where the latest were
 ``CycleStart + OperCycleTime`` (+0.079 ns) and ConfigChangeTime less
-``CycleStart`` (+0.127 ns) before. The case of a result handed over in
-the cycle of the early pick is reached only while refused configuration
-writes hold other results in the divider's buffer, and
-``tb_hm_gate.div_handover`` does that.
+``CycleStart`` (+0.127 ns) before. The divider hands a result over in the
+cycle of the early pick only when the round is 37 cycles (37 gates), and
+then it does so for each result, because each job ends in the cycle before
+the next visit of its gate.
 
 Entries of zero interval
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1475,17 +1475,25 @@ a whole cycle depending on the gate's place in the round. A PTP step while the
 command waits replaces the sampled value with the step reference, which is
 what the re-sync visit gives every change that is already pending. The change then goes through these steps:
 
-#. A later visit hands the job to the divider when it is free. The divider
+#. A later visit hands the job to the divider when the divider is idle and
+   the divider order lets the gate start (see Divider order). The divider
    finds the remainder of ``ref - AdminBaseTime`` by ``AdminCycleTime``, two
    dividend bits per cycle with the largest of one, two or three cycles
    subtracted, and returns ``ref + (cycle - rem)``, or ``ref`` when the
-   remainder is zero, or ``AdminBaseTime`` when that is not before ``ref``. A
-   job takes 36 cycles.
-#. The result waits in a four-entry buffer for the visit of its gate, so the
-   divider starts the next job meanwhile. A visit picks every entry of its
-   gate. 256 jobs (a change on every gate followed by a step) finish in about
-   100 us. That is inside the 2^17 ns between the step reference and the
-   earliest take, so the take never waits for the divider.
+   remainder is zero, or ``AdminBaseTime`` when that is not before ``ref``.
+   A job takes 36 cycles from its start to its result, also when
+   ``AdminBaseTime`` is not before ``ref`` and no division is needed. The
+   divider is idle one cycle later, so jobs start at least 37 cycles apart.
+#. The result goes to a buffer in the cycle it is ready and waits there for
+   the next visit of its gate, while the divider runs the next jobs. A visit
+   picks every entry of its gate. A result waits at most one round (at most
+   ``max(GATES, 16) - 36`` cycles when the round is 37 cycles or longer),
+   and results come at least 37 cycles apart, so a buffer of
+   ``max(4, max(GATES, 16) / 37 + 1)`` entries never fills. That is four
+   entries at the default size. 256 jobs (a change on every gate followed by
+   a step) finish in about 100 us. That is inside the 2^17 ns between the
+   step reference and the earliest take, so the take does not wait for the
+   divider.
 #. While the change is queued or dividing, no boundary at or after the
    reference time is appended, because the change may cut the cycle before
    it.
@@ -1502,6 +1510,46 @@ what the re-sync visit gives every change that is already pending. The change th
    change completes: ``o_evt_change`` pulses, the pending flag clears, the
    admin row is copied into the operational one, ``oper_valid`` is set and
    the copy-back starts (see Copy-back).
+
+Divider order
+~~~~~~~~~~~~~
+
+A job can start only in the visit of its gate. Without an order, a host
+that issues changes and cancels on the gates visited just before a gate
+could keep the divider busy across that gate's visit in each round, and its
+job would never start. We therefore start waiting gates in generations:
+
+- A gate waits when its visit leaves a re-sync or change job ready but not
+  started (``waiting_r``).
+- When no gate of the old generation (``old_r``) is left waiting, all
+  waiting gates become the old generation.
+- While an old gate waits, only old gates start jobs.
+- A gate stays old while it waits, so in one generation it starts at most
+  its re-sync job and its change job.
+
+Whether the next visit may start a job is registered a cycle ahead from
+the gate of that visit (``start_allowed_r``), so the visit sees a single
+flop in place of the order logic.
+
+The visit of an old gate finds the divider busy only when a job started in
+the 36 cycles before it. When the round is 37 cycles or longer, such jobs
+belong to the 36 gates visited just before it, at most two each, or to the
+one job that was running when the generation began. An old gate therefore
+starts its jobs within 75 of its visits. A gate that starts to wait during
+a generation waits for that one to end and then for its own, so its jobs
+start within 150 visits after the first visit that left it waiting
+(19,200 cycles or 200 us at the default size), whatever the host does. A
+re-sync visit of the gate starts the count again. In a round shorter than
+37 cycles one job can cover several visits of a gate, and the bound is
+longer. ``a_job_wait_bounded`` checks it.
+
+Without a step or restart a gate has at most its change job, and the same
+count gives 75 visits (100 us), which is inside the 2^17 ns before the
+earliest take. After a step the 150 visits are longer than 2^17 ns, and a
+change that the host issues just after the step may then be taken later
+than the earliest take. The schedule is still correct, because no boundary
+at or after the reference is appended while the time is unknown, and the
+time is known more than 50 us before the window needs the change boundary.
 
 Copy-back
 ~~~~~~~~~
