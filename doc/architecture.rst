@@ -1654,8 +1654,8 @@ change may lie closer than one round after the re-sync visit, or up to one
 round before it. Two rules take it again in time. While the restart job is
 queued or dividing, ``cycle_start`` holds the step reference, which is never
 after the restart time, so a change at or before the reference ends the hold
-without waiting for the divider, which after a step may be busy with every
-other gate for up to ``36 x GATES`` cycles. When the change ends the hold and
+without waiting for the divider, which after a step may be busy with the
+jobs of every other gate for about 100 us. When the change ends the hold and
 lies within the 2^17 ns reach, the re-sync visit appends the change boundary
 as its flush in place of the hold boundary, with the hold as the state
 before it. That take writes two boundaries. Every slot but the newest holds
