@@ -1689,6 +1689,20 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
        of C and not before it, both status reads with the change complete,
        and the frames against the model. Fails unless the commands covered
        every visit from before C to two rounds after it
+   * - ``gate_cmd_retry``
+     - Three rounds of two gates (34 and 98, 2 and 66, 18 and 82) on four
+       entries of 4,000 ns take a change, with ConfigChangeTime 96.6 us past
+       the reference time, from a base in the past, cutting an entry,
+       on an old boundary, 1 ns into a cycle and inside a cycle extension.
+       The host writes ``TBL_GATE_CFG`` of each in every engine visit from
+       the command to C + 4 us. Frames every 40 cycles up to 3 us behind
+       the local time, and 1 ns before and at every boundary
+     - Every result against the model and the lists as written, every
+       retry refused with ``CERR_PENDING``, the status 12 us before the
+       reference time known with the model's ConfigChangeTime,
+       ``IRQ_GATE_CHANGE`` within ``GATES + 16`` cycles of C and not
+       before it, and the status after it. Fails unless each gate's
+       commands are answered at most 1.5 rounds apart
    * - ``gate_cmd_churn``
      - Five or seven neighbours of a target gate, visited 2 to 6 and 32 to
        34 cycles before it, take one ``CMD_CHANGE`` and one ``CMD_CANCEL``
@@ -1786,14 +1800,13 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
      - 128 gates. Five gates get a refused configuration write in every
        engine visit: four with a change 4 s ahead, one of them running a
        schedule, and a running gate whose change divides a base in the
-       past. The result of a sixth change finds the divider's buffer full,
-       so the divider is busy at the visit of the last command. A forward
-       step then comes while the four are written
+       past. The jobs of the four keep the divider busy at the visit of
+       the last command. A forward step then comes while the four are
+       written
      - Every write refused with ``CERR_PENDING`` and every visit of the
-       five serving a command. The change known within 2 x 128 + 36
-       cycles of its command (a round for a busy divider, the division and
-       a round to the next visit, 250 cycles at seed 1) with
-       ConfigChangeTime equal to the model's, one ``o_evt_change`` within
+       five serving a command. The change known within the wait bound of
+       the divider order plus the division and a round (150 visits, then
+       36 cycles and 128, 378 cycles at seed 1) with ConfigChangeTime equal to the model's, one ``o_evt_change`` within
        ``GATES + 16`` cycles of that time (692 ns at seed 1) and the change
        no longer pending then, probes through the change. The re-sync job
        started in a visit that serves a write, and frames 1 ns before and
@@ -1801,6 +1814,16 @@ the earlier line-rate traffic it was 1 in ``order_read_clear`` and
        reference. With visits that serve a command left without divider
        work and completion, the change never becomes known and the hold
        never ends
+   * - ``tb_hm_gate.div_stuck_row``
+     - 128 gates. The engine state row of gate 10, which has a change
+       pending, gets a double error in every round for 250 rounds, so
+       every visit restarts it with a re-sync and a change job. Gate 90
+       takes a change meanwhile
+     - Gate 90's change job started within the wait bound of the divider
+       order after its command (122 cycles at seed 1), frames and probes
+       of gate 90 and both gates' status against the model after the
+       restarts end. With a restarted gate kept in the old generation, its
+       jobs hold up gate 90 past the bound
    * - ``tb_hm_gate.zero_take``
      - 128 gates, twelve of sixteen on short cycles whose lists end at an
        unwritten row, then a change on each
