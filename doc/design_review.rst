@@ -750,6 +750,14 @@ decision stage and the formal wrapper of the octet counts see only the
 appends and the bank flags, which the change leaves alone. The cases below
 were shown.
 
+The order of the divider that mends the fifth case was read in a second
+pass: the fixed job length, the buffer sizing, the generation rules, the
+cycle-ahead start flag and the wait bound, with directed runs at 1 to 256
+gates in a scratch copy of the unit testbench and a synthesis of the unit
+alone. The job length, the buffer that never fills, the start flag (equal
+to the order's rule at every visit of 47 runs) and the 256 jobs after a
+step (101.5 us) held. The last three rows came from that pass.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 8 34 24
@@ -824,6 +832,27 @@ were shown.
      - The check moved to the write-back record, where it covers both
        completions.
      - every test, through the assertion
+   * - A gate whose engine state row fails in every visit restarts in
+       each, with a re-sync and a change job, and stays in the old
+       generation for as long as the row fails. Every other gate with a job
+       then waits, gate 90 for 246 visits while gate 10 restarts.
+     - serious
+     - A restart takes the gate out of the old generation.
+     - ``tb_hm_gate.div_stuck_row``
+   * - The job flag, which comes at the end of the visit decode, ran
+       through the OR over every gate, the generation flip and the mux of
+       the next gate into the start flag, +0.095 ns at the slow corner in a
+       synthesis of the unit at full size, its latest register path.
+     - minor
+     - The flag enters each term last, and the start flag takes the
+       registered bits of the next gate, which an assertion compares with
+       the order's rule.
+     - ``make pnr-block-hm_gate`` (at 16 gates), ``a_start_allowed``
+   * - In a round shorter than 37 cycles the job running at the flip can
+       cover several visits of a gate, and the wait bound counted one.
+     - minor
+     - The bound counts the visits a job spans.
+     - ``a_job_wait_bounded``
    * - The microarchitecture said that a visit serving a write, change or
        cancel does no divider work and completes no change, and that a
        change waits for a later visit for its job.
