@@ -756,7 +756,8 @@ cycle-ahead start flag and the wait bound, with directed runs at 1 to 256
 gates in a scratch copy of the unit testbench and a synthesis of the unit
 alone. The job length, the buffer that never fills, the start flag (equal
 to the order's rule at every visit of 47 runs) and the 256 jobs after a
-step (101.5 us) held. The last three rows came from that pass.
+step (101.5 us) held. The rows on a failing state row, the path of the job
+flag and the bound in short rounds came from that pass.
 
 .. list-table::
    :header-rows: 1
