@@ -254,7 +254,7 @@ Verification
 Design
 ------
 
-- The full-size synthesis estimate meets 96 MHz by +0.070 ns, on the
+- The full-size synthesis estimate meets 96 MHz by +0.016 ns, on the
   elapsed time into the first product stage of ``hm_envelope``
   (``make synth``). The layout estimates of the unit synthesis of
   ``hm_meter`` and ``hm_envelope`` met with +0.006 ns and +0.09 ns

@@ -135,9 +135,9 @@ versions, are listed in `tools/README.rst`.
 | Envelope colors, buckets and counters against the model | 0 mismatches | 0 mismatches with frames back to back on the four ranks of one envelope from four ports, two ports on one member with out-of-order timestamps, caps binding on committed and excess buckets, CF0 with and without CF on each rank, frames equal to the refreshed bucket at every rank, rate rewrites, envelope row commits, enables and disables under traffic, mark-all-red 1 to 8 cycles behind a red frame and beside a clear, PTP steps of ±5 s and of microseconds, zero-octet requests, the sweep beside envelopes, and single and double bit errors in every new table; the model's token balance and green and green-plus-yellow bounds found no violation | `make test` (`tb_top.env_*`, `tb_top.line_rate_env`, `tb_hm_envelope.*`) |
 | Frames 1 ns before and at every gate transition | old and new state | old and new state at every probe, config changes, a cut plus a truncation and frames up to 2^10 ns ahead included, also at a taken change that ends the hold after a PTP step landing 1 ns to 1.6 us before it, with the re-sync visit before or after it, or after a restart 1 ns to 1.5 us before it, over seven list shapes | `make test` (`tb_hm_gate.transitions`, `cycle_cut`, `change_timing`, `gate_double_short`, `step_take_lists`, `restart_take_lists`, `tb_top.gate_step_late`, `gate_step_reach`, `gate_restart_reach`) |
 | Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); not met with one in two, see the known issues | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
-| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.070 ns on the layout estimate of synthesis (latest path: the elapsed time into the first product stage of `hm_envelope`), 701,405 cells of which 126,095 registers, 53.09 mm², 225 SRAM macros | `make synth` |
-| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met on the current RTL of `hm_meter` (-0.108 ns setup at the slow corner on 5 paths from output registers to unit ports, the best of two attempts) and not finished on the current RTL of `hm_envelope` (two runs stopped in detailed route; on the RTL before its last ECC change it met with +0.236 ns); met in the other ten units (`hm_gate` at 16 gates, the rest at full size): every net routed, no router violation, no negative setup or hold slack at either corner, the GDS merged, with each unit port budget counted from the port's own flip-flop; least setup slack at the slow corner +0.161 ns in `hm_ingress`, +0.332 ns in `hm_csr`, +0.395 to +0.457 ns in the others; `hm_ats`, `hm_action`, `hm_csr`, `hm_seqrec` and `hm_ingress` laid out again on the current RTL (`hm_csr` after the drain of its command sequencer, by `make pnr-block-hm_csr`), `hm_gate` on the current RTL with the step classification and the two-boundary take of its re-sync flush, by `make pnr-block-hm_gate` at a placement density of 0.50, `hm_filter` and `hm_stats` on the RTL before the envelopes, `hm_sweep` and `hm_sid` on earlier RTL that `make eq-rtl-BLOCK` proved equal to it; see `syn/README.rst` and the known issues | `make pnr-block-BLOCK` for each unit (`make pnr`) |
-| Routed netlist equal to its RTL | proved per unit | proved for `hm_meter` on its current RTL (in the layout that misses setup), for the six units laid out again on the current RTL (`hm_csr` after the drain of its command sequencer, `hm_gate` with the step classification and the two-boundary take, by `make pnr-block-hm_gate`), for `hm_filter` and `hm_stats` on the RTL before the envelopes, for `hm_sweep` and `hm_sid` on earlier RTL proved equal to it (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care), and for `hm_envelope` only on the RTL before its last ECC change | `make pnr-block-BLOCK` for each unit (`make pnr`), `make eq-rtl-BLOCK` |
+| Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.016 ns on the layout estimate of synthesis (latest path: the elapsed time into the first product stage of `hm_envelope`), 712,803 cells of which 127,159 registers, 53.22 mm², 225 SRAM macros | `make synth` |
+| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met on the current RTL of `hm_meter` (-0.108 ns setup at the slow corner on 5 paths from output registers to unit ports, the best of two attempts) and not finished on the current RTL of `hm_envelope` (two runs stopped in detailed route; on the RTL before its last ECC change it met with +0.236 ns); met in the other ten units (`hm_gate` at 16 gates, the rest at full size): every net routed, no router violation, no negative setup or hold slack at either corner, the GDS merged, with each unit port budget counted from the port's own flip-flop; least setup slack at the slow corner +0.161 ns in `hm_ingress`, +0.332 ns in `hm_csr`, +0.395 to +0.457 ns in the others; `hm_ats`, `hm_action`, `hm_csr`, `hm_seqrec` and `hm_ingress` laid out again on the current RTL (`hm_csr` after the drain of its command sequencer, by `make pnr-block-hm_csr`), `hm_gate` on the current RTL with the divider work of command visits and the divider order, by `make pnr-block-hm_gate` at a placement density of 0.50, `hm_filter` and `hm_stats` on the RTL before the envelopes, `hm_sweep` and `hm_sid` on earlier RTL that `make eq-rtl-BLOCK` proved equal to it; see `syn/README.rst` and the known issues | `make pnr-block-BLOCK` for each unit (`make pnr`) |
+| Routed netlist equal to its RTL | proved per unit | proved for `hm_meter` on its current RTL (in the layout that misses setup), for the six units laid out again on the current RTL (`hm_csr` after the drain of its command sequencer, `hm_gate` with the divider order, by `make pnr-block-hm_gate`), for `hm_filter` and `hm_stats` on the RTL before the envelopes, for `hm_sweep` and `hm_sid` on earlier RTL proved equal to it (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care), and for `hm_envelope` only on the RTL before its last ECC change | `make pnr-block-BLOCK` for each unit (`make pnr`), `make eq-rtl-BLOCK` |
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,207 descriptors, 0 lost, 0 mismatches, latency 39, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 58 caught (9 in the ATS unit and its wiring, 9 in the envelope unit and the banked meter configuration, 2 in the AXI register slice, 4 written by hand in the reset synchronizer and its unit copies), 4 proved equivalent, 2 waived; 5 survive and are listed as known issues (m46 in ATS, m53, m55, m59 and m60 in the envelope unit) | `make mutants` (`dv/mutants.tsv`) |
