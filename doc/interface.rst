@@ -620,7 +620,7 @@ time. The reference time is the local time (as carried by the ops, three cycles
 behind the PTP input) in the cycle in which the command reaches the gate, plus
 2^18 ns. That cycle is the cycle in which ``BVALID`` of the ``CMD`` write
 rises, or the first cycle after initialization ends. ``TBL_GATE_ST`` returns ``ConfigChangeTime`` once it is known.
-At the default size it is known within 200 us of the command, before the
+At the default size it is known within 202 us of the command, before the
 reference time, whatever commands the host issues to this gate or to others.
 
 Cycle rule: at the start of every cycle, and when ``ConfigChangeTime`` becomes
