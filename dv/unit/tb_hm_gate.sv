@@ -2488,89 +2488,12 @@ module tb_hm_gate;
   function automatic longint unsigned job_wait_visits();
     longint unsigned round;
     longint unsigned covers;
-    round = gates > 16 ? gates : 16;
     longint unsigned span;
     round = gates > 16 ? gates : 16;
     span = (DIV_CYCLES + round - 1) / round;
     covers = (round > DIV_CYCLES) ? 2 * DIV_CYCLES : 2 * gates * span;
     return 2 * (covers + span + 2);
   endfunction
-
-  // DIVIDER ORDER WITH A FAILING STATE ROW
-  // The engine state row of STUCK_GATE gets a double error after every
-  // write-back, so every visit restarts it with a re-sync and a change job.
-  // VICTIM_GATE, far from it in the round, then takes a change, whose job
-  // must start within the bound of the divider order while the row fails.
-  // Each restart recomputes the pending change from its own reference, so
-  // the model takes every one, and the last at a time whose outcome a
-  // round of delay does not change.
-  localparam int unsigned STUCK_GATE = 10;
-  localparam int unsigned VICTIM_GATE = 90;
-  localparam int unsigned STUCK_ROUNDS = 250;
-
-  task automatic test_div_stuck_row();
-    gate_cfg_t c;
-    gate_entry_t list[];
-    longint unsigned issued_cyc;
-    longint unsigned bound;
-    longint unsigned change_at;
-    bound = job_wait_visits() * (gates > 16 ? gates : 16);
-
-    rand_list(c, list, 3, 1'b0);
-    program_gate(STUCK_GATE, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
-    rand_list(c, list, 3, 1'b0);
-    program_gate(VICTIM_GATE, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
-    change(STUCK_GATE);
-    change(VICTIM_GATE);
-    change_at = model.change_time(STUCK_GATE);
-    if (model.change_time(VICTIM_GATE) > change_at) change_at = model.change_time(VICTIM_GATE);
-    run_until(change_at + 10_000, 0);
-    rand_list(c, list, 2, 1'b0);
-    program_gate(STUCK_GATE, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
-    change(STUCK_GATE);
-    rand_list(c, list, 2, 1'b0);
-    program_gate(VICTIM_GATE, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
-    mute_gate(STUCK_GATE);
-    change_job_mark.delete();
-
-    fork
-      begin
-        int unsigned rounds;
-        rounds = 0;
-        while (rounds < STUCK_ROUNDS || !restart_fixed(STUCK_GATE, now_ns, round_span(), 1'b1)) begin
-          ram_inject(RAM_ENG, STUCK_GATE, 0, ENG_SAFE_BIT, 2);
-          model.restart(STUCK_GATE, now_ns, 1'b1);
-          rounds++;
-          if (rounds < STUCK_ROUNDS || !restart_fixed(STUCK_GATE, now_ns, round_span(), 1'b1)) begin
-            next();
-          end
-        end
-        run_for(round_span(), 20);
-        unmute_gate(STUCK_GATE, 1'b1);
-      end
-      begin
-        idle(5 * gates);
-        change(VICTIM_GATE);
-        issued_cyc = cyc;
-        check(last_err == CERR_NONE, $sformatf("gate %0d: change answered %s", VICTIM_GATE,
-                                               last_err.name()));
-        probe_start(VICTIM_GATE, now_ns);
-      end
-    join
-    check(change_job_mark.exists(VICTIM_GATE)
-          && change_job_mark[VICTIM_GATE].cyc <= issued_cyc + bound, $sformatf(
-          "gate %0d: change job not started within %0d cycles of its command while gate %0d restarts",
-          VICTIM_GATE, bound, STUCK_GATE));
-    $display("MEASURE div_stuck_row job_start_cycles=%0d bound=%0d",
-             change_job_mark.exists(VICTIM_GATE) ? change_job_mark[VICTIM_GATE].cyc - issued_cyc : -1,
-             bound);
-
-    change_at = model.change_time(VICTIM_GATE);
-    if (model.change_time(STUCK_GATE) > change_at) change_at = model.change_time(STUCK_GATE);
-    run_until(change_at + 20_000, 10);
-    probe_stop_all();
-    read_back(VICTIM_GATE);
-  endtask
 
   task automatic test_change_under_writes();
     int unsigned written[5];
@@ -4003,6 +3926,82 @@ module tb_hm_gate;
     end
     take_totals(1'b0);
     check(take_near > 0, "no restart visit within 20 ns of C");
+  endtask
+
+  // DIVIDER ORDER WITH A FAILING STATE ROW
+  // The engine state row of STUCK_GATE gets a double error after every
+  // write-back, so every visit restarts it with a re-sync and a change job.
+  // VICTIM_GATE, far from it in the round, then takes a change, whose job
+  // must start within the bound of the divider order while the row fails.
+  // Each restart recomputes the pending change from its own reference, so
+  // the model takes every one, and the last at a time whose outcome a
+  // round of delay does not change.
+  localparam int unsigned STUCK_GATE = 10;
+  localparam int unsigned VICTIM_GATE = 90;
+  localparam int unsigned STUCK_ROUNDS = 250;
+
+  task automatic test_div_stuck_row();
+    gate_cfg_t c;
+    gate_entry_t list[];
+    longint unsigned issued_cyc;
+    longint unsigned bound;
+    longint unsigned change_at;
+    bound = job_wait_visits() * (gates > 16 ? gates : 16);
+
+    rand_list(c, list, 3, 1'b0);
+    program_gate(STUCK_GATE, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
+    rand_list(c, list, 3, 1'b0);
+    program_gate(VICTIM_GATE, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
+    change(STUCK_GATE);
+    change(VICTIM_GATE);
+    change_at = model.change_time(STUCK_GATE);
+    if (model.change_time(VICTIM_GATE) > change_at) change_at = model.change_time(VICTIM_GATE);
+    run_until(change_at + 10_000, 0);
+    rand_list(c, list, 2, 1'b0);
+    program_gate(STUCK_GATE, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
+    change(STUCK_GATE);
+    rand_list(c, list, 2, 1'b0);
+    program_gate(VICTIM_GATE, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
+    mute_gate(STUCK_GATE);
+    change_job_mark.delete();
+
+    fork
+      begin
+        int unsigned rounds;
+        rounds = 0;
+        while (rounds < STUCK_ROUNDS || !restart_fixed(STUCK_GATE, now_ns, round_span(), 1'b1)) begin
+          ram_inject(RAM_ENG, STUCK_GATE, 0, ENG_SAFE_BIT, 2);
+          model.restart(STUCK_GATE, now_ns, 1'b1);
+          rounds++;
+          if (rounds < STUCK_ROUNDS || !restart_fixed(STUCK_GATE, now_ns, round_span(), 1'b1)) begin
+            next();
+          end
+        end
+        run_for(round_span(), 20);
+        unmute_gate(STUCK_GATE, 1'b1);
+      end
+      begin
+        idle(5 * gates);
+        change(VICTIM_GATE);
+        issued_cyc = cyc;
+        check(last_err == CERR_NONE, $sformatf("gate %0d: change answered %s", VICTIM_GATE,
+                                               last_err.name()));
+        probe_start(VICTIM_GATE, now_ns);
+      end
+    join
+    check(change_job_mark.exists(VICTIM_GATE)
+          && change_job_mark[VICTIM_GATE].cyc <= issued_cyc + bound, $sformatf(
+          "gate %0d: change job not started within %0d cycles of its command while gate %0d restarts",
+          VICTIM_GATE, bound, STUCK_GATE));
+    $display("MEASURE div_stuck_row job_start_cycles=%0d bound=%0d",
+             change_job_mark.exists(VICTIM_GATE) ? change_job_mark[VICTIM_GATE].cyc - issued_cyc : -1,
+             bound);
+
+    change_at = model.change_time(VICTIM_GATE);
+    if (model.change_time(STUCK_GATE) > change_at) change_at = model.change_time(STUCK_GATE);
+    run_until(change_at + 20_000, 10);
+    probe_stop_all();
+    read_back(VICTIM_GATE);
   endtask
 
   // MAIN
