@@ -3128,6 +3128,14 @@ the cycle watchdog. The same draw on ``rtl/hm_reset.sv`` and
 ``rtl/hm_sync.sv`` found no line that the fixed operator list can change,
 so the rows of those two files were written by hand (m67 to m70, below).
 
+Rows m71 to m73 are on the divider order of the gate engine and were
+written by hand, since the order was new and a draw might miss it. They
+were committed before they ran. ``tb_hm_gate.div_stuck_row`` catches m71,
+which keeps a restarted gate in the old generation, ``tb_top.gate_cmd_churn``
+catches m72, which starts jobs without the order, and
+``tb_hm_gate_round37.div_handover`` catches m73, which drops the handover
+of a result in the cycle of the early pick.
+
 Rows m42 to m51 are on the ATS unit and its wiring. The script drew them
 with its fixed seed and operator list: eight from ``rtl/hm_ats*.sv``
 (``scripts/mutants.py draw --count 8``, four control and four data lines),
