@@ -3042,9 +3042,17 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 53.9 min
      - 6,458 s
      - the same
+   * - the tree with the gate's divider order (``0ee4f75``), pinned to two
+       cores (``taskset -c 0,1``), the other six cores idle but for short
+       runs
+     - 42.0 min
+     - 5,027 s
+     - exit 0, ``405 passed, 0 failed``, every formal task passed, mutants
+       61 caught, 4 proved, 2 waived, 5 listed survivors
 
-The runs of the last five rows kept both cores busy, and no process of them
-held more than 2.5 GB. The CPU time of the run of ``893cb03`` went to the
+The runs of the last six rows kept both cores busy. No process of the
+first five held more than 2.5 GB, and the largest of the last one, the
+Verilator build of the top-level tests, held 3.0 GB. The CPU time of the run of ``893cb03`` went to the
 following steps, as the logs of the run give them:
 
 .. list-table::

@@ -144,8 +144,8 @@ versions, are listed in `tools/README.rst`.
 | Planted one-line faults | 30 caught, at most two waived | 61 caught (9 in the ATS unit and its wiring, 9 in the envelope unit and the banked meter configuration, 2 in the AXI register slice, 4 written by hand in the reset synchronizer and its unit copies, 3 written by hand in the gate's divider order and early pick), 4 proved equivalent, 2 waived; 5 survive and are listed as known issues (m46 in ATS, m53, m55, m59 and m60 in the envelope unit) | `make mutants` (`dv/mutants.tsv`) |
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 39, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (depths in `formal/README.rst`, the ATS depth covering every older op in flight on both rows) | `make formal` |
 | Envelope properties | proved at small sizes | the bucket stage against a reference stage and the saturation argument as stage lemmas at full width, both complete, and the forwarding of `t_last` and of every bucket stage with two envelopes, bounded at depths 22 and 27 to 34. Every task passed (`formal/README.rst`) | `make formal` (`hm_envelope.*`) |
-| Line and branch coverage of the RTL | 90% each, also for the recovery, ATS and envelope units alone, every cover point | 99.4% of lines (5,118 of 5,149) and 98.7% of branches (2,007 of 2,033); recovery and ATS units 100% of both, each with the shared configuration read module; envelope unit 99.8% of lines (529 of 530) and 99.6% of branches (234 of 235); 412 of 412 cover group bins hit (26 waived) and 63 of 63 RTL cover properties, from the coverage step of the last full run of `.ci/run` | `make coverage` |
-| CI time on a 2-core machine | within 60 minutes | 53.9 minutes and 6,458 s of CPU for a full run of `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty `HOME`) of the tree with the gate step classification (`7736faa`), exit 0, `399 passed, 0 failed`; an earlier run of the same tests on `d1b6f46` took 42.2 minutes and 5,064 s; see doc/verification.rst, Run time | `make ci` |
+| Line and branch coverage of the RTL | 90% each, also for the recovery, ATS and envelope units alone, every cover point | 99.4% of lines (5,151 of 5,182) and 98.8% of branches (2,020 of 2,045); recovery and ATS units 100% of both, each with the shared configuration read module; envelope unit 99.8% of lines (529 of 530) and 99.6% of branches (234 of 235); 412 of 412 cover group bins hit (26 waived) and 63 of 63 RTL cover properties, from the coverage step of the last full run of `.ci/run` | `make coverage` |
+| CI time on a 2-core machine | within 60 minutes | 42.0 minutes and 5,027 s of CPU for a full run of `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty `HOME`) of the tree with the gate's divider order (`0ee4f75`), exit 0, `405 passed, 0 failed`; see doc/verification.rst, Run time | `make ci` |
 
 ## Known issues
 
