@@ -3051,8 +3051,8 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
        61 caught, 4 proved, 2 waived, 5 listed survivors
 
 The runs of the last six rows kept both cores busy. No process of the
-first five held more than 2.5 GB, and the largest of the last one, the
-Verilator build of the top-level tests, held 3.0 GB. The CPU time of the run of ``893cb03`` went to the
+first five held more than 2.5 GB, and the largest process of the last one
+held 3.0 GB. The CPU time of the run of ``893cb03`` went to the
 following steps, as the logs of the run give them:
 
 .. list-table::
