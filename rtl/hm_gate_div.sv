@@ -190,7 +190,7 @@ module hm_gate_div
   assert property (@(posedge i_clk) o_valid |-> !early[TIME_W-1]);
   a_fixed_length :
   assert property (@(posedge i_clk)
-    (state_r == DS_CHECK) |-> ##(DIGITS + 3) (state_r == DS_DONE));
+    (state_r == DS_CHECK) |-> ##(hm_gate_pkg::DIV_JOB_CYCLES - 2) (state_r == DS_DONE));
 `endif
 
 endmodule

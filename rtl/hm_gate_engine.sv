@@ -66,8 +66,7 @@ module hm_gate_engine
   /* verilator lint_on VARHIDDEN */
 
   // VISIT PERIOD
-  localparam int unsigned MIN_PERIOD = 16;
-  localparam int unsigned PERIOD = (GATES > MIN_PERIOD) ? GATES : MIN_PERIOD;
+  localparam int unsigned PERIOD = visit_period(GATES);
   localparam int unsigned VISIT_W = $clog2(PERIOD);
 
   // Boundaries are appended only while less than this far ahead of the

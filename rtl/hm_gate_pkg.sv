@@ -11,6 +11,8 @@ package hm_gate_pkg;
 
   localparam int unsigned SLOT_STATE_W = 7;  // latch enables, gate state, IPV
   localparam int unsigned EPOCH_W = 4;
+  localparam int unsigned MIN_PERIOD = 16;  // engine round of a few gates
+  localparam int unsigned DIV_JOB_CYCLES = TIME_W / 2 + 5;  // divider start to its next start
 
   // WINDOW RING
   localparam int unsigned WIN_SLOTS = 10;
@@ -90,6 +92,11 @@ package hm_gate_pkg;
     logic              start_at_ref;  // CycleStart at or after ConfigChangeTime
     logic              next_at_ref;   // next entry start at or after ConfigChangeTime
   } visit_sums_t;
+
+  // Cycles of one engine round, which visits every gate once
+  function automatic int unsigned visit_period(int unsigned gates);
+    return (gates > MIN_PERIOD) ? gates : MIN_PERIOD;
+  endfunction
 
   function automatic logic not_before(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
     logic [TIME_W-1:0] diff;

@@ -51,11 +51,11 @@ module hm_gate_sequence
 
   localparam int unsigned CFG_DATA_W = $bits(gate_cfg_t);
   localparam logic [INTERVAL_W-1:0] MIN_CYCLE_NS = INTERVAL_W'(16_000);
-  localparam int unsigned PERIOD = (GATES > 16) ? GATES : 16;
-  localparam int unsigned JOB_CYCLES = TIME_W / 2 + 5;  // divider start to idle
-  // A result waits at most PERIOD - JOB_CYCLES + 1 cycles for its visit, and
-  // results come at least JOB_CYCLES apart, so the buffer never fills
-  localparam int unsigned RESULTS = (PERIOD / JOB_CYCLES + 1 > 4) ? PERIOD / JOB_CYCLES + 1 : 4;
+  localparam int unsigned PERIOD = visit_period(GATES);
+  // A result waits at most PERIOD - DIV_JOB_CYCLES + 1 cycles for its visit, and
+  // results come at least DIV_JOB_CYCLES apart, so the buffer never fills
+  localparam int unsigned RESULTS = (PERIOD / DIV_JOB_CYCLES + 1 > 4) ?
+      PERIOD / DIV_JOB_CYCLES + 1 : 4;
 
   // DIVIDER
   logic                  div_start;
@@ -528,11 +528,11 @@ module hm_gate_sequence
   a_old_waits :
   assert property (@(posedge i_clk) (old_r & ~waiting_r) == '0);
   // Visits of a waiting gate: a generation ends once each of its gates has
-  // started its jobs. Jobs of old gates visited up to JOB_CYCLES - 1 cycles
+  // started its jobs. Jobs of old gates visited up to DIV_JOB_CYCLES - 1 cycles
   // before a visit block it, and a job that started before the flip blocks
   // the visits within its length.
-  localparam int unsigned SPAN_VISITS = (JOB_CYCLES - 1 + PERIOD - 1) / PERIOD;
-  localparam int unsigned COVER_VISITS = (PERIOD >= JOB_CYCLES) ? 2 * (JOB_CYCLES - 1) :
+  localparam int unsigned SPAN_VISITS = (DIV_JOB_CYCLES - 1 + PERIOD - 1) / PERIOD;
+  localparam int unsigned COVER_VISITS = (PERIOD >= DIV_JOB_CYCLES) ? 2 * (DIV_JOB_CYCLES - 1) :
       2 * GATES * SPAN_VISITS;
   localparam int unsigned WAIT_VISITS_MAX = 2 * (COVER_VISITS + SPAN_VISITS + 2);
 
