@@ -316,6 +316,11 @@ module tb_hm_gate;
     else if (poisoned.exists(key)) poisoned.delete(key);
   endfunction
 
+  // Cycles of one engine round, which visits every gate once
+  function automatic int unsigned engine_round();
+    return gates > 16 ? gates : 16;
+  endfunction
+
   // Longest copy-back by the rule of the specification: the visit that
   // completes the change comes within GATES + 16 cycles of ConfigChangeTime,
   // and at most ceil((3 x LIST_LEN + 12) / (1 - f)) visits follow, where f
@@ -324,7 +329,7 @@ module tb_hm_gate;
     longint unsigned period;
     longint unsigned visits;
     real             share;
-    period = gates > 16 ? gates : 16;
+    period = engine_round();
     share  = 9.0 * real'(period) * real'(PS_PER_CYCLE) / 1000.0 / 16_000.0;
     visits = longint'($ceil((3.0 * real'(list_len) + 12.0) / (1.0 - share)));
     return (gates + 16 + visits * period) * PS_PER_CYCLE / 1000 + 1;
@@ -1825,7 +1830,7 @@ module tb_hm_gate;
     int unsigned g;
     int unsigned period;
     g = $urandom_range(gates - 1);
-    period = gates > 16 ? gates : 16;
+    period = engine_round();
 
     // Closed hold, one open entry with a maximum
     list = new[list_len];
@@ -2179,7 +2184,7 @@ module tb_hm_gate;
     int unsigned g;
     int unsigned tries;
     g = COPY_GATE;
-    period = gates > 16 ? gates : 16;
+    period = engine_round();
 
     // Every entry differs from the old list, so a missed row shows
     list = new[list_len];
@@ -2405,9 +2410,9 @@ module tb_hm_gate;
     gate_entry_t list[];
     longint unsigned last_change;
     targets = '{3, 17, 30};
-    if ((gates > 16 ? gates : 16) != DIV_CYCLES + 1) begin
+    if (engine_round() != DIV_CYCLES + 1) begin
       fail($sformatf("div_handover needs an engine round of %0d cycles and %0d gates give %0d, %s",
-                     DIV_CYCLES + 1, gates, gates > 16 ? gates : 16,
+                     DIV_CYCLES + 1, gates, engine_round(),
                      "so it runs on tb_hm_gate_round37 only"));
       return;
     end
@@ -2489,7 +2494,7 @@ module tb_hm_gate;
     longint unsigned round;
     longint unsigned covers;
     longint unsigned span;
-    round = gates > 16 ? gates : 16;
+    round = engine_round();
     span = (DIV_CYCLES + round - 1) / round;
     covers = (round > DIV_CYCLES) ? 2 * DIV_CYCLES : 2 * gates * span;
     return 2 * (covers + span + 2);
@@ -2514,7 +2519,7 @@ module tb_hm_gate;
     gate_status_t done_status;
     written = '{0, WRITE_RESYNC, 48, 72, WRITE_TARGET};
     held = '{0, WRITE_RESYNC, 48, 72};
-    round = gates > 16 ? gates : 16;
+    round = engine_round();
     known_bound = (job_wait_visits() + 1) * round + DIV_CYCLES;
 
     // Running schedules on the target and on WRITE_RESYNC, whose hold state
@@ -2710,7 +2715,7 @@ module tb_hm_gate;
     int unsigned later;
     int unsigned zero_gates;
     longint unsigned last_change;
-    period_ns   = cycles_ns(gates > 16 ? gates : 16);
+    period_ns   = cycles_ns(engine_round());
 
     // Schedules with and without a zero row
     last_change = 0;
@@ -2858,7 +2863,7 @@ module tb_hm_gate;
     int unsigned base;
     if (ram inside {RAM_ENG, RAM_CFG}) begin
       int unsigned period;
-      period = gates > 16 ? gates : 16;
+      period = engine_round();
       while (engine_visit() != (g + 12) % period) next();
     end
     base = (ram == RAM_WIN) ? slot * WIN_SLOT_W : (ram == RAM_CNT) ? slot * CNT_SLOT_W : 0;
@@ -3820,7 +3825,7 @@ module tb_hm_gate;
     int unsigned period;
     lowest = '{1_430, 900, 400, 100, 1};
     highest = '{1_470, 1_100, 600, 250, 1};
-    period = gates > 16 ? gates : 16;
+    period = engine_round();
     take_setup();
     for (int unsigned round = 1; round <= TAKE_ROUNDS; round++) begin
       longint unsigned first;
@@ -3873,7 +3878,7 @@ module tb_hm_gate;
     int unsigned period;
     lowest = '{1_300, 800, 300, 30, 1};
     highest = '{1_500, 1_000, 500, 100, 10};
-    period = gates > 16 ? gates : 16;
+    period = engine_round();
     take_setup();
     for (int unsigned k = 0; k < TAKE_SLOTS; k++) take_armed[k] = 1'b1;
     ptp_step_now(longint'(SEC));
@@ -3946,7 +3951,7 @@ module tb_hm_gate;
     longint unsigned issued_cyc;
     longint unsigned bound;
     longint unsigned change_at;
-    bound = job_wait_visits() * (gates > 16 ? gates : 16);
+    bound = job_wait_visits() * engine_round();
 
     rand_list(c, list, 3, 1'b0);
     program_gate(STUCK_GATE, c, list, BASE_PAST, 1_000_000 + $urandom_range(50_000_000));
@@ -3969,13 +3974,12 @@ module tb_hm_gate;
       begin
         int unsigned rounds;
         rounds = 0;
-        while (rounds < STUCK_ROUNDS || !restart_fixed(STUCK_GATE, now_ns, round_span(), 1'b1)) begin
+        forever begin
           ram_inject(RAM_ENG, STUCK_GATE, 0, ENG_SAFE_BIT, 2);
           model.restart(STUCK_GATE, now_ns, 1'b1);
           rounds++;
-          if (rounds < STUCK_ROUNDS || !restart_fixed(STUCK_GATE, now_ns, round_span(), 1'b1)) begin
-            next();
-          end
+          if (rounds >= STUCK_ROUNDS && restart_fixed(STUCK_GATE, now_ns, round_span(), 1'b1)) break;
+          next();
         end
         run_for(round_span(), 20);
         unmute_gate(STUCK_GATE, 1'b1);
