@@ -1047,6 +1047,16 @@ module tb_top;
     end
   endfunction
 
+  // Expected entry whose result is on the outputs at the falling edge, -1
+  // when none
+  function automatic int leaving_entry();
+    if (res_valid !== 1'b1) return -1;
+    foreach (expected[i]) begin
+      if (expected[i].disp_cycle == cycle - LATENCY) return i;
+    end
+    return -1;
+  endfunction
+
   function automatic void judged_seen(tb_expect_t entry);
     entry.res.port = res_port;
     entry.res.pass = res_pass;

@@ -329,16 +329,11 @@ endfunction
 
 // At the falling edge, the result that the scoreboard takes at the next edge
 task automatic churn_watch();
+  int leaving;
   while (churn_watching) begin
     @(negedge clk);
-    if (res_valid === 1'b1) begin
-      for (int i = 0; i < expected.size(); i++) begin
-        if (expected[i].disp_cycle == cycle - LATENCY) begin
-          churn_result(expected[i]);
-          break;
-        end
-      end
-    end
+    leaving = leaving_entry();
+    if (leaving >= 0) churn_result(expected[leaving]);
   end
 endtask
 

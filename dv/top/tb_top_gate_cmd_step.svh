@@ -210,16 +210,11 @@ endfunction
 
 // At the falling edge, the result that the scoreboard takes at the next edge
 task automatic cmd_step_watch();
+  int leaving;
   while (cmd_step_watching) begin
     @(negedge clk);
-    if (res_valid === 1'b1) begin
-      for (int i = 0; i < expected.size(); i++) begin
-        if (expected[i].disp_cycle == cycle - LATENCY) begin
-          cmd_step_result(expected[i]);
-          break;
-        end
-      end
-    end
+    leaving = leaving_entry();
+    if (leaving >= 0) cmd_step_result(expected[leaving]);
   end
 endtask
 

@@ -265,17 +265,12 @@ endfunction
 // Seen at the falling edge: a dispatch of the edge before, and the result
 // that the scoreboard takes at the next edge
 task automatic reach_watch();
+  int leaving;
   while (reach_watching) begin
     @(negedge clk);
     if (expected.size() > 0 && expected[$].disp_cycle == cycle - 1) reach_dispatched(expected[$]);
-    if (res_valid) begin
-      for (int i = 0; i < expected.size(); i++) begin
-        if (expected[i].disp_cycle == cycle - LATENCY) begin
-          reach_result(expected[i]);
-          break;
-        end
-      end
-    end
+    leaving = leaving_entry();
+    if (leaving >= 0) reach_result(expected[leaving]);
   end
 endtask
 
