@@ -3049,6 +3049,12 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 5,027 s
      - exit 0, ``405 passed, 0 failed``, every formal task passed, mutants
        61 caught, 4 proved, 2 waived, 5 listed survivors
+   * - the same tests with the gate's round and job length in its package
+       and the shared result lookup of the top-level watches (``e78fe6b``),
+       pinned the same way
+     - 49.4 min
+     - 5,924 s
+     - the same, coverage unchanged
 
 The runs of the last six rows kept both cores busy. No process of the
 first five held more than 2.5 GB, and the largest process of the last one
