@@ -144,10 +144,14 @@ synth:
 
 # LAYOUT SIGN-OFF
 # Every block is laid out on its own from the same configuration and
-# constraints (syn/config.mk, syn/hm_psfp.sdc). A block with parameters here
-# is laid out at reduced table sizes, see syn/README.rst.
-PNR_BLOCKS ?= hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_envelope hm_ingress hm_sid hm_gate hm_seqrec hm_ats
+# constraints (syn/config.mk, syn/hm_psfp.sdc). The parameters below give
+# hm_gate reduced table sizes, see syn/README.rst, and the reset and the ECC
+# log the sizes of the top level, which differ from their defaults.
+PNR_BLOCKS ?= hm_reset hm_init hm_ecc_log hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_envelope \
+  hm_ingress hm_sid hm_gate hm_seqrec hm_ats
 PNR_PARAMS_hm_gate = GATES=16
+PNR_PARAMS_hm_reset = UNITS=15
+PNR_PARAMS_hm_ecc_log = SOURCES=8
 PNR_DIR = $(BUILD)/pnr
 PNR_CORES ?= 4
 

@@ -41,8 +41,13 @@ export TNS_END_PERCENT = 100
 # and the wires to the die edge are shorter on the die of 60%. The gate
 # block places its cells at 0.50, because at 0.60 the read and forward
 # registers of its state row crowded a narrow channel between two state
-# macros, which the router could not clear.
+# macros, which the router could not clear. The sweep, the reset
+# synchronizer and the initialization counter hold so few cells that only a
+# low utilization gives them a core of over 100 um, which the power ring
+# needs.
 CORE_UTIL_hm_sweep = 4
+CORE_UTIL_hm_reset = 4
+CORE_UTIL_hm_init = 4
 CORE_UTIL_hm_csr = 9
 CORE_UTIL_hm_ingress = 60
 CORE_UTIL_hm_meter = 60

@@ -23,10 +23,12 @@ if {[info exists ::env(DESIGN_NAME)]} {
 # Ports of a unit that are chip ports in the top level. Every other port of
 # a unit faces another unit. The unit resets (i_rst_n, and i_rst_next_n of
 # the ingress and the control unit) come from registers of the reset
-# synchronizer in the top level, so they are unit inputs like any other.
+# synchronizer in the top level, so they are unit inputs like any other. The
+# synchronizer itself takes the chip reset.
 set chip_ports(hm_ingress) {i_desc* i_ptp_* o_desc_ready* o_disp_*}
 set chip_ports(hm_csr) {i_axi_* o_axi_* o_irq}
 set chip_ports(hm_action) {o_result*}
+set chip_ports(hm_reset) {i_rst_n}
 
 # Unit outputs with logic behind their registers, and the inputs they drive.
 # The pass bit after ATS is the action unit's registered verdict gated by the
