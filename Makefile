@@ -145,11 +145,14 @@ synth:
 # LAYOUT SIGN-OFF
 # Every block is laid out on its own from the same configuration and
 # constraints (syn/config.mk, syn/hm_psfp.sdc). A block with parameters here
-# is laid out at reduced table sizes, see syn/README.rst.
-PNR_BLOCKS ?= hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_envelope hm_ingress hm_sid hm_gate hm_seqrec hm_ats
+# is laid out at reduced table sizes, see syn/README.rst. The longest
+# layouts come first, so that none of them is left to run alone at the end.
+PNR_BLOCKS ?= hm_sid hm_envelope hm_stats hm_filter hm_meter hm_gate hm_ingress hm_seqrec hm_ats \
+  hm_action hm_csr hm_sweep
 PNR_PARAMS_hm_gate = GATES=16
 PNR_DIR = $(BUILD)/pnr
 PNR_CORES ?= 4
+PNR_JOBS ?= 2
 
 # Every block is tried, and the report runs even when one fails
 pnr: netlist-sim
@@ -157,9 +160,11 @@ pnr: netlist-sim
 	  python3 scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_BLOCKS); report=$$?; \
 	  test $$blocks -eq 0 && test $$report -eq 0
 
-# One layout at a time, whatever -j says, to stay within the machine's memory
+# PNR_JOBS layouts at a time of PNR_CORES cores each, whatever -j says. The
+# largest unit layout takes about 3 GB, so two fit a machine of 8 cores and
+# 16 GB.
 pnr-blocks:
-	$(MAKE) -k -j1 $(addprefix pnr-block-,$(PNR_BLOCKS))
+	$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS))
 
 pnr-block-%:
 	NUM_CORES=$(PNR_CORES) $(PNR_BLOCK_CMD) $* $(or $(PNR_PARAMS_$*),-) $(PNR_DIR)/$* $(SRAM_MACROS)
