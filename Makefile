@@ -144,16 +144,23 @@ synth:
 
 # LAYOUT SIGN-OFF
 # Every block is laid out on its own from the same configuration and
-# constraints (syn/config.mk, syn/hm_psfp.sdc). The parameters below give
-# hm_gate reduced table sizes, see syn/README.rst, and the reset and the ECC
-# log the sizes of the top level, which differ from their defaults.
-PNR_BLOCKS ?= hm_reset hm_init hm_ecc_log hm_action hm_sweep hm_csr hm_filter hm_stats hm_meter hm_envelope \
-  hm_ingress hm_sid hm_gate hm_seqrec hm_ats
+# constraints (syn/config.mk, syn/hm_psfp.sdc), at the sizes of the top
+# level, which PNR_PARAMS_BLOCK gives where they differ from the defaults of
+# the module. hm_gate alone is laid out at reduced table sizes, see
+# syn/README.rst. The two instances of hm_sweep are laid out at their own
+# sizes, the scrubber under the name hm_scrub (PNR_MODULE_BLOCK). The longest
+# layouts come first, so that none of them is left to run alone at the end.
+PNR_BLOCKS ?= hm_sid hm_envelope hm_stats hm_filter hm_meter hm_gate hm_ingress hm_seqrec hm_ats \
+  hm_action hm_csr hm_ecc_log hm_init hm_reset hm_sweep hm_scrub
 PNR_PARAMS_hm_gate = GATES=16
 PNR_PARAMS_hm_reset = UNITS=15
 PNR_PARAMS_hm_ecc_log = SOURCES=8
+PNR_PARAMS_hm_sweep = ROWS=1024,PERIOD=64
+PNR_PARAMS_hm_scrub = ROWS=4096,PERIOD=256
+PNR_MODULE_hm_scrub = hm_sweep
 PNR_DIR = $(BUILD)/pnr
 PNR_CORES ?= 4
+PNR_JOBS ?= 2
 
 # Every block is tried, and the report runs even when one fails
 pnr: netlist-sim
@@ -161,12 +168,15 @@ pnr: netlist-sim
 	  python3 scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_BLOCKS); report=$$?; \
 	  test $$blocks -eq 0 && test $$report -eq 0
 
-# One layout at a time, whatever -j says, to stay within the machine's memory
+# PNR_JOBS layouts at a time of PNR_CORES cores each, whatever -j says. The
+# largest unit layout takes about 3 GB, so two fit a machine of 8 cores and
+# 16 GB.
 pnr-blocks:
-	$(MAKE) -k -j1 $(addprefix pnr-block-,$(PNR_BLOCKS))
+	$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS))
 
 pnr-block-%:
-	NUM_CORES=$(PNR_CORES) $(PNR_BLOCK_CMD) $* $(or $(PNR_PARAMS_$*),-) $(PNR_DIR)/$* $(SRAM_MACROS)
+	NUM_CORES=$(PNR_CORES) $(PNR_BLOCK_CMD) $(or $(PNR_MODULE_$*),$*) $(or $(PNR_PARAMS_$*),-) $(PNR_DIR)/$* \
+	  $(SRAM_MACROS)
 
 # Fails on a missing report, section or unparsed line, or a target not met
 pnr-report:
@@ -194,7 +204,7 @@ pnr-top-paths:
 # register, for a change that must keep every cycle (outside CI)
 eq-rtl-%:
 	@test -n "$(BASE)" || { echo "BASE must name the revision to compare with"; exit 1; }
-	NUM_CORES=$(JOBS) $(EQ_RTL_CMD) $* $(or $(PNR_PARAMS_$*),-) $(BASE) $(BUILD)/eq_rtl/$* $(SRAM_MACROS)
+	NUM_CORES=$(JOBS) $(EQ_RTL_CMD) $(or $(PNR_MODULE_$*),$*) $(or $(PNR_PARAMS_$*),-) $(BASE) $(BUILD)/eq_rtl/$* $(SRAM_MACROS)
 
 # The full-size synthesis netlist in the top-level testbench
 netlist-sim: synth
