@@ -174,8 +174,10 @@ pnr: netlist-sim
 pnr-blocks:
 	$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS))
 
+# The flow is a make of its own, whose rules fail under the job server of a
+# parallel make, so it starts with no flags of this one
 pnr-block-%:
-	NUM_CORES=$(PNR_CORES) $(PNR_BLOCK_CMD) $(or $(PNR_MODULE_$*),$*) $(or $(PNR_PARAMS_$*),-) $(PNR_DIR)/$* \
+	MAKEFLAGS= NUM_CORES=$(PNR_CORES) $(PNR_BLOCK_CMD) $(or $(PNR_MODULE_$*),$*) $(or $(PNR_PARAMS_$*),-) $(PNR_DIR)/$* \
 	  $(SRAM_MACROS)
 
 # Fails on a missing report, section or unparsed line, or a target not met
