@@ -1,11 +1,27 @@
 #!/usr/bin/env python3
 """Collect the layout sign-off figures of each block and check the targets."""
 import argparse
+import math
 import pathlib
 import re
 import sys
 
 CORNERS = ("slow", "fast")
+
+# 96 MHz, held apart from the constraints so that a relaxed clock there fails
+CLOCK_PERIOD_NS = 10.417
+
+# A slack this large is the timer's infinity, which it gives when no path is timed
+UNTIMED_NS = 1.0e6
+
+CONSTRAINT_GAPS = ("inputs_without_delay", "outputs_without_delay", "unclocked_register_pins",
+                   "unconstrained_endpoints", "multiple_clock_pins", "timing_loops",
+                   "unattached_generated_clocks")
+
+# An exception counts as given a reason when a comment stands right above it
+EXCEPTION = re.compile(
+    r"\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing)\b")
+SDC = pathlib.Path(__file__).resolve().parent.parent / "syn" / "hm_psfp.sdc"
 
 # One pattern per line of signoff.rpt; every line must match one of them
 SIGNOFF_LINES = {
@@ -21,6 +37,9 @@ SIGNOFF_LINES = {
     "unrouted": re.compile(r"unrouted_nets (\d+)$"),
     "drc": re.compile(r"drc_violations (\d+)$"),
     "power": re.compile(r"power_grid (VDD|VSS) (connected|open)$"),
+    "clock": re.compile(r"clock (\S+) ([0-9.]+) (propagated|ideal) (\S+)$"),
+    "gap": re.compile(r"constraint_gap (\w+) (\d+)$"),
+    "exceptions": re.compile(r"timing_exceptions (\d+)$"),
 }
 
 
@@ -35,7 +54,8 @@ def read_lines(path):
 
 
 def read_signoff(path):
-    figures = {"setup": {}, "hold": {}, "power": {}, "worst": {}, "failing": {}, "macro": {}}
+    figures = {"setup": {}, "hold": {}, "power": {}, "worst": {}, "failing": {}, "macro": {},
+               "clock": {}, "gap": {}}
     for line in read_lines(path):
         for key, pattern in SIGNOFF_LINES.items():
             match = pattern.match(line)
@@ -45,6 +65,10 @@ def read_signoff(path):
                 figures[key][(match.group(1), match.group(2))] = (match.group(3), match.group(4))
             elif key == "failing":
                 figures[key][(match.group(1), match.group(2))] = int(match.group(3))
+            elif key == "clock":
+                figures[key][match.group(1)] = (float(match.group(2)), match.group(3), match.group(4))
+            elif key == "gap":
+                figures[key][match.group(1)] = int(match.group(2))
             elif key == "macro":
                 figures[key][match.group(1)] = None if match.group(2) == "none" else float(match.group(2))
             elif key in ("setup", "hold", "power"):
@@ -75,7 +99,34 @@ def read_signoff(path):
     for net in ("VDD", "VSS"):
         if net not in figures["power"]:
             raise ReportError(f"{path}: no power grid line for {net}")
+    if not figures["clock"]:
+        raise ReportError(f"{path}: no clock line")
+    for gap in CONSTRAINT_GAPS:
+        if gap not in figures["gap"]:
+            raise ReportError(f"{path}: no constraint gap line for {gap}")
     return figures
+
+
+def negative(slack):
+    # -0.000 is a slack under 0.5 ps below zero, rounded
+    return slack < 0 or math.copysign(1.0, slack) < 0
+
+
+def untimed(slack):
+    return not math.isfinite(slack) or abs(slack) >= UNTIMED_NS
+
+
+def reasoned_exceptions(path):
+    if not path.is_file():
+        raise ReportError(f"missing constraints {path}")
+    count = 0
+    previous = ""
+    for line in path.read_text().splitlines():
+        if EXCEPTION.match(line) and previous.startswith("#"):
+            count += 1
+        if line.strip():
+            previous = line.strip()
+    return count
 
 
 def count_router_violations(path):
@@ -122,7 +173,7 @@ def read_parameters(path):
     return "full size" if match.group(1) == "-" else match.group(1)
 
 
-def check_block(directory, block, layout_only):
+def check_block(directory, block, layout_only, reasoned):
     base = directory / block
     parameters = read_parameters(base / "block.txt")
     figures = read_signoff(base / "signoff.rpt")
@@ -136,8 +187,21 @@ def check_block(directory, block, layout_only):
     misses = []
     for kind in ("setup", "hold"):
         for corner in CORNERS:
-            if figures[kind][corner] < 0:
+            if untimed(figures[kind][corner]):
+                misses.append(f"no timed {kind} path at {corner}")
+            elif negative(figures[kind][corner]):
                 misses.append(f"{kind} at {corner} {figures[kind][corner]:.3f} ns")
+    for name, (period, tree, sources) in figures["clock"].items():
+        if abs(period - CLOCK_PERIOD_NS) > 0.00005:
+            misses.append(f"clock {name} at {period:.4f} ns, not {CLOCK_PERIOD_NS} ns")
+        if sources != "none" and tree != "propagated":
+            misses.append(f"clock {name} timed as an ideal clock")
+    for gap, count in figures["gap"].items():
+        if count:
+            misses.append(f"constraint gap {gap} {count}")
+    if figures["exceptions"] > reasoned:
+        misses.append(f"{figures['exceptions']} timing exceptions in the routed constraints, "
+                      f"{reasoned} with a reason in {SDC.name}")
     if figures["drc"]:
         misses.append(f"{figures['drc']} router violations")
     if figures["unrouted"]:
@@ -161,6 +225,11 @@ def check_block(directory, block, layout_only):
                 start, end = figures["worst"][(kind, corner)]
                 count = figures["failing"][(kind, corner)]
                 print(f"    {kind} {corner}: {count} failing endpoints, worst from {start} to {end}")
+    for name, (period, tree, sources) in figures["clock"].items():
+        print(f"  clock {name} {period:.3f} ns, {tree}, from {sources}")
+    gaps = [f"{gap} {count}" for gap, count in figures["gap"].items() if count]
+    print("  constraint gaps " + (", ".join(gaps) if gaps else "none")
+          + f", timing exceptions {figures['exceptions']}")
     if figures["macros"]:
         print("  from SRAM outputs: " + ", ".join(
             f"{corner} {figures['macro'][corner]:+.3f} ns" for corner in CORNERS))
@@ -182,9 +251,14 @@ def main():
     args = parser.parse_args()
 
     failed = []
+    try:
+        reasoned = reasoned_exceptions(SDC)
+    except ReportError as error:
+        print(f"ERROR {error}")
+        return 1
     for block in args.blocks:
         try:
-            if not check_block(args.dir, block, args.layout_only):
+            if not check_block(args.dir, block, args.layout_only, reasoned):
                 failed.append(block)
         except ReportError as error:
             print(f"{block}\n  ERROR {error}")

@@ -46,6 +46,56 @@ foreach corner $::env(CORNERS) {
   puts $out [format "hold_slack_ns %s %.3f" $corner [worst_slack -min -corner $corner]]
 }
 
+# CLOCKS
+foreach clock [all_clocks] {
+  set sources {}
+  foreach source [get_property $clock sources] {
+    lappend sources [get_full_name $source]
+  }
+  if {[llength $sources] == 0} {
+    set sources none
+  }
+  set tree ideal
+  if {[get_property $clock is_propagated]} {
+    set tree propagated
+  }
+  puts $out [format "clock %s %.4f %s %s" [get_full_name $clock] [get_property $clock period] \
+    $tree [join $sources ,]]
+}
+
+# CONSTRAINT GAPS
+# A register without a clock or a port without a delay drops out of the
+# slacks above rather than failing them. With -verbose, check_setup lists
+# each port or pin of a gap on an indented line.
+set gap_file $::env(REPORTS_DIR)/signoff_gaps.rpt
+foreach {gap flag} {
+  inputs_without_delay -no_input_delay
+  outputs_without_delay -no_output_delay
+  unclocked_register_pins -no_clock
+  unconstrained_endpoints -unconstrained_endpoints
+  multiple_clock_pins -multiple_clock
+  timing_loops -loops
+  unattached_generated_clocks -generated_clocks
+} {
+  check_setup -verbose $flag > $gap_file
+  set gap_channel [open $gap_file r]
+  set text [string trim [read $gap_channel]]
+  close $gap_channel
+  set count [regexp -all -line {^\s+\S} $text]
+  if {$count == 0 && $text ne ""} {
+    set count [llength [split $text \n]]
+  }
+  puts $out "constraint_gap $gap $count"
+}
+
+# Exceptions of the routed constraints
+set sdc_channel [open $::env(RESULTS_DIR)/$sdc r]
+set exceptions [regexp -all -line \
+  {^\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing)\M} \
+  [read $sdc_channel]]
+close $sdc_channel
+puts $out "timing_exceptions $exceptions"
+
 # Worst path and failing endpoints of each check
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
@@ -81,10 +131,11 @@ foreach corner $::env(CORNERS) {
 }
 
 # ROUTING
-# A signal net with two or more pins and no wire is unrouted.
+# A net with two or more pins and no wire is unrouted. The clock tree
+# counts, and the supply nets, which the grid draws as special wires, do not.
 set unrouted 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
