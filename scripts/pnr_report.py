@@ -18,10 +18,8 @@ CONSTRAINT_GAPS = ("inputs_without_delay", "outputs_without_delay", "unclocked_r
                    "unconstrained_endpoints", "multiple_clock_pins", "timing_loops",
                    "unattached_generated_clocks")
 
-# An exception counts as given a reason when a comment stands right above it
-EXCEPTION = re.compile(
-    r"\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing)\b")
-SDC = pathlib.Path(__file__).resolve().parent.parent / "syn" / "hm_psfp.sdc"
+# The clock uncertainty of the constraints, held apart from them as the period is
+UNCERTAINTY_NS = {"setup": 0.25, "hold": 0.10}
 
 # One pattern per line of signoff.rpt; every line must match one of them
 SIGNOFF_LINES = {
@@ -40,6 +38,7 @@ SIGNOFF_LINES = {
     "clock": re.compile(r"clock (\S+) ([0-9.]+) (propagated|ideal) (\S+)$"),
     "gap": re.compile(r"constraint_gap (\w+) (\d+)$"),
     "exceptions": re.compile(r"timing_exceptions (\d+)$"),
+    "uncertainty": re.compile(r"clock_uncertainty_ns (setup|hold) (none|[0-9.]+)$"),
 }
 
 
@@ -55,7 +54,7 @@ def read_lines(path):
 
 def read_signoff(path):
     figures = {"setup": {}, "hold": {}, "power": {}, "worst": {}, "failing": {}, "macro": {},
-               "clock": {}, "gap": {}}
+               "clock": {}, "gap": {}, "uncertainty": {}}
     for line in read_lines(path):
         for key, pattern in SIGNOFF_LINES.items():
             match = pattern.match(line)
@@ -69,6 +68,8 @@ def read_signoff(path):
                 figures[key][match.group(1)] = (float(match.group(2)), match.group(3), match.group(4))
             elif key == "gap":
                 figures[key][match.group(1)] = int(match.group(2))
+            elif key == "uncertainty":
+                figures[key][match.group(1)] = None if match.group(2) == "none" else float(match.group(2))
             elif key == "macro":
                 figures[key][match.group(1)] = None if match.group(2) == "none" else float(match.group(2))
             elif key in ("setup", "hold", "power"):
@@ -101,6 +102,9 @@ def read_signoff(path):
             raise ReportError(f"{path}: no power grid line for {net}")
     if not figures["clock"]:
         raise ReportError(f"{path}: no clock line")
+    for check in UNCERTAINTY_NS:
+        if check not in figures["uncertainty"]:
+            raise ReportError(f"{path}: no {check} clock uncertainty line")
     for gap in CONSTRAINT_GAPS:
         if gap not in figures["gap"]:
             raise ReportError(f"{path}: no constraint gap line for {gap}")
@@ -114,19 +118,6 @@ def negative(slack):
 
 def untimed(slack):
     return not math.isfinite(slack) or abs(slack) >= UNTIMED_NS
-
-
-def reasoned_exceptions(path):
-    if not path.is_file():
-        raise ReportError(f"missing constraints {path}")
-    count = 0
-    previous = ""
-    for line in path.read_text().splitlines():
-        if EXCEPTION.match(line) and previous.startswith("#"):
-            count += 1
-        if line.strip():
-            previous = line.strip()
-    return count
 
 
 def count_router_violations(path):
@@ -173,7 +164,7 @@ def read_parameters(path):
     return "full size" if match.group(1) == "-" else match.group(1)
 
 
-def check_block(directory, block, layout_only, reasoned):
+def check_block(directory, block, layout_only):
     base = directory / block
     parameters = read_parameters(base / "block.txt")
     figures = read_signoff(base / "signoff.rpt")
@@ -192,16 +183,21 @@ def check_block(directory, block, layout_only, reasoned):
             elif negative(figures[kind][corner]):
                 misses.append(f"{kind} at {corner} {figures[kind][corner]:.3f} ns")
     for name, (period, tree, sources) in figures["clock"].items():
-        if abs(period - CLOCK_PERIOD_NS) > 0.00005:
+        if period > CLOCK_PERIOD_NS + 0.00005:
             misses.append(f"clock {name} at {period:.4f} ns, not {CLOCK_PERIOD_NS} ns")
         if sources != "none" and tree != "propagated":
             misses.append(f"clock {name} timed as an ideal clock")
     for gap, count in figures["gap"].items():
         if count:
             misses.append(f"constraint gap {gap} {count}")
-    if figures["exceptions"] > reasoned:
-        misses.append(f"{figures['exceptions']} timing exceptions in the routed constraints, "
-                      f"{reasoned} with a reason in {SDC.name}")
+    if figures["exceptions"]:
+        misses.append(f"{figures['exceptions']} timing exceptions in the routed constraints")
+    for check, least in UNCERTAINTY_NS.items():
+        value = figures["uncertainty"][check]
+        if value is None:
+            misses.append(f"no {check} uncertainty")
+        elif value < least - 0.00005:
+            misses.append(f"{check} uncertainty {value} ns, less than {least} ns")
     if figures["drc"]:
         misses.append(f"{figures['drc']} router violations")
     if figures["unrouted"]:
@@ -221,12 +217,13 @@ def check_block(directory, block, layout_only, reasoned):
         print(f"  {corner}: setup {figures['setup'][corner]:+.3f} ns, "
               f"hold {figures['hold'][corner]:+.3f} ns")
         for kind in ("setup", "hold"):
-            if figures[kind][corner] < 0:
+            if negative(figures[kind][corner]):
                 start, end = figures["worst"][(kind, corner)]
                 count = figures["failing"][(kind, corner)]
                 print(f"    {kind} {corner}: {count} failing endpoints, worst from {start} to {end}")
     for name, (period, tree, sources) in figures["clock"].items():
-        print(f"  clock {name} {period:.3f} ns, {tree}, from {sources}")
+        print(f"  clock {name} {period:.3f} ns, {tree}, from {sources}, uncertainty "
+              + ", ".join(f"{check} {figures['uncertainty'][check]}" for check in UNCERTAINTY_NS))
     gaps = [f"{gap} {count}" for gap, count in figures["gap"].items() if count]
     print("  constraint gaps " + (", ".join(gaps) if gaps else "none")
           + f", timing exceptions {figures['exceptions']}")
@@ -251,14 +248,9 @@ def main():
     args = parser.parse_args()
 
     failed = []
-    try:
-        reasoned = reasoned_exceptions(SDC)
-    except ReportError as error:
-        print(f"ERROR {error}")
-        return 1
     for block in args.blocks:
         try:
-            if not check_block(args.dir, block, args.layout_only, reasoned):
+            if not check_block(args.dir, block, args.layout_only):
                 failed.append(block)
         except ReportError as error:
             print(f"{block}\n  ERROR {error}")

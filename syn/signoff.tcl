@@ -67,7 +67,6 @@ foreach clock [all_clocks] {
 # A register without a clock or a port without a delay drops out of the
 # slacks above rather than failing them. With -verbose, check_setup lists
 # each port or pin of a gap on an indented line.
-set gap_file $::env(REPORTS_DIR)/signoff_gaps.rpt
 foreach {gap flag} {
   inputs_without_delay -no_input_delay
   outputs_without_delay -no_output_delay
@@ -77,6 +76,7 @@ foreach {gap flag} {
   timing_loops -loops
   unattached_generated_clocks -generated_clocks
 } {
+  set gap_file $::env(REPORTS_DIR)/signoff_gap_$gap.rpt
   check_setup -verbose $flag > $gap_file
   set gap_channel [open $gap_file r]
   set text [string trim [read $gap_channel]]
@@ -88,21 +88,41 @@ foreach {gap flag} {
   puts $out "constraint_gap $gap $count"
 }
 
-# Exceptions of the routed constraints
+# EXCEPTIONS AND UNCERTAINTY
+# Besides the path exceptions, a constant set on a pin or a clock relation
+# takes paths out of timing too, so each counts as an exception.
 set sdc_channel [open $::env(RESULTS_DIR)/$sdc r]
-set exceptions [regexp -all -line \
-  {^\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing)\M} \
-  [read $sdc_channel]]
+set sdc_text [read $sdc_channel]
 close $sdc_channel
+set exceptions [regexp -all -line \
+  {^\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|set_logic_zero|set_logic_one|set_logic_dc|set_clock_groups|set_clock_sense|set_sense|set_data_check)\M} \
+  $sdc_text]
 puts $out "timing_exceptions $exceptions"
+foreach {check pattern} {setup {-setup\s+([0-9.]+)} hold {-hold\s+([0-9.]+)}} {
+  set values {}
+  foreach line [split $sdc_text \n] {
+    if {[regexp {^\s*set_clock_uncertainty\M} $line] && [regexp -- $pattern $line -> value]} {
+      lappend values $value
+    }
+  }
+  if {[llength $values] == 0} {
+    puts $out "clock_uncertainty_ns $check none"
+  } else {
+    puts $out [format "clock_uncertainty_ns %s %.4f" $check [tcl::mathfunc::min {*}$values]]
+  }
+}
 
 # Worst path and failing endpoints of each check
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set worst [lindex [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] 0]
-    set start [get_full_name [get_property $worst startpoint]]
-    set end [get_full_name [get_property $worst endpoint]]
-    puts $out "worst_path $check $corner $start $end"
+    if {$worst eq ""} {
+      puts $out "worst_path $check $corner none none"
+    } else {
+      set start [get_full_name [get_property $worst startpoint]]
+      set end [get_full_name [get_property $worst endpoint]]
+      puts $out "worst_path $check $corner $start $end"
+    }
     set failing [find_timing_paths -path_delay $delay -corner $corner -slack_max 0 \
       -group_path_count 100000 -endpoint_path_count 1]
     puts $out "failing_endpoints $check $corner [llength $failing]"
