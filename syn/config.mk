@@ -65,6 +65,18 @@ export MAX_ROUTING_LAYER = Metal5
 # PLACEMENT
 export POST_GLOBAL_PLACE_TCL = $(SYN_DIR)macro_regs.tcl
 
+# GLOBAL ROUTE
+# The platform's wire values price Metal5 at 0.086 fF/um, and the extraction
+# of the routed meter gives 0.144 fF/um on that layer. Repair after global
+# route then left weak drivers and hold buffers on the long Metal5 wires from
+# the meter's output registers over its state macros, which missed the
+# output budget once routed. The blocks named here take the extracted value
+# for global route and its repair (syn/route_rc.tcl). Sign-off reads the
+# extraction in every block. The other blocks met every target on the
+# platform's values and were laid out before this setting.
+ROUTE_RC_hm_meter = 1
+export PRE_GLOBAL_ROUTE_TCL = $(if $(ROUTE_RC_$(BLOCK)),$(SYN_DIR)route_rc.tcl)
+
 # FINISH
 # Fill cells alone, because the decap cells break rule M1.b. The wide ones
 # keep the number of fill instances down, and with it the memory of the GDS
