@@ -23,13 +23,6 @@ Layout and sign-off
   below. It was not run with the ATS unit or with the envelopes, and layout
   sign-off is per unit.
 
-- ``hm_meter`` misses setup at the slow corner on the current RTL (``make
-  pnr-block-hm_meter``): -0.108 ns on 5 endpoints at 60% core utilization,
-  the best of two attempts, and -0.777 ns on 58 endpoints at 50%. Every
-  failing path runs from an output register straight to a unit port
-  (``o_rsp`` and ``o_grp_cfg``), over the wire to the die edge. Hold,
-  routing, DRC and the equivalence of the routed netlist pass, and the
-  layout of the banked meter before its last two changes met every target.
 - ``hm_envelope`` has no layout on the current RTL (``make
   pnr-block-hm_envelope``). Its layout on the RTL before its ECC reports
   changed to count the envelope row only for the ops that use it met every

@@ -137,7 +137,7 @@ versions, are listed in `tools/README.rst`.
 | Gate change and re-sync with a host command in every engine visit of the gate, or with neighbour gates taking changes and cancels in every round | `IRQ_GATE_CHANGE` within `GATES + 16` cycles of ConfigChangeTime, ConfigChangeTime known before the reference time, the hold after a PTP step ending at its boundary, every frame against the model | `IRQ_GATE_CHANGE` 12 to 132 cycles after ConfigChangeTime over 16 changes with a refused write or cancel in every visit; ConfigChangeTime known 12 us before the reference time under retried writes and under neighbour churn; the hold ending at its boundary under writes in every visit over four steps; 0 wrong frames; a divider job that waits starts within 150 visits of its gate, asserted in every test | `make test` (`tb_top.gate_cmd_irq`, `gate_cmd_retry`, `gate_cmd_step`, `gate_cmd_churn`, `tb_hm_gate.change_under_writes`, `div_stuck_row`) |
 | Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); not met with one in two, see the known issues | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
 | Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.016 ns on the layout estimate of synthesis (latest path: the elapsed time into the first product stage of `hm_envelope`), 712,803 cells of which 127,159 registers, 53.22 mm², 225 SRAM macros | `make synth` |
-| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met on the current RTL of `hm_meter` (-0.108 ns setup at the slow corner on 5 paths from output registers to unit ports, the best of two attempts) and not finished on the current RTL of `hm_envelope` (two runs stopped in detailed route; on the RTL before its last ECC change it met with +0.236 ns); met in the other ten units (`hm_gate` at 16 gates, the rest at full size): every net routed, no router violation, no negative setup or hold slack at either corner, the GDS merged, with each unit port budget counted from the port's own flip-flop; least setup slack at the slow corner +0.161 ns in `hm_ingress`, +0.332 ns in `hm_csr`, +0.395 to +0.457 ns in the others; `hm_ats`, `hm_action`, `hm_csr`, `hm_seqrec` and `hm_ingress` laid out again on the current RTL (`hm_csr` after the drain of its command sequencer, by `make pnr-block-hm_csr`), `hm_gate` on the current RTL with the divider work of command visits and the divider order, by `make pnr-block-hm_gate` at a placement density of 0.50, `hm_filter` and `hm_stats` on the RTL before the envelopes, `hm_sweep` and `hm_sid` on earlier RTL that `make eq-rtl-BLOCK` proved equal to it; see `syn/README.rst` and the known issues | `make pnr-block-BLOCK` for each unit (`make pnr`) |
+| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not finished on the current RTL of `hm_envelope` (two runs stopped in detailed route; on the RTL before its last ECC change it met with +0.236 ns); met in the other eleven units (`hm_gate` at 16 gates, the rest at full size): every net routed, no router violation, no negative setup or hold slack at either corner, the GDS merged, with each unit port budget counted from the port's own flip-flop; least setup slack at the slow corner +0.161 ns in `hm_ingress`, +0.199 ns in `hm_meter`, +0.332 ns in `hm_csr`, +0.395 to +0.457 ns in the others; `hm_meter` on the current RTL by `make pnr-block-hm_meter`, with its global route pricing Metal5 at the extracted capacitance; `hm_ats`, `hm_action`, `hm_csr`, `hm_seqrec` and `hm_ingress` laid out again on the current RTL (`hm_csr` after the drain of its command sequencer, by `make pnr-block-hm_csr`), `hm_gate` on the current RTL with the divider work of command visits and the divider order, by `make pnr-block-hm_gate` at a placement density of 0.50, `hm_filter` and `hm_stats` on the RTL before the envelopes, `hm_sweep` and `hm_sid` on earlier RTL that `make eq-rtl-BLOCK` proved equal to it; see `syn/README.rst` and the known issues | `make pnr-block-BLOCK` for each unit (`make pnr`) |
 | Routed netlist equal to its RTL | proved per unit | proved for `hm_meter` on its current RTL (in the layout that misses setup), for the six units laid out again on the current RTL (`hm_csr` after the drain of its command sequencer, `hm_gate` with the divider order, by `make pnr-block-hm_gate`), for `hm_filter` and `hm_stats` on the RTL before the envelopes, for `hm_sweep` and `hm_sid` on earlier RTL proved equal to it (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care), and for `hm_envelope` only on the RTL before its last ECC change | `make pnr-block-BLOCK` for each unit (`make pnr`), `make eq-rtl-BLOCK` |
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,207 descriptors, 0 lost, 0 mismatches, latency 39, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
