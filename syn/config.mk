@@ -65,6 +65,15 @@ export MAX_ROUTING_LAYER = Metal5
 # PLACEMENT
 export POST_GLOBAL_PLACE_TCL = $(SYN_DIR)macro_regs.tcl
 
+# PINS
+# The envelope's macros stand in columns against the left and right edges of
+# its die. Its 1,024 latch inputs were placed on the left edge behind them and
+# crowded the strip between edge and macros and the channels between the
+# lowest macros, where the detailed route kept thousands of violations. Its
+# pins now keep off the stretches of the edge behind macros.
+PRE_IO_PLACEMENT_TCL_hm_envelope = $(SYN_DIR)pin_edges.tcl
+export PRE_IO_PLACEMENT_TCL = $(PRE_IO_PLACEMENT_TCL_$(BLOCK))
+
 # FINISH
 # Fill cells alone, because the decap cells break rule M1.b. The wide ones
 # keep the number of fill instances down, and with it the memory of the GDS
