@@ -77,10 +77,19 @@ export POST_GLOBAL_PLACE_TCL = $(SYN_DIR)macro_regs.tcl
 # the meter's output registers over its state macros, which missed the
 # output budget once routed. The blocks named here take the extracted value
 # for global route and its repair (syn/route_rc.tcl). Sign-off reads the
-# extraction in every block. The other blocks met every target on the
-# platform's values and were laid out before this setting.
+# extraction in every block. The other blocks meet every target on the
+# platform's values.
 ROUTE_RC_hm_meter = 1
 export PRE_GLOBAL_ROUTE_TCL = $(if $(ROUTE_RC_$(BLOCK)),$(SYN_DIR)route_rc.tcl)
+
+# PINS
+# The envelope's macros stand in columns against the left and right edges of
+# its die. Its 1,024 latch inputs were placed on the left edge behind them and
+# crowded the strip between edge and macros and the channels between the
+# lowest macros, where the detailed route kept thousands of violations. Its
+# pins now keep off the stretches of the edge behind macros.
+PRE_IO_PLACEMENT_TCL_hm_envelope = $(SYN_DIR)pin_edges.tcl
+export PRE_IO_PLACEMENT_TCL = $(PRE_IO_PLACEMENT_TCL_$(BLOCK))
 
 # FINISH
 # Fill cells alone, because the decap cells break rule M1.b. The wide ones
