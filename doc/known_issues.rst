@@ -23,14 +23,13 @@ Layout and sign-off
   below. It was not run with the ATS unit or with the envelopes, and layout
   sign-off is per unit.
 
-- ``hm_envelope`` has no layout on the current RTL (``make
-  pnr-block-hm_envelope``). Its layout on the RTL before its ECC reports
-  changed to count the envelope row only for the ops that use it met every
-  target (+0.236 ns setup at the slow corner, equivalence proved). Two
-  layouts on the current RTL were stopped in detailed route, one with 3,159
-  violations left after 29 minutes and one with 2,368 left after
-  45 minutes, on a machine shared with other runs, where the first layout
-  of the unit had finished in 13 minutes.
+- The global route of every unit but ``hm_meter`` prices Metal5 at the
+  platform's 0.086 fF/um, where the extraction of the routed meter gives
+  0.144 fF/um. Repair after global route therefore sizes drivers on long
+  Metal5 wires for less load than they carry, and only the sign-off
+  extraction shows it. Every unit met every target on the platform's value
+  in ``make pnr`` (``syn/README.rst``, Layout results), so only the meter,
+  which missed with it, takes the extracted value (``syn/route_rc.tcl``).
 
 - The full-size layout on the RTL with the registered chip boundary (``make
   pnr-top``) is not routed. Three runs stopped at global route with

@@ -117,8 +117,17 @@ netlist-sim`, `make pnr`, `make pnr-top` and `make ci` need `PDK_ROOT` to
 point at the PDK's installation, for the SRAM macro models of the tiled
 builds, the libraries of synthesis and the cell models of the netlist
 simulation. `make pnr` and `make pnr-top` also need `FLOW_HOME` to
-point at the flow folder of OpenROAD-flow-scripts. The layout is described
-in `syn/README.rst`.
+point at the flow folder of OpenROAD-flow-scripts. The full-size design has
+over 700,000 cells, so `make pnr` signs off its layout unit by unit: each of
+the 16 unit instances of the top level is synthesized, laid out and proved
+equal to its RTL on its own, from one configuration (`syn/config.mk`) and
+one set of constraints (`syn/hm_psfp.sdc`). `hm_gate` is laid out at a
+reduced size of 16 of its 128 gates, and every other unit at the size the top
+level gives it. The two instances of `hm_sweep` are laid out at their own
+sizes, the scrubber as `hm_scrub`. `make pnr` runs two layouts at a time on 4
+cores each (`PNR_JOBS`, `PNR_CORES`), and the largest layout took 3.2 GB.
+The full-size design is synthesized and timed by `make synth`. The layout is
+described in `syn/README.rst`.
 
 The test command is `make ci`. The tools behind each target, and their
 versions, are listed in `tools/README.rst`.
@@ -137,8 +146,8 @@ versions, are listed in `tools/README.rst`.
 | Gate change and re-sync with a host command in every engine visit of the gate, or with neighbour gates taking changes and cancels in every round | `IRQ_GATE_CHANGE` within `GATES + 16` cycles of ConfigChangeTime, ConfigChangeTime known before the reference time, the hold after a PTP step ending at its boundary, every frame against the model | `IRQ_GATE_CHANGE` 12 to 132 cycles after ConfigChangeTime over 16 changes with a refused write or cancel in every visit; ConfigChangeTime known 12 us before the reference time under retried writes and under neighbour churn; the hold ending at its boundary under writes in every visit over four steps; 0 wrong frames; a divider job that waits starts within 150 visits of its gate, asserted in every test | `make test` (`tb_top.gate_cmd_irq`, `gate_cmd_retry`, `gate_cmd_step`, `gate_cmd_churn`, `tb_hm_gate.change_under_writes`, `div_stuck_row`) |
 | Stream identities placed and found | 4,096 | 4,096 with one in eight IPv6 (11 in the CAM) and with one in four (23 in the CAM); not met with one in two, see the known issues | `make test` (`tb_top.sid_capacity`, `sid_placement_quarter`, `sid_placement_half`) |
 | Clock at the slow corner (1.08 V, 125 C), full size, synthesis | 96 MHz | met by +0.016 ns on the layout estimate of synthesis (latest path: the elapsed time into the first product stage of `hm_envelope`), 712,803 cells of which 127,159 registers, 53.22 mm², 225 SRAM macros | `make synth` |
-| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met on the current RTL of `hm_meter` (-0.108 ns setup at the slow corner on 5 paths from output registers to unit ports, the best of two attempts) and not finished on the current RTL of `hm_envelope` (two runs stopped in detailed route; on the RTL before its last ECC change it met with +0.236 ns); met in the other thirteen units (`hm_gate` at 16 gates, the rest at full size): every net routed, no router violation, no negative setup or hold slack at either corner, the GDS merged, with each unit port budget counted from the port's own flip-flop; least setup slack at the slow corner +0.161 ns in `hm_ingress`, +0.332 ns in `hm_csr`, +0.395 to +0.663 ns in the others; `hm_reset`, `hm_init` and `hm_ecc_log` laid out on the current RTL by `make pnr-block-BLOCK`, `hm_ats`, `hm_action`, `hm_csr`, `hm_seqrec` and `hm_ingress` laid out again on the current RTL (`hm_csr` after the drain of its command sequencer, by `make pnr-block-hm_csr`), `hm_gate` on the current RTL with the divider work of command visits and the divider order, by `make pnr-block-hm_gate` at a placement density of 0.50, `hm_filter` and `hm_stats` on the RTL before the envelopes, `hm_sweep` and `hm_sid` on earlier RTL that `make eq-rtl-BLOCK` proved equal to it; see `syn/README.rst` and the known issues | `make pnr-block-BLOCK` for each unit (`make pnr`) |
-| Routed netlist equal to its RTL | proved per unit | proved for `hm_meter` on its current RTL (in the layout that misses setup), for `hm_reset`, `hm_init` and `hm_ecc_log` on the current RTL, for the six units laid out again on the current RTL (`hm_csr` after the drain of its command sequencer, `hm_gate` with the divider order, by `make pnr-block-hm_gate`), for `hm_filter` and `hm_stats` on the RTL before the envelopes, for `hm_sweep` and `hm_sid` on earlier RTL proved equal to it (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care), and for `hm_envelope` only on the RTL before its last ECC change | `make pnr-block-BLOCK` for each unit (`make pnr`), `make eq-rtl-BLOCK` |
+| Layout per unit at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | met in all 16 unit instances of the top level (`hm_gate` at 16 of its 128 gates, the rest at the sizes of the top level), from a clean checkout by plain `make synth` and `make pnr`: every net routed, no router violation, no negative setup or hold slack at either corner, the clock at 10.417 ns with a propagated tree, no port without a minimum and a maximum delay, no timing exception, the GDS merged; least setup slack at the slow corner +0.161 ns in `hm_ingress` and +0.199 ns in `hm_meter`, +0.291 to +0.663 ns in the others; 47.5 minutes, two layouts at a time; see `syn/README.rst` | `make pnr` |
+| Routed netlist equal to its RTL | proved per unit | proved for all 16 unit layouts of the same `make pnr` run (`hm_gate` and `hm_csr`, whose RTL holds the x of a `unique case`, with that x taken as a don't care) | `make pnr` |
 | Full-size layout at 96 MHz, slow and fast corners | no negative slack, every net routed, no router violation | not met: on the RTL with the registered chip boundary three runs stopped at global route with congestion between the SRAM macros, and the fourth passed global route (0.8% of the die over capacity) but missed setup by 2.27 ns at the slow corner inside `u_seqrec` and was stopped in detailed route with 2,005 violations; after the clock tree of the second run, with wires estimated from the placement, no endpoint failed at either corner (worst setup +0.050 ns, hold +0.011 ns); no routed netlist, GDS or equivalence verdict at full size; see `syn/README.rst` | `make pnr-top` |
 | Full-size netlist, one top-level test from X | passes, control outputs known after reset | `tb_top.basic` passes on the synthesized netlist from X: 1,207 descriptors, 0 lost, 0 mismatches, latency 39, control outputs known from the first cycle after the internal reset | `make netlist-sim` |
 | Planted one-line faults | 30 caught, at most two waived | 61 caught (9 in the ATS unit and its wiring, 9 in the envelope unit and the banked meter configuration, 2 in the AXI register slice, 4 written by hand in the reset synchronizer and its unit copies, 3 written by hand in the gate's divider order and early pick), 4 proved equivalent, 2 waived; 5 survive and are listed as known issues (m46 in ATS, m53, m55, m59 and m60 in the envelope unit) | `make mutants` (`dv/mutants.tsv`) |
