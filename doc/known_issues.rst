@@ -249,9 +249,8 @@ Design
 - The full-size synthesis estimate meets 96 MHz by +0.016 ns, on the
   elapsed time into the first product stage of ``hm_envelope``
   (``make synth``). The layout estimates of the unit synthesis of
-  ``hm_meter`` and ``hm_envelope`` met with +0.006 ns and +0.09 ns
-  (``make pnr-block-hm_meter``, ``make pnr-block-hm_envelope``, on the RTL
-  that ``syn/README.rst`` names). Synthesis gives up spare time for area up
+  ``hm_meter`` and ``hm_envelope`` met with +0.080 ns and +0.091 ns
+  (``make pnr``). Synthesis gives up spare time for area up
   to the period, so shorter logic alone widens this margin little.
 - A corrected row of the recovery configuration table is written back in the
   first cycle in which no op reads or writes that table. Every frame of a
