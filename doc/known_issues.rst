@@ -95,6 +95,13 @@ Verification
 - The ``cg_ecc`` bins of the meter state depend on which row the design logs
   when an op finds a bad configuration row and a bad state row together. The
   specification leaves this free, and the test accepts either.
+- ``.ci/run`` took 83.3 minutes (9,680 s of CPU) on two cores of the
+  machine of the last runs (``taskset -c 0,1``, the other six cores idle),
+  against the 60 minutes of the requirements. The CI steps were the same as
+  in the run of 49.4 minutes (5,924 s) in ``doc/verification.rst``: the
+  commits between change only the layout targets, their scripts and
+  documents. Why the same steps took 63% more CPU on that machine was not
+  looked into.
 - In ``make ci`` the top-level tests run once, in the Verilator coverage
   build, which also gives their verdicts. The simulator runs the unit and
   tiled lists and every mutant there, and all lists in ``make test``. It was

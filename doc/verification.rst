@@ -3055,6 +3055,18 @@ pinned to two cores of the 8-core machine with ``taskset -c 0,1`` (so
      - 49.4 min
      - 5,924 s
      - the same, coverage unchanged
+   * - the tree with the sign-off checks and settings of every unit layout
+       (``b2c29ae``), the same CI steps, beside ``make pnr`` on the other
+       six cores
+     - 85.1 min
+     - 9,868 s
+     - exit 0, ``405 passed, 0 failed``, every formal task passed, mutants
+       61 caught, 4 proved, 2 waived, 5 listed survivors
+   * - the same tests with the layout notes after that run (``84c4174``),
+       the other six cores idle
+     - 83.3 min
+     - 9,680 s
+     - the same, coverage unchanged
 
 The runs of the last six rows kept both cores busy. No process of the
 first five held more than 2.5 GB, and the largest process of the last one
