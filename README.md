@@ -154,7 +154,7 @@ versions, are listed in `tools/README.rst`.
 | Formal properties | proved at small sizes | arbiter, ingress, top-level order and latency at L = 39, statistics with the recovery and ATS counters (decoders cut free), the meter's write and response properties, the gate's stray writes, the recovery step and tick, and the ATS time of an op unbounded; the ATS step against a reference step complete at full width (combinational, in six tasks); meter, gate, recovery and ATS forwarding bounded (depths in `formal/README.rst`, the ATS depth covering every older op in flight on both rows) | `make formal` |
 | Envelope properties | proved at small sizes | the bucket stage against a reference stage and the saturation argument as stage lemmas at full width, both complete, and the forwarding of `t_last` and of every bucket stage with two envelopes, bounded at depths 22 and 27 to 34. Every task passed (`formal/README.rst`) | `make formal` (`hm_envelope.*`) |
 | Line and branch coverage of the RTL | 90% each, also for the recovery, ATS and envelope units alone, every cover point | 99.4% of lines (5,151 of 5,182) and 98.8% of branches (2,020 of 2,045); recovery and ATS units 100% of both, each with the shared configuration read module; envelope unit 99.8% of lines (529 of 530) and 99.6% of branches (234 of 235); 412 of 412 cover group bins hit (26 waived) and 63 of 63 RTL cover properties, from the coverage step of the last full run of `.ci/run` | `make coverage` |
-| CI time on a 2-core machine | within 60 minutes | not met on the machine of the last runs: 83.3 minutes and 9,680 s of CPU for a full run of `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty `HOME`, the other six cores idle) of `84c4174`, exit 0, `405 passed, 0 failed`; the same CI steps took 49.4 minutes (`e78fe6b`) and 42.0 minutes (`0ee4f75`) on the machine before; see the known issues and doc/verification.rst, Run time | `make ci` |
+| CI time on a 2-core machine | within 60 minutes | not met in the last runs: 83.3 minutes and 9,680 s of CPU for a full run of `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty `HOME`, the other six cores idle) of `84c4174`, exit 0, `405 passed, 0 failed`; the same CI steps took 49.4 minutes (`e78fe6b`) and 42.0 minutes (`0ee4f75`) in earlier runs; see the known issues and doc/verification.rst, Run time | `make ci` |
 
 ## Known issues
 
