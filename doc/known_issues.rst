@@ -27,9 +27,10 @@ Layout and sign-off
   platform's 0.086 fF/um, where the extraction of the routed meter gives
   0.144 fF/um. Repair after global route therefore sizes drivers on long
   Metal5 wires for less load than they carry, and only the sign-off
-  extraction shows it. Every unit met every target on the platform's value
-  in ``make pnr`` (``syn/README.rst``, Layout results), so only the meter,
-  which missed with it, takes the extracted value (``syn/route_rc.tcl``).
+  extraction shows it. Every other unit met every target on the platform's
+  value in ``make pnr`` (``syn/README.rst``, Layout results), so only the
+  meter, which missed with it, takes the extracted value
+  (``syn/route_rc.tcl``).
 
 - The full-size layout on the RTL with the registered chip boundary (``make
   pnr-top``) is not routed. Three runs stopped at global route with
